@@ -1,0 +1,177 @@
+Unit interfaces
+===============
+
+The units talk over point-to-point channels whose payloads are the structs of
+``rpf_core_pkg``. Unless a channel is marked *always accepted*, it is a
+valid/ready handshake: a transfer happens in a cycle where both are high, the
+payload is stable while valid waits, and valid never depends on ready. An
+always-accepted channel has no ready. Its receiver takes one transfer per cycle
+in every state, including the cycle after reset ends.
+
+Arrays indexed ``[NUM_DIR_SLICES]`` are per directory slice. A unit that issues
+directory operations routes each one itself with ``dslice_of_granule``.
+
+We keep every table in the unit that owns it. The directory slices read those
+tables through combinational lookup ports. A lookup port takes a query driven
+from a pipeline register of the asking unit and answers from the owner's
+registered state in the same cycle, so the asking unit registers the answer.
+
+Ordering point
+--------------
+
+P3 of the directory slice that owns a region is the ordering point for every
+granule of that region. Each change of coherence state is decided there:
+directory rows, recall entries and their claims, writeback claims, and the
+outcome of every request check. P3 drives its side effects (``o_trk_cmd``,
+``o_rcl_alloc``, ``o_rcl_cmd``) and its result combinationally from the P3
+stage registers. The receiving unit applies them at the clock edge that ends
+the P3 cycle. An operation that reaches P2 in the same cycle therefore reads
+the other units' tables before that change, and the directory slice merges
+the P3 change into the P2 lookup result itself (the bypass). No other unit
+needs a bypass.
+
+Changes that are not decided at P3 (a DBIDResp, a slice accepting a response,
+a message leaving for a slice) are ordered by the protocol rules stated with
+each flow in the specification, not by the pipeline.
+
+Directory operations
+--------------------
+
+Each op carries a ``tag`` that its source uses to match the result (tracker
+entry, snoop tracker or recall entry). Results come back at P3 on the
+source's own result valid, one result per directory slice per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - source and P0 class
+     - decision at P3
+   * - ``DOP_SNP_LOOKUP``
+     - snoop engine, snoop lookup
+     - ``DRES_ANSWER_DIR`` when the region misses or the granule is I, no
+       recall entry holds it and no claim exists; ``DRES_TAKE_DATA`` with the
+       line when a checked writeback before DBIDResp or a recall claim holds
+       the data (side effect ``TCMD_WB_TAKEN`` or ``RCMD_TAKEN``);
+       ``DRES_WAIT`` when a recall entry still holds the granule unanswered;
+       otherwise ``DRES_FORWARD`` with the slice snoop opcode, plus
+       ``TCMD_MARK_LOST`` when the snoop invalidates and the granule has an
+       upgrade in the tracker. A region under uncorrectable-error recovery is
+       always forwarded.
+   * - ``DOP_SNP_OUTCOME``
+     - snoop engine, state update
+     - writes the state the slice kept (S or I), or ``RCMD_GONE_CLEAN`` when
+       the region is under recall and the slice kept nothing;
+       ``DRES_DONE``
+   * - ``DOP_CHECK``
+     - tracker, request check
+     - see the next table
+   * - ``DOP_COMPLETE``
+     - tracker, state update
+     - sets the granted state, allocating the region on a miss. The victim
+       is an invalid way, else the registered minimum-count way; a valid
+       victim needs ``i_rcl_slot_avail`` and is sent on ``o_rcl_alloc``.
+       A region under recall gives ``DRES_REPLAY``, except a CleanUnique's
+       grant, which is applied with ``RCMD_SET_UNIQUE``. No recall slot
+       also gives ``DRES_REPLAY``.
+   * - ``DOP_RCL_OUTCOME``
+     - recall engine, state update
+     - ``RCMD_CLAIM`` for dirty data, ``RCMD_GONE_CLEAN`` for a clean
+       answer, ``RCMD_DISCARD`` for dirty data of a granule that a
+       writeback or snoop already took; ``DRES_DONE``
+   * - ``DOP_RCL_RELEASE``
+     - recall engine, recall op
+     - ``RCMD_RELEASE``; an uncorrectable way is rewritten invalid
+   * - ``DOP_SCRUB``
+     - the slice itself, free slots only
+     - reads the set, corrects and writes back single-bit errors
+
+Request checks at P3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - result
+   * - ReadShared, ReadUnique
+     - ``DRES_WAIT`` while a recall claim holds the granule's data, else
+       ``DRES_DONE``
+   * - CleanUnique
+     - ``DRES_CONVERT`` when a recall entry holds the granule or the
+       directory no longer shows it S, else ``DRES_DONE``
+   * - WriteBackFull
+     - ``DRES_DONE`` and the granule set I when the directory shows it U, or
+       ``RCMD_CLAIM_BY_WB`` when a recall entry holds it U unanswered;
+       otherwise ``DRES_WB_TAKEN``
+   * - Evict
+     - the granule set I (or ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
+
+A region whose last present granule leaves is invalidated at the same P3.
+
+P0 priority: snoop lookups, then the three update sources in round robin,
+then request checks, then recall ops, then scrub. A non-snoop source that has
+waited ``cfg.starve_limit`` cycles raises ``o_starve`` until it is served, and
+the fabric port withholds an RXSNP credit for it.
+
+Units
+-----
+
+``rpf_line_buffer``
+   96 lines of two beats in two 1R1W banks, bank by beat. One allocation
+   port per class (``o_alloc_ready``, ``o_alloc_line``, ``i_alloc``), with
+   a distinct line offered to each class. Fill and writeback lines come from
+   the shared pool; ``LB_SNOOP_RESERVE`` lines can only go to snoops and
+   ``LB_RECALL_RESERVE`` only to recalls, beyond which those classes also
+   use the pool. ``LB_FREE_PORTS`` free ports. Two write ports and two read
+   ports (``LB_PORT_FABRIC``, ``LB_PORT_XBAR``), valid/ready, one beat
+   each; read data arrives in the cycle after the accepted request, always
+   accepted.
+
+``rpf_fabric_port``
+   Fabric pins, link credits, RX buffers with parity checks, TX arbitration
+   and parity generation, the Retry bank. Toward the tracker: request
+   (``trk_txreq_t``), CompAck (dbid), write data (``fab_wdata_t``; the port
+   reads both beats and frees the line when asked), RXRSP (always accepted,
+   ``trk_rxrsp_t``, RetryAck included so the tracker marks the entry held),
+   fill done (always accepted, ``trk_rxdat_t``, after both beats are in the
+   line), a combinational lookup of the fill line by entry, and the reissue
+   channel (always accepted: a PCrdGrant named this held entry, which the
+   tracker must send again with ``reissue`` set). Toward the snoop engine:
+   snoop requests, responses without data (``from_dir`` selects the top
+   TXRSP priority) and responses with data (``snp_txdat_t``). Toward the
+   line buffer: RXDAT writes, TXDAT reads, one free port. Inputs
+   ``i_dir_starve`` and ``i_init_done``.
+
+``rpf_slice_xbar``
+   Slice pins. Ingress queues per port, the owning-port check, writeback
+   data written to writeback-class lines at ingress, admission of one
+   request per cycle in round robin with per-port order kept, response
+   egress (``trk_rsp_t``, with fill beats read from the line buffer), the
+   ``rsp_done`` report when a slice accepts the last beat, snoop egress for
+   the snoop and recall engines (snoops first), and snoop-response ingress
+   with dirty beats written to the line that the message's owner names
+   through a combinational lookup by message id. Admission offers coherent
+   requests only when the tracker shows a free entry of the request's class
+   (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``).
+
+``rpf_req_tracker``
+   64 entries, per-granule chains, request checks and completion updates
+   toward the directory slices, the fabric transactions, the slice
+   responses, timeouts, and lookup ports (``trk_cam_t``) for the directory
+   slices and the recall engine. It takes claimed recall writebacks
+   (``rcl_wb_t``) into the writeback class and puts each at the head of its
+   granule's chain. ``i_rcl_lost`` marks a CleanUnique that a recall is
+   about to take.
+
+``rpf_snoop_engine``
+   32 trackers. Lookups and outcomes toward the directory slices, messages
+   to the owning slice, snoop-class lines, the response to the home, a
+   lookup port telling the recall engine that a snoop is outstanding at the
+   slice for a granule, and the combinational line lookup for the xbar.
+
+``rpf_recall_engine``
+   16 entries with one slot kept free per directory slice. Allocation from
+   P3 (always accepted while ``o_slot_avail`` of that slice is high),
+   commands from P3, outcome updates and releases toward the directory
+   slices, recall messages, recall-class lines, claims handed to the
+   tracker, and lookup ports (``rcl_cam_t``) for the directory slices.
