@@ -32,7 +32,10 @@ package rpf_pkg;
   localparam int unsigned FAB_TXN_W = 8;
   localparam int unsigned SNP_MSG_ID_W = 10;
   localparam int unsigned STREAM_W = 4;
+  // Sized for the fence engine, which is not built yet
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NUM_STREAMS = 16;
+  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PCRD_TYPE_W = 2;
   localparam int unsigned OPERAND_W = 64;
 
@@ -45,7 +48,6 @@ package rpf_pkg;
   localparam int unsigned RCL_ID_W = 4;
   localparam int unsigned NUM_LINES = 96;
   localparam int unsigned LINE_ID_W = 7;
-  localparam int unsigned NUM_ATOMIC_LINES = 64;
 
   // LINK CREDITS
   localparam int unsigned TX_CREDIT_MAX = 15;
@@ -77,6 +79,8 @@ package rpf_pkg;
   } gstate_e;
 
   // ADDRESS FIELDS
+  // Each helper below reads only part of its argument.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic granule_t granule_of(addr_t addr);
     return addr[ADDR_W-1:GRANULE_OFFSET];
   endfunction
@@ -100,6 +104,7 @@ package rpf_pkg;
   function automatic granule_t granule_join(region_t region, gidx_t gidx);
     return {region, gidx};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // HASHES
   // Directory slice: XOR fold of the region address in 2-bit groups. Any
@@ -128,9 +133,12 @@ package rpf_pkg;
     return folded;
   endfunction
 
+  // The two granules of a line share its slice.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic slice_id_t l2_slice_of_granule(granule_t granule);
     return l2_slice_of_line(granule[GRANULE_W-1:1]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ATOMICS AND FENCES
   typedef enum logic [3:0] {
@@ -343,6 +351,8 @@ package rpf_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   // PARITY HELPERS
+  // Each helper leaves out the parity field itself.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic parity_freq(freq_t flit);
     return ^(flit[$bits(freq_t)-1:1]);
   endfunction
@@ -370,5 +380,6 @@ package rpf_pkg;
     end
     return word_parity;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
