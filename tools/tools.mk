@@ -1,0 +1,47 @@
+# Recipes that name the team's synthesis and simulation tools
+
+ELAB_TOPS ?= $(LINT_TOPS)
+ELAB_DIR := build/elab
+CLEAN_DIRS += $(ELAB_DIR)
+
+# The register file macro stays a black box. Its simulation model only declares the pins.
+MACRO_MODELS := rtl/sim/fakeregfile_128x64.sv
+MACROS := fakeregfile_128x64
+GATESYN_LINT := gatesyn lint --rules chip --no-latches --portable \
+  $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACROS))
+
+.PHONY: elab test-poppy tool-versions tools-present
+
+# TOOLS ON PATH
+tools-present:
+	@for tool in gatesyn poppy; do \
+	  command -v $$tool > /dev/null || { echo "tools: $$tool is not on PATH"; exit 1; }; \
+	done
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(ELAB_TOPS))
+	@test -n "$(strip $(ELAB_TOPS))" || { echo "elab: no top module found"; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net in $(ELAB_TOPS)"
+
+elab-%: FORCE
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab $*"
+	@$(GATESYN_LINT) --top $* -F $(RTL_LIST) > $(ELAB_DIR)/$*.log 2>&1 || { cat $(ELAB_DIR)/$*.log; exit 1; }
+
+# UNIT TESTBENCHES IN POPPY
+# The same testbenches and seeds as the Verilator runs. Poppy draws its own random numbers.
+POPPY_GROUPS := secded ram fifo arb
+
+TESTS += test-poppy
+
+test-poppy: $(addprefix poppy-,$(POPPY_GROUPS))
+
+poppy-%: FORCE
+	poppy sim $(COMMON_$(shell echo $* | tr a-z A-Z)_SRCS) --top tb_common_$* --seed 1
+
+# VERSIONS
+tool-versions:
+	@gatesyn --version
+	@laypnr -version
+	@poppy --version
+	@eqcheck --version
