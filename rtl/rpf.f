@@ -8,3 +8,16 @@ common/rpf_pick_first.sv
 common/rpf_rr_arb.sv
 common/rpf_fifo.sv
 common/rpf_ram_1r1w.sv
+lb/rpf_lb_pkg.sv
+lb/rpf_line_buffer.sv
+fab/rpf_fab_pkg.sv
+fab/rpf_fab_rx_credit.sv
+fab/rpf_fab_tx_credit.sv
+fab/rpf_retry_bank.sv
+fab/rpf_fab_rx.sv
+fab/rpf_fab_rxdat.sv
+fab/rpf_fab_txreq.sv
+fab/rpf_fab_txrsp.sv
+fab/rpf_fab_txdat.sv
+fab/rpf_fab_err.sv
+fab/rpf_fabric_port.sv

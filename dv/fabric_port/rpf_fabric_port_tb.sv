@@ -1,0 +1,1505 @@
+// Fabric port testbench with home, tracker, snoop engine and line buffer models
+module rpf_fabric_port_tb;
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+
+  // SETTINGS
+  localparam int unsigned UNKNOWN_ENTRY = 63;  // never allocated, so its fill lookup fails
+  localparam int unsigned NUM_USED_ENTRIES = 63;
+  localparam int unsigned POOL_FIRST = 64;  // lines 64 to 95 carry write and snoop data
+  localparam int unsigned WATCHDOG = 100000;
+  localparam int unsigned SETTLE = 30;
+
+  int unsigned seed;
+  int unsigned traffic_cycles;
+  int unsigned retry_percent;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk   = 1'b0;
+    rst_n = 1'b0;
+  end
+
+  always #5 clk = ~clk;
+
+  // DUT
+  logic                            i_init_done;
+  logic                            o_txreq_valid;
+  freq_t                           o_txreq;
+  logic                            i_txreq_lcrd;
+  logic                            o_txrsp_valid;
+  ftxrsp_t                         o_txrsp;
+  logic                            i_txrsp_lcrd;
+  logic                            o_txdat_valid;
+  fdat_t                           o_txdat;
+  logic                            i_txdat_lcrd;
+  logic                            i_rxsnp_valid;
+  fsnp_t                           i_rxsnp;
+  logic                            o_rxsnp_lcrd;
+  logic                            i_rxrsp_valid;
+  frxrsp_t                         i_rxrsp;
+  logic                            o_rxrsp_lcrd;
+  logic                            i_rxdat_valid;
+  fdat_t                           i_rxdat;
+  logic                            o_rxdat_lcrd;
+  logic                            i_trk_txreq_valid;
+  logic                            o_trk_txreq_ready;
+  trk_txreq_t                      i_trk_txreq;
+  logic                            o_trk_reissue_valid;
+  trk_id_t                         o_trk_reissue_entry;
+  logic                            i_trk_ack_valid;
+  logic                            o_trk_ack_ready;
+  fab_txn_t                        i_trk_ack_dbid;
+  logic                            i_trk_wdata_valid;
+  logic                            o_trk_wdata_ready;
+  fab_wdata_t                      i_trk_wdata;
+  logic                            o_trk_rxrsp_valid;
+  trk_rxrsp_t                      o_trk_rxrsp;
+  logic                            o_trk_rxdat_valid;
+  trk_rxdat_t                      o_trk_rxdat;
+  trk_id_t                         o_trk_lookup_entry;
+  line_id_t                        i_trk_lookup_line;
+  logic                            i_trk_lookup_ok;
+  logic                            o_snp_req_valid;
+  logic                            i_snp_req_ready;
+  snp_req_t                        o_snp_req;
+  logic                            i_snp_rsp_valid;
+  logic                            o_snp_rsp_ready;
+  snp_txrsp_t                      i_snp_rsp;
+  logic                            i_snp_dat_valid;
+  logic                            o_snp_dat_ready;
+  snp_txdat_t                      i_snp_dat;
+  logic       [NUM_DIR_SLICES-1:0] i_dir_starve;
+  logic                            o_lb_wr_valid;
+  logic                            i_lb_wr_ready;
+  lb_wr_t                          o_lb_wr;
+  logic                            o_lb_rd_valid;
+  logic                            i_lb_rd_ready;
+  lb_rd_t                          o_lb_rd;
+  logic                            i_lb_rdata_valid;
+  lb_rdata_t                       i_lb_rdata;
+  logic                            o_lb_free_valid;
+  line_id_t                        o_lb_free_line;
+  err_event_t                      o_err;
+  logic                            o_evt_parity;
+  logic                            o_evt_poison;
+
+  rpf_fabric_port u_dut (
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_init_done        (i_init_done),
+      .o_txreq_valid      (o_txreq_valid),
+      .o_txreq            (o_txreq),
+      .i_txreq_lcrd       (i_txreq_lcrd),
+      .o_txrsp_valid      (o_txrsp_valid),
+      .o_txrsp            (o_txrsp),
+      .i_txrsp_lcrd       (i_txrsp_lcrd),
+      .o_txdat_valid      (o_txdat_valid),
+      .o_txdat            (o_txdat),
+      .i_txdat_lcrd       (i_txdat_lcrd),
+      .i_rxsnp_valid      (i_rxsnp_valid),
+      .i_rxsnp            (i_rxsnp),
+      .o_rxsnp_lcrd       (o_rxsnp_lcrd),
+      .i_rxrsp_valid      (i_rxrsp_valid),
+      .i_rxrsp            (i_rxrsp),
+      .o_rxrsp_lcrd       (o_rxrsp_lcrd),
+      .i_rxdat_valid      (i_rxdat_valid),
+      .i_rxdat            (i_rxdat),
+      .o_rxdat_lcrd       (o_rxdat_lcrd),
+      .i_trk_txreq_valid  (i_trk_txreq_valid),
+      .o_trk_txreq_ready  (o_trk_txreq_ready),
+      .i_trk_txreq        (i_trk_txreq),
+      .o_trk_reissue_valid(o_trk_reissue_valid),
+      .o_trk_reissue_entry(o_trk_reissue_entry),
+      .i_trk_ack_valid    (i_trk_ack_valid),
+      .o_trk_ack_ready    (o_trk_ack_ready),
+      .i_trk_ack_dbid     (i_trk_ack_dbid),
+      .i_trk_wdata_valid  (i_trk_wdata_valid),
+      .o_trk_wdata_ready  (o_trk_wdata_ready),
+      .i_trk_wdata        (i_trk_wdata),
+      .o_trk_rxrsp_valid  (o_trk_rxrsp_valid),
+      .o_trk_rxrsp        (o_trk_rxrsp),
+      .o_trk_rxdat_valid  (o_trk_rxdat_valid),
+      .o_trk_rxdat        (o_trk_rxdat),
+      .o_trk_lookup_entry (o_trk_lookup_entry),
+      .i_trk_lookup_line  (i_trk_lookup_line),
+      .i_trk_lookup_ok    (i_trk_lookup_ok),
+      .o_snp_req_valid    (o_snp_req_valid),
+      .i_snp_req_ready    (i_snp_req_ready),
+      .o_snp_req          (o_snp_req),
+      .i_snp_rsp_valid    (i_snp_rsp_valid),
+      .o_snp_rsp_ready    (o_snp_rsp_ready),
+      .i_snp_rsp          (i_snp_rsp),
+      .i_snp_dat_valid    (i_snp_dat_valid),
+      .o_snp_dat_ready    (o_snp_dat_ready),
+      .i_snp_dat          (i_snp_dat),
+      .i_dir_starve       (i_dir_starve),
+      .o_lb_wr_valid      (o_lb_wr_valid),
+      .i_lb_wr_ready      (i_lb_wr_ready),
+      .o_lb_wr            (o_lb_wr),
+      .o_lb_rd_valid      (o_lb_rd_valid),
+      .i_lb_rd_ready      (i_lb_rd_ready),
+      .o_lb_rd            (o_lb_rd),
+      .i_lb_rdata_valid   (i_lb_rdata_valid),
+      .i_lb_rdata         (i_lb_rdata),
+      .o_lb_free_valid    (o_lb_free_valid),
+      .o_lb_free_line     (o_lb_free_line),
+      .o_err              (o_err),
+      .o_evt_parity       (o_evt_parity),
+      .o_evt_poison       (o_evt_poison)
+  );
+
+  // CHECK REPORTING
+  int unsigned cycle;
+  int unsigned failures;
+
+  function automatic void fail(string message);
+    $display("FAIL cycle %0d: %s", cycle, message);
+    failures++;
+    if (failures >= 20) $fatal(1, "too many failures");
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic logic [63:0] random64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  function automatic beat_data_t random_beat();
+    beat_data_t data;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) data[word*WORD_W+:WORD_W] = random64();
+    return data;
+  endfunction
+
+  // Parity written from the flit definitions: the parity bit makes the
+  // protected bits even.
+  function automatic logic even_fsnp(fsnp_t flit);
+    return ^{flit.op, flit.txn, flit.granule};
+  endfunction
+
+  function automatic logic even_frxrsp(frxrsp_t flit);
+    return ^{flit.op, flit.txn, flit.dbid, flit.pcrd_type, flit.result, flit.result_poison};
+  endfunction
+
+  function automatic logic even_fdat_hdr(fdat_t flit);
+    return ^{flit.op, flit.txn, flit.dbid, flit.state, flit.data_valid, flit.beat, flit.poison};
+  endfunction
+
+  function automatic logic [WORDS_PER_BEAT-1:0] even_words(beat_data_t data);
+    logic [WORDS_PER_BEAT-1:0] bits;
+    for (int word = 0; word < WORDS_PER_BEAT; word++) bits[word] = ^data[word*WORD_W+:WORD_W];
+    return bits;
+  endfunction
+
+  function automatic pcrd_type_e type_of_op(freq_op_e op);
+    if (op == FREQ_WRITEBACK || op == FREQ_EVICT) return PCRD_WRITE;
+    if (op == FREQ_ATOMIC) return PCRD_ATOMIC;
+    return PCRD_READ;
+  endfunction
+
+  // TRACKER MODEL
+  typedef enum int {
+    ENTRY_FREE,
+    ENTRY_QUEUED,
+    ENTRY_SENT,
+    ENTRY_HELD,
+    ENTRY_ACK,
+    ENTRY_WDATA
+  } entry_state_e;
+
+  entry_state_e entry_state[NUM_TRACKERS];
+  trk_txreq_t entry_req[NUM_TRACKERS];
+  trk_txreq_t txreq_queue[$];
+  int unsigned ack_queue[$];  // entry, or NUM_TRACKERS + dbid for a standalone CompAck
+  fab_wdata_t wdata_queue[$];
+  int unsigned wdata_wait[$];  // entries whose DBIDResp came with no data line free
+  fab_txn_t entry_dbid[NUM_TRACKERS];
+
+  function automatic bit is_read(freq_op_e op);
+    return op == FREQ_READ_SHARED || op == FREQ_READ_UNIQUE;
+  endfunction
+
+  always_comb begin
+    i_trk_lookup_line = line_id_t'(o_trk_lookup_entry);
+    i_trk_lookup_ok = 32'(o_trk_lookup_entry) != UNKNOWN_ENTRY
+        && entry_state[o_trk_lookup_entry] == ENTRY_SENT
+        && is_read(entry_req[o_trk_lookup_entry].op);
+  end
+
+  // RETRY MODEL
+  int unsigned retry_queue   [3] [$];
+  int unsigned banked        [3];
+  int unsigned last_grant    [3];
+  int unsigned expect_reissue[$];
+
+  // HOME MODEL
+  typedef struct {
+    int unsigned time_due;
+    frxrsp_t     flit;
+    int unsigned kind;      // 0 normal, 1 bad header, 2 unknown id, 3 grant
+  } rsp_item_t;
+
+  typedef struct {
+    int unsigned time_due;
+    fdat_t       flit;
+    int unsigned kind;      // 0 normal, 1 bad header, 2 unknown id, 3 bad data word
+  } dat_item_t;
+
+  rsp_item_t   rsp_plan  [$];
+  dat_item_t   dat_plan  [$];
+  trk_rxrsp_t  expect_rxrsp [$];
+  snp_req_t    expect_snp[$];
+  int unsigned snp_credits;
+  int unsigned rsp_credits;
+  int unsigned dat_credits;
+  int unsigned snp_in_port;
+  int unsigned next_snp_txn;
+  int unsigned next_dbid;
+
+  typedef struct {
+    fab_txn_t     dbid;
+    gstate_e      state;
+    beat_data_t   data[2];
+    beat_poison_t poison[2];
+    int unsigned  beats_sent;
+  } fill_t;
+
+  fill_t fill[NUM_TRACKERS];
+
+  // TX credit accounting per channel: 0 TXREQ, 1 TXRSP, 2 TXDAT
+  int unsigned lcrd_total[3];
+  int unsigned flit_total[3];
+  int unsigned lcrd_percent;
+
+  // SNOOP ENGINE MODEL
+  typedef struct {
+    int unsigned time_due;
+    snp_txrsp_t  rsp;
+  } snp_rsp_item_t;
+
+  typedef struct {
+    int unsigned time_due;
+    snp_txdat_t  dat;
+  } snp_dat_item_t;
+
+  snp_rsp_item_t snp_rsp_plan[$];
+  snp_dat_item_t snp_dat_plan[$];
+  bit snoop_responds;
+  int unsigned snp_req_ready_percent;
+
+  // LINE BUFFER MODEL
+  beat_data_t line_data[NUM_LINES][2];
+  beat_poison_t line_poison[NUM_LINES][2];
+  int unsigned pool_free[$];
+  int line_xfer[NUM_LINES];  // transfer key of a pool line in use, -1 when none
+  bit rdata_due;
+  lb_rd_t rdata_addr;
+
+  // EXPECTED TX TRAFFIC
+  freq_t expect_txreq[$];
+
+  typedef struct {
+    ftxrsp_t     flit;
+    bit          is_fwd;
+    int unsigned writes_before;
+    int unsigned fwd_seq;
+  } nondir_t;
+
+  nondir_t nondir_pool[$];
+  bit      dir_due;
+  ftxrsp_t dir_flit;
+
+  typedef struct {
+    bit          is_write;
+    fdat_t       beat_flit[2];
+    int unsigned next_beat;
+    int unsigned line;
+    bit          pool_line;
+    bit          read_line;
+    bit          free_line;
+    int unsigned reads;
+    bit          freed;
+    int unsigned write_seq;
+    int unsigned fwd_before;
+  } xfer_t;
+
+  xfer_t       xfers               [int];
+  int unsigned write_accepts;
+  int unsigned fwd_accepts;
+  bit          write_done          [int];
+  bit          fwd_seen            [int];
+  int unsigned first_open_write;
+  int unsigned first_open_fwd;
+  int unsigned snp_passed;
+  int unsigned write_passed;
+
+  // ERROR COUNTS
+  int unsigned expect_hdr_errors;
+  int unsigned expect_word_errors;
+  int unsigned expect_id_errors;
+  int unsigned expect_poison_words;
+  int unsigned seen_hdr_errors;
+  int unsigned seen_word_errors;
+  int unsigned seen_id_errors;
+  int unsigned seen_parity_events;
+  int unsigned seen_poison_events;
+
+  // Coverage of the interesting cases, printed at the end
+  int unsigned count_retry;
+  int unsigned count_grant_banked;
+  int unsigned count_banked_spent;
+  int unsigned count_reissue;
+  int unsigned count_dir_fast;
+  int unsigned count_flits         [3];
+
+  typedef enum int {
+    PHASE_RESET,
+    PHASE_INIT,
+    PHASE_TRAFFIC,
+    PHASE_DRAIN,
+    PHASE_WITHHOLD,
+    PHASE_DONE
+  } phase_e;
+
+  phase_e      phase;
+  int unsigned phase_start;
+  int unsigned step;
+  int unsigned step_start;
+  int unsigned rx_lcrd_seen[3];
+
+  function automatic int xfer_key(fdat_op_e op, fab_txn_t txn);
+    return int'(op) * 256 + int'(txn);
+  endfunction
+
+  // TX FLIT CHECKS
+  function automatic void check_txreq();
+    freq_t expected;
+    if (!o_txreq_valid) return;
+    count_flits[0]++;
+    if (^o_txreq != 1'b0) fail("TXREQ parity is not even");
+    if (expect_txreq.size() == 0) begin
+      fail("unexpected TXREQ flit");
+      return;
+    end
+    expected = expect_txreq.pop_front();
+    if (o_txreq[$bits(freq_t)-1:1] != expected[$bits(freq_t)-1:1]) begin
+      fail($sformatf("TXREQ mismatch: got %p expected %p", o_txreq, expected));
+    end
+  endfunction
+
+  function automatic void home_answers(freq_t flit);
+    int unsigned entry;
+    rsp_item_t   item;
+    entry = int'(flit.txn);
+    item.time_due = cycle + $urandom_range(20, 2);
+    item.kind = 0;
+    item.flit = '0;
+    item.flit.txn = flit.txn;
+    if (flit.allow_retry && chance(retry_percent)) begin
+      item.flit.op = FRXRSP_RETRY_ACK;
+      item.flit.pcrd_type = type_of_op(flit.op);
+      rsp_plan.push_back(item);
+      return;
+    end
+    case (flit.op)
+      FREQ_READ_SHARED, FREQ_READ_UNIQUE: begin
+        dat_item_t   beat_item;
+        int unsigned first_time;
+        fill[entry].dbid = fab_txn_t'($urandom());
+        fill[entry].state = (flit.op == FREQ_READ_UNIQUE || chance(50)) ? GS_U : GS_S;
+        fill[entry].beats_sent = 0;
+        first_time = cycle + $urandom_range(24, 3);
+        for (int beat = 0; beat < 2; beat++) begin
+          beat_item.flit = '0;
+          beat_item.flit.op = FDAT_COMP_DATA;
+          beat_item.flit.txn = flit.txn;
+          beat_item.flit.dbid = fill[entry].dbid;
+          beat_item.flit.state = fill[entry].state;
+          beat_item.flit.beat = beat[0];
+          for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+            beat_item.flit.poison[word] = chance(4);
+          end
+          beat_item.flit.data = random_beat();
+          beat_item.kind = chance(4) ? 3 : 0;
+          beat_item.time_due = first_time + $urandom_range(6, 0);
+          dat_plan.push_back(beat_item);
+        end
+        return;
+      end
+      FREQ_CLEAN_UNIQUE: item.flit.op = chance(30) ? FRXRSP_COMP_FAILED : FRXRSP_COMP;
+      FREQ_WRITEBACK: begin
+        item.flit.op   = FRXRSP_DBID_RESP;
+        item.flit.dbid = fab_txn_t'(next_dbid);
+        next_dbid++;
+      end
+      FREQ_ATOMIC: begin
+        item.flit.op = FRXRSP_COMP;
+        item.flit.result = random64();
+        item.flit.result_poison = chance(10);
+      end
+      default: item.flit.op = FRXRSP_COMP;
+    endcase
+    rsp_plan.push_back(item);
+  endfunction
+
+  function automatic void check_txrsp();
+    int found;
+    if (dir_due && !o_txrsp_valid) fail("directory answer not on TXRSP the cycle after acceptance");
+    if (!o_txrsp_valid) return;
+    count_flits[1]++;
+    if (^o_txrsp != 1'b0) fail("TXRSP parity is not even");
+    if (dir_due) begin
+      if (o_txrsp != dir_flit)
+        fail($sformatf("TXRSP %p, expected directory answer %p", o_txrsp, dir_flit));
+      return;
+    end
+    found = -1;
+    foreach (nondir_pool[index]) begin
+      if (found < 0 && nondir_pool[index].flit == o_txrsp) found = index;
+    end
+    if (found < 0) begin
+      fail($sformatf("unexpected TXRSP flit %p", o_txrsp));
+      return;
+    end
+    if (nondir_pool[found].is_fwd) begin
+      if (first_open_write < nondir_pool[found].writes_before) begin
+        fail("forwarded snoop response left before write data handed over earlier");
+      end
+      fwd_seen[int'(nondir_pool[found].fwd_seq)] = 1'b1;
+      while (fwd_seen.exists(int'(first_open_fwd))) first_open_fwd++;
+    end
+    nondir_pool.delete(found);
+  endfunction
+
+  function automatic void check_txdat();
+    int key;
+    xfer_t xfer;
+    fdat_t expected;
+    if (!o_txdat_valid) return;
+    count_flits[2]++;
+    if (even_fdat_hdr(o_txdat) != o_txdat.hdr_parity) fail("TXDAT header parity is not even");
+    if (even_words(o_txdat.data) != o_txdat.data_parity) fail("TXDAT data parity is not even");
+    key = xfer_key(o_txdat.op, o_txdat.txn);
+    if (!xfers.exists(key)) begin
+      fail($sformatf("unexpected TXDAT flit op %0d txn %0d", o_txdat.op, o_txdat.txn));
+      return;
+    end
+    xfer = xfers[key];
+    if (o_txdat.beat != xfer.next_beat[0]) fail("TXDAT beats of one transfer out of order");
+    expected = xfer.beat_flit[o_txdat.beat];
+    if (o_txdat.op != expected.op || o_txdat.txn != expected.txn || o_txdat.data != expected.data
+        || o_txdat.poison != expected.poison || o_txdat.data_valid != expected.data_valid
+        || o_txdat.beat != expected.beat
+        || (!xfer.is_write && o_txdat.state != expected.state)) begin
+      fail($sformatf(
+           "TXDAT content mismatch for op %0d txn %0d beat %0d",
+           o_txdat.op,
+           o_txdat.txn,
+           o_txdat.beat
+           ));
+    end
+    if (xfer.is_write && o_txdat.beat == 1'b0 && first_open_fwd < xfer.fwd_before) begin
+      fail("write data left before a forwarded snoop response handed over earlier");
+    end
+    xfer.next_beat++;
+    xfers[key] = xfer;
+    if (xfer.next_beat == 2) begin
+      if (xfer.is_write) begin
+        write_done[int'(xfer.write_seq)] = 1'b1;
+        while (write_done.exists(int'(first_open_write))) first_open_write++;
+      end
+      if (xfer.free_line && !xfer.freed) fail("line not freed after its last beat");
+      if (xfer.pool_line) begin
+        line_xfer[xfer.line] = -1;
+        pool_free.push_back(xfer.line);
+      end
+      xfers.delete(key);
+    end
+  endfunction
+
+  function automatic void add_xfer(bit is_write, fab_txn_t txn, gstate_e state, int unsigned line,
+                                   bit read_line, bit data_valid, bit poison_all, bit free_line,
+                                   bit pool_line);
+    xfer_t xfer;
+    int key;
+    xfer.is_write = is_write;
+    xfer.next_beat = 0;
+    xfer.line = line;
+    xfer.pool_line = pool_line;
+    xfer.read_line = read_line;
+    xfer.free_line = free_line;
+    xfer.reads = 0;
+    xfer.freed = 1'b0;
+    xfer.write_seq = write_accepts;
+    xfer.fwd_before = fwd_accepts;
+    for (int beat = 0; beat < 2; beat++) begin
+      xfer.beat_flit[beat] = '0;
+      xfer.beat_flit[beat].op = is_write ? FDAT_WRITE_DATA : FDAT_SNP_RESP_DATA;
+      xfer.beat_flit[beat].txn = txn;
+      xfer.beat_flit[beat].state = state;
+      xfer.beat_flit[beat].data_valid = data_valid;
+      xfer.beat_flit[beat].beat = beat[0];
+      if (read_line) begin
+        xfer.beat_flit[beat].data   = line_data[line][beat];
+        xfer.beat_flit[beat].poison = line_poison[line][beat];
+      end else begin
+        xfer.beat_flit[beat].poison = poison_all ? '1 : '0;
+      end
+    end
+    key = xfer_key(xfer.beat_flit[0].op, txn);
+    if (xfers.exists(key)) fail("testbench reused a live transfer id");
+    xfers[key] = xfer;
+    if (pool_line) line_xfer[line] = key;
+  endfunction
+
+  function automatic int unsigned take_pool_line();
+    int unsigned line;
+    line = pool_free.pop_front();
+    for (int beat = 0; beat < 2; beat++) begin
+      line_data[line][beat] = random_beat();
+      for (int word = 0; word < WORDS_PER_BEAT; word++) line_poison[line][beat][word] = chance(5);
+    end
+    return line;
+  endfunction
+
+  // OUTPUT CHECKS AND MODEL UPDATES FOR ONE CYCLE
+  function automatic void observe();
+    int unsigned held_rsp;
+
+    // TX credits: a flit needs a credit granted in an earlier cycle
+    held_rsp = lcrd_total[1] - flit_total[1] - 32'(o_txrsp_valid);
+    flit_total[0] += 32'(o_txreq_valid);
+    flit_total[1] += 32'(o_txrsp_valid);
+    flit_total[2] += 32'(o_txdat_valid);
+    for (int channel = 0; channel < 3; channel++) begin
+      if (flit_total[channel] > lcrd_total[channel]) begin
+        fail($sformatf("TX channel %0d sent more flits than it had credits", channel));
+      end
+    end
+
+    check_txreq();
+    check_txrsp();
+    check_txdat();
+    if (o_txreq_valid) home_answers(o_txreq);
+
+    // Directory answers own TXRSP while a credit is held
+    dir_due = 1'b0;
+    if (i_snp_rsp_valid && i_snp_rsp.from_dir && held_rsp > 0 && !o_snp_rsp_ready) begin
+      fail("directory answer refused although a TXRSP credit was held");
+    end
+    lcrd_total[0] += 32'(i_txreq_lcrd);
+    lcrd_total[1] += 32'(i_txrsp_lcrd);
+    lcrd_total[2] += 32'(i_txdat_lcrd);
+
+    // RX credits
+    if (o_rxsnp_lcrd) begin
+      snp_credits++;
+      rx_lcrd_seen[0]++;
+    end
+    if (o_rxrsp_lcrd) begin
+      rsp_credits++;
+      rx_lcrd_seen[1]++;
+    end
+    if (o_rxdat_lcrd) begin
+      dat_credits++;
+      rx_lcrd_seen[2]++;
+    end
+    if (!i_init_done && (o_rxsnp_lcrd || o_rxrsp_lcrd || o_rxdat_lcrd)) begin
+      fail("RX credit given before initialisation finished");
+    end
+    if (snp_credits + snp_in_port > RXSNP_CREDITS) fail("RXSNP credits exceed the buffer");
+    if (rsp_credits > RXRSP_CREDITS) fail("RXRSP credits exceed the buffer");
+    if (dat_credits > RXDAT_CREDITS) fail("RXDAT credits exceed the buffer");
+
+    // Snoop requests: a waiting snoop is offered in the cycle after it arrives
+    if (snp_in_port > 0 && !o_snp_req_valid) fail("snoop in the port but not offered");
+    if (o_snp_req_valid && i_snp_req_ready) begin
+      snp_req_t expected;
+      if (expect_snp.size() == 0) begin
+        fail("unexpected snoop request");
+      end else begin
+        expected = expect_snp.pop_front();
+        if (o_snp_req != expected) fail($sformatf("snoop %p, expected %p", o_snp_req, expected));
+      end
+      snp_in_port--;
+      if (snoop_responds) plan_snoop_answer(o_snp_req);
+    end
+    if (i_rxsnp_valid && even_fsnp(i_rxsnp) == i_rxsnp.parity) snp_in_port++;
+
+    // Responses to the tracker
+    if (o_trk_rxrsp_valid) begin
+      trk_rxrsp_t expected;
+      if (expect_rxrsp.size() == 0) begin
+        fail($sformatf("unexpected tracker response %p", o_trk_rxrsp));
+      end else begin
+        expected = expect_rxrsp.pop_front();
+        if (o_trk_rxrsp != expected) begin
+          fail($sformatf("tracker response %p, expected %p", o_trk_rxrsp, expected));
+        end
+        tracker_takes_rsp(o_trk_rxrsp);
+      end
+    end
+
+    if (o_trk_reissue_valid) begin
+      if (expect_reissue.size() == 0) begin
+        fail("unexpected reissue");
+      end else begin
+        int unsigned expected;
+        expected = expect_reissue.pop_front();
+        if (32'(o_trk_reissue_entry) != expected) begin
+          fail($sformatf("reissue of entry %0d, expected %0d", o_trk_reissue_entry, expected));
+        end
+        if (entry_state[o_trk_reissue_entry] != ENTRY_HELD) fail("reissue of an entry not held");
+        count_reissue++;
+        entry_req[o_trk_reissue_entry].reissue = 1'b1;
+        entry_state[o_trk_reissue_entry] = ENTRY_QUEUED;
+        txreq_queue.push_back(entry_req[o_trk_reissue_entry]);
+      end
+    end
+
+    // Line buffer write port: fill data
+    if (o_lb_wr_valid && i_lb_wr_ready) begin
+      int unsigned line;
+      line = 32'(o_lb_wr.line);
+      if (line >= NUM_USED_ENTRIES || entry_state[line] != ENTRY_SENT || !is_read(
+              entry_req[line].op
+          )) begin
+        fail($sformatf("fill write to line %0d that no read is waiting on", line));
+      end else begin
+        line_data[line][o_lb_wr.beat]   = o_lb_wr.data;
+        line_poison[line][o_lb_wr.beat] = o_lb_wr.poison;
+      end
+    end
+
+    if (o_trk_rxdat_valid) begin
+      int unsigned entry;
+      bit poisoned;
+      entry = 32'(o_trk_rxdat.entry);
+      if (entry >= NUM_USED_ENTRIES || entry_state[entry] != ENTRY_SENT
+          || fill[entry].beats_sent != 2) begin
+        fail($sformatf("fill done for entry %0d that has not received its data", entry));
+      end else begin
+        poisoned = 1'b0;
+        for (int beat = 0; beat < 2; beat++) begin
+          if (line_data[entry][beat] != fill[entry].data[beat])
+            fail("fill data differs from CompData");
+          if (line_poison[entry][beat] != fill[entry].poison[beat]) fail("fill poison differs");
+          poisoned |= fill[entry].poison[beat] != '0;
+        end
+        if (o_trk_rxdat.dbid != fill[entry].dbid || o_trk_rxdat.state != fill[entry].state
+            || o_trk_rxdat.poisoned != poisoned) begin
+          fail($sformatf("fill report %p mismatches", o_trk_rxdat));
+        end
+        entry_state[entry] = ENTRY_ACK;
+        entry_dbid[entry]  = o_trk_rxdat.dbid;
+        ack_queue.push_back(entry);
+      end
+    end
+
+    // Line buffer read and free ports: data lines
+    if (rdata_due) rdata_due = 1'b0;
+    if (o_lb_rd_valid && i_lb_rd_ready) begin
+      int key;
+      key = line_xfer[o_lb_rd.line];
+      if (key < 0 || !xfers.exists(key) || !xfers[key].read_line || xfers[key].freed) begin
+        fail($sformatf("read of line %0d that no transfer owns", o_lb_rd.line));
+      end else begin
+        xfers[key].reads++;
+      end
+      rdata_due  = 1'b1;
+      rdata_addr = o_lb_rd;
+    end
+    if (o_lb_free_valid) begin
+      int key;
+      key = line_xfer[o_lb_free_line];
+      if (key < 0 || !xfers.exists(key) || !xfers[key].free_line || xfers[key].freed) begin
+        fail($sformatf("free of line %0d not asked for", o_lb_free_line));
+      end else if (xfers[key].read_line && xfers[key].reads != 2) begin
+        fail("line freed before both beats were read");
+      end else begin
+        xfers[key].freed = 1'b1;
+      end
+    end
+
+    // Errors and events
+    if (o_err.valid) begin
+      if (o_err.unit != UNIT_FABRIC) fail("error record names another unit");
+      case (o_err.err)
+        ERR_HDR_PARITY: seen_hdr_errors++;
+        ERR_DATA_PARITY: seen_word_errors++;
+        ERR_UNKNOWN_ID: seen_id_errors++;
+        default: fail($sformatf("unexpected error type %0d", o_err.err));
+      endcase
+    end
+    seen_parity_events += 32'(o_evt_parity);
+    seen_poison_events += 32'(o_evt_poison);
+  endfunction
+
+  function automatic void plan_snoop_answer(snp_req_t snoop);
+    int unsigned kind;
+    int unsigned due;
+    due  = cycle + $urandom_range(8, 1);
+    kind = $urandom_range(3, 0);
+    if (kind >= 2 && pool_free.size() > 0) begin
+      snp_dat_item_t item;
+      item.time_due = due;
+      item.dat.txn = snoop.txn;
+      item.dat.state = chance(50) ? GS_S : GS_I;
+      item.dat.poison_all = chance(10);
+      item.dat.line = line_id_t'(take_pool_line());
+      item.dat.free_line = chance(70);
+      line_xfer[item.dat.line] = -2;
+      snp_dat_plan.push_back(item);
+    end else begin
+      snp_rsp_item_t item;
+      item.time_due = due;
+      item.rsp.txn = snoop.txn;
+      item.rsp.state = chance(50) ? GS_S : GS_I;
+      item.rsp.from_dir = kind < 2 || chance(50);
+      snp_rsp_plan.push_back(item);
+    end
+  endfunction
+
+  function automatic void tracker_takes_rsp(trk_rxrsp_t rsp);
+    int unsigned entry;
+    entry = 32'(rsp.entry);
+    if (entry_state[entry] != ENTRY_SENT) begin
+      fail($sformatf("response for entry %0d that has no request at the home", entry));
+      return;
+    end
+    case (rsp.op)
+      FRXRSP_RETRY_ACK: entry_state[entry] = ENTRY_HELD;
+      FRXRSP_DBID_RESP: begin
+        entry_state[entry] = ENTRY_WDATA;
+        entry_dbid[entry]  = rsp.dbid;
+        wdata_wait.push_back(entry);
+      end
+      default: entry_state[entry] = ENTRY_FREE;
+    endcase
+  endfunction
+
+  // INPUT HANDSHAKES OF THE CYCLE
+  function automatic void accept_inputs();
+    bit write_taken;
+    bit snp_taken;
+    int unsigned writes_at_start;
+    int unsigned fwds_at_start;
+    writes_at_start = write_accepts;
+    fwds_at_start   = fwd_accepts;
+    if (i_trk_txreq_valid && o_trk_txreq_ready) begin
+      freq_t flit;
+      pcrd_type_e pcrd;
+      int unsigned entry;
+      entry = 32'(i_trk_txreq.entry);
+      pcrd = type_of_op(i_trk_txreq.op);
+      flit = '0;
+      flit.op = i_trk_txreq.op;
+      flit.txn = fab_txn_t'(i_trk_txreq.entry);
+      flit.addr = i_trk_txreq.addr;
+      flit.aop = i_trk_txreq.aop;
+      flit.asize = i_trk_txreq.asize;
+      flit.operand = i_trk_txreq.operand;
+      flit.compare = i_trk_txreq.compare;
+      if (i_trk_txreq.reissue) begin
+        flit.allow_retry = 1'b0;
+      end else if (banked[pcrd] > 0) begin
+        banked[pcrd]--;
+        count_banked_spent++;
+        flit.allow_retry = 1'b0;
+      end else begin
+        flit.allow_retry = 1'b1;
+      end
+      expect_txreq.push_back(flit);
+      entry_state[entry] = ENTRY_SENT;
+    end
+
+    if (i_trk_ack_valid && o_trk_ack_ready) begin
+      nondir_t item;
+      int unsigned tag;
+      tag = ack_queue.pop_front();
+      item.flit = '0;
+      item.flit.op = FTXRSP_COMP_ACK;
+      item.flit.txn = i_trk_ack_dbid;
+      item.flit.state = GS_I;
+      item.flit.parity = ^{item.flit.op, item.flit.txn, item.flit.state};
+      item.is_fwd = 1'b0;
+      item.writes_before = 0;
+      item.fwd_seq = 0;
+      nondir_pool.push_back(item);
+      if (tag < NUM_TRACKERS) entry_state[tag] = ENTRY_FREE;
+    end
+
+    // TXDAT fairness: a waiting source is passed over at most once
+    write_taken = i_trk_wdata_valid && o_trk_wdata_ready;
+    snp_taken   = i_snp_dat_valid && o_snp_dat_ready;
+    if (write_taken && snp_taken) fail("two TXDAT transfers accepted in one cycle");
+    if (write_taken) write_passed = 0;
+    if (snp_taken) snp_passed = 0;
+    if (write_taken && i_snp_dat_valid) snp_passed++;
+    if (snp_taken && i_trk_wdata_valid) write_passed++;
+    if (!i_trk_wdata_valid) write_passed = 0;
+    if (!i_snp_dat_valid) snp_passed = 0;
+    if (write_passed > 1 || snp_passed > 1) fail("TXDAT arbitration passed over a source twice");
+
+    if (i_snp_rsp_valid && o_snp_rsp_ready) begin
+      ftxrsp_t flit;
+      flit = '0;
+      flit.op = FTXRSP_SNP_RESP;
+      flit.txn = i_snp_rsp.txn;
+      flit.state = i_snp_rsp.state;
+      flit.parity = ^{flit.op, flit.txn, flit.state};
+      if (i_snp_rsp.from_dir) begin
+        dir_due  = 1'b1;
+        dir_flit = flit;
+        count_dir_fast++;
+      end else begin
+        nondir_t item;
+        item.flit = flit;
+        item.is_fwd = 1'b1;
+        item.writes_before = writes_at_start;
+        item.fwd_seq = fwd_accepts;
+        nondir_pool.push_back(item);
+        fwd_accepts++;
+      end
+    end
+
+    if (i_snp_dat_valid && o_snp_dat_ready) begin
+      add_xfer(1'b0, i_snp_dat.txn, i_snp_dat.state, 32'(i_snp_dat.line), !i_snp_dat.poison_all,
+               1'b1, i_snp_dat.poison_all, i_snp_dat.free_line, 1'b1);
+    end
+
+    if (i_trk_wdata_valid && o_trk_wdata_ready) begin
+      add_xfer(1'b1, i_trk_wdata.dbid, GS_I, 32'(i_trk_wdata.line), i_trk_wdata.data_valid,
+               i_trk_wdata.data_valid, 1'b0, i_trk_wdata.free_line, 1'b1);
+      xfers[xfer_key(FDAT_WRITE_DATA, i_trk_wdata.dbid)].fwd_before = fwds_at_start;
+      write_accepts++;
+    end
+  endfunction
+
+  // NEXT-CYCLE INPUTS
+  int unsigned ack_percent = 70;
+  bit          txreq_next_valid;
+  trk_txreq_t  txreq_next;
+
+  function automatic bit new_request_blocked(pcrd_type_e pcrd);
+    return cycle < last_grant[pcrd] + 10;
+  endfunction
+
+  function automatic void drive_tracker(bit generate_new);
+    // New requests
+    if (generate_new && chance(35)) begin
+      int unsigned entry;
+      entry = $urandom_range(NUM_USED_ENTRIES - 1, 0);
+      if (entry_state[entry] == ENTRY_FREE) begin
+        trk_txreq_t req;
+        req.op = freq_op_e'($urandom_range(5, 0));
+        req.entry = trk_id_t'(entry);
+        req.addr = addr_t'(random64());
+        req.reissue = 1'b0;
+        req.aop = atomic_op_e'($urandom_range(9, 0));
+        req.asize = atomic_size_e'($urandom_range(1, 0));
+        req.operand = random64();
+        req.compare = random64();
+        entry_req[entry] = req;
+        entry_state[entry] = ENTRY_QUEUED;
+        txreq_queue.push_back(req);
+      end
+    end
+
+    // TXREQ presentation
+    if (!i_trk_txreq_valid || o_trk_txreq_ready) begin
+      int pick;
+      pick = -1;
+      foreach (txreq_queue[index]) begin
+        if (pick < 0 && (txreq_queue[index].reissue || !new_request_blocked(
+                type_of_op(txreq_queue[index].op)
+            ))) begin
+          pick = index;
+        end
+      end
+      if (pick >= 0 && chance(80)) begin
+        txreq_next_valid = 1'b1;
+        txreq_next = txreq_queue[pick];
+        txreq_queue.delete(pick);
+      end else begin
+        txreq_next_valid = 1'b0;
+      end
+      i_trk_txreq_valid <= txreq_next_valid;
+      i_trk_txreq <= txreq_next;
+    end
+
+    // CompAck
+    if (!i_trk_ack_valid || o_trk_ack_ready) begin
+      if (ack_queue.size() > 0 && chance(ack_percent)) begin
+        int unsigned tag;
+        tag = ack_queue[0];
+        i_trk_ack_valid <= 1'b1;
+        i_trk_ack_dbid  <= tag < NUM_TRACKERS ? entry_dbid[tag] : fab_txn_t'(tag - NUM_TRACKERS);
+      end else begin
+        i_trk_ack_valid <= 1'b0;
+      end
+    end
+
+    // Write data waits for a data line
+    while (wdata_wait.size() > 0 && pool_free.size() > 0) begin
+      fab_wdata_t  wdata;
+      int unsigned entry;
+      entry = wdata_wait.pop_front();
+      wdata.dbid = entry_dbid[entry];
+      wdata.line = line_id_t'(take_pool_line());
+      wdata.data_valid = chance(85);
+      wdata.free_line = chance(70);
+      line_xfer[wdata.line] = -2;
+      wdata_queue.push_back(wdata);
+      entry_state[entry] = ENTRY_FREE;
+    end
+    if (!i_trk_wdata_valid || o_trk_wdata_ready) begin
+      if (wdata_queue.size() > 0 && chance(70)) begin
+        i_trk_wdata_valid <= 1'b1;
+        i_trk_wdata <= wdata_queue.pop_front();
+      end else begin
+        i_trk_wdata_valid <= 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void drive_snoop_engine();
+    i_snp_req_ready <= chance(snp_req_ready_percent);
+    if (!i_snp_rsp_valid || o_snp_rsp_ready) begin
+      if (snp_rsp_plan.size() > 0 && snp_rsp_plan[0].time_due <= cycle) begin
+        i_snp_rsp_valid <= 1'b1;
+        i_snp_rsp <= snp_rsp_plan.pop_front().rsp;
+      end else begin
+        i_snp_rsp_valid <= 1'b0;
+      end
+    end
+    if (!i_snp_dat_valid || o_snp_dat_ready) begin
+      if (snp_dat_plan.size() > 0 && snp_dat_plan[0].time_due <= cycle) begin
+        i_snp_dat_valid <= 1'b1;
+        i_snp_dat <= snp_dat_plan.pop_front().dat;
+      end else begin
+        i_snp_dat_valid <= 1'b0;
+      end
+    end
+  endfunction
+
+  function automatic void drive_line_buffer();
+    i_lb_wr_ready <= chance(75);
+    i_lb_rd_ready <= chance(75);
+    i_lb_rdata_valid <= rdata_due;
+    if (rdata_due) begin
+      i_lb_rdata.data   <= line_data[rdata_addr.line][rdata_addr.beat];
+      i_lb_rdata.poison <= line_poison[rdata_addr.line][rdata_addr.beat];
+    end else begin
+      i_lb_rdata <= 'x;
+    end
+  endfunction
+
+  function automatic void drive_tx_credits(bit txrsp_credits);
+    int unsigned percent[3];
+    percent[0] = lcrd_percent;
+    percent[1] = txrsp_credits ? lcrd_percent : 0;
+    percent[2] = lcrd_percent;
+    i_txreq_lcrd <= (lcrd_total[0] - flit_total[0] < TX_CREDIT_MAX) && chance(percent[0]);
+    i_txrsp_lcrd <= (lcrd_total[1] - flit_total[1] < TX_CREDIT_MAX) && chance(percent[1]);
+    i_txdat_lcrd <= (lcrd_total[2] - flit_total[2] < TX_CREDIT_MAX) && chance(percent[2]);
+  endfunction
+
+  function automatic void drive_home(bit allow_snoops, bit allow_junk);
+    bit tracker_new[3];
+    for (int pcrd = 0; pcrd < 3; pcrd++) tracker_new[pcrd] = 1'b0;
+    if (txreq_next_valid && !txreq_next.reissue) tracker_new[type_of_op(txreq_next.op)] = 1'b1;
+    foreach (txreq_queue[index]) begin
+      if (!txreq_queue[index].reissue) tracker_new[type_of_op(txreq_queue[index].op)] = 1'b1;
+    end
+
+    // RXSNP
+    i_rxsnp_valid <= 1'b0;
+    if (allow_snoops && snp_credits > 0 && chance(40)) begin
+      fsnp_t flit;
+      flit.op = fsnp_op_e'($urandom_range(2, 0));
+      flit.txn = fab_txn_t'(next_snp_txn);
+      flit.granule = granule_t'(random64());
+      flit.parity = even_fsnp(flit);
+      next_snp_txn++;
+      if (allow_junk && chance(3)) begin
+        flit.parity = !flit.parity;
+        expect_hdr_errors++;
+      end else begin
+        snp_req_t req;
+        req.op = flit.op;
+        req.txn = flit.txn;
+        req.granule = flit.granule;
+        expect_snp.push_back(req);
+      end
+      snp_credits--;
+      i_rxsnp_valid <= 1'b1;
+      i_rxsnp <= flit;
+    end
+
+    // Unplanned grants bank a credit, and junk flits test the checks
+    if (allow_junk && chance(1)) begin
+      rsp_item_t item;
+      item.time_due = cycle;
+      item.flit = '0;
+      item.flit.op = FRXRSP_PCRD_GRANT;
+      item.flit.pcrd_type = pcrd_type_e'($urandom_range(2, 0));
+      item.kind = 3;
+      rsp_plan.push_back(item);
+    end
+    if (allow_junk && chance(1)) begin
+      rsp_item_t item;
+      item.time_due = cycle;
+      item.flit = '0;
+      item.flit.op = FRXRSP_COMP;
+      item.flit.txn = alias_of_waiting_read();
+      item.kind = chance(50) ? 1 : 2;
+      rsp_plan.push_back(item);
+    end
+    if (allow_junk && chance(1)) begin
+      dat_item_t item;
+      item.time_due = cycle;
+      item.flit = '0;
+      item.flit.op = FDAT_COMP_DATA;
+      item.flit.txn = chance(50) ? fab_txn_t'(UNKNOWN_ENTRY) : alias_of_waiting_read();
+      item.flit.data = random_beat();
+      item.kind = chance(50) ? 1 : 2;
+      dat_plan.push_back(item);
+    end
+
+    // RXRSP
+    i_rxrsp_valid <= 1'b0;
+    if (rsp_credits > 0 && chance(70)) begin
+      int pick;
+      pick = -1;
+      foreach (rsp_plan[index]) begin
+        if (pick < 0 && rsp_plan[index].time_due <= cycle
+            && !(rsp_plan[index].flit.op == FRXRSP_PCRD_GRANT
+                 && tracker_new[rsp_plan[index].flit.pcrd_type])) begin
+          pick = index;
+        end
+      end
+      if (pick >= 0) send_rsp(rsp_plan[pick]);
+      if (pick >= 0) rsp_plan.delete(pick);
+    end
+
+    // RXDAT
+    i_rxdat_valid <= 1'b0;
+    if (dat_credits > 0 && chance(70)) begin
+      int pick;
+      pick = -1;
+      foreach (dat_plan[index]) begin
+        if (pick < 0 && dat_plan[index].time_due <= cycle) pick = index;
+      end
+      if (pick >= 0) begin
+        send_dat(dat_plan[pick]);
+        dat_plan.delete(pick);
+      end
+    end
+  endfunction
+
+  // An id above the tracker range whose low bits name a read waiting for
+  // data, so that only the range check can refuse it.
+  function automatic fab_txn_t alias_of_waiting_read();
+    int unsigned base;
+    base = 64 * $urandom_range(3, 1);
+    for (int entry = 0; entry < NUM_USED_ENTRIES; entry++) begin
+      if (entry_state[entry] == ENTRY_SENT && is_read(entry_req[entry].op)) begin
+        return fab_txn_t'(base + entry);
+      end
+    end
+    return fab_txn_t'(base + $urandom_range(62, 0));
+  endfunction
+
+  function automatic void send_rsp(rsp_item_t item);
+    frxrsp_t flit;
+    trk_rxrsp_t expected;
+    pcrd_type_e pcrd;
+    flit = item.flit;
+    flit.parity = even_frxrsp(flit);
+    pcrd = flit.pcrd_type;
+    rsp_credits--;
+    case (item.kind)
+      1: begin
+        flit.parity = !flit.parity;
+        expect_hdr_errors++;
+      end
+      2: expect_id_errors++;
+      default: begin
+        if (flit.op == FRXRSP_PCRD_GRANT) begin
+          last_grant[pcrd] = cycle + 1;
+          if (retry_queue[pcrd].size() > 0) begin
+            expect_reissue.push_back(retry_queue[pcrd].pop_front());
+          end else begin
+            banked[pcrd]++;
+            count_grant_banked++;
+          end
+        end else begin
+          expected.op = flit.op;
+          expected.entry = trk_id_t'(flit.txn);
+          expected.dbid = flit.dbid;
+          expected.pcrd_type = flit.pcrd_type;
+          expected.result = flit.result;
+          expected.result_poison = flit.result_poison;
+          expect_rxrsp.push_back(expected);
+          if (flit.op == FRXRSP_RETRY_ACK) begin
+            rsp_item_t grant;
+            count_retry++;
+            retry_queue[pcrd].push_back(32'(flit.txn));
+            grant.time_due = cycle + $urandom_range(40, 3);
+            grant.flit = '0;
+            grant.flit.op = FRXRSP_PCRD_GRANT;
+            grant.flit.pcrd_type = pcrd;
+            grant.kind = 3;
+            rsp_plan.push_back(grant);
+          end
+        end
+      end
+    endcase
+    i_rxrsp_valid <= 1'b1;
+    i_rxrsp <= flit;
+  endfunction
+
+  function automatic void send_dat(dat_item_t item);
+    fdat_t flit;
+    int unsigned entry;
+    flit = item.flit;
+    flit.hdr_parity = even_fdat_hdr(flit);
+    flit.data_parity = even_words(flit.data);
+    dat_credits--;
+    entry = 32'(flit.txn);
+    case (item.kind)
+      1: begin
+        flit.hdr_parity = !flit.hdr_parity;
+        expect_hdr_errors++;
+      end
+      2: begin
+        expect_id_errors++;
+        for (int word = 0; word < WORDS_PER_BEAT; word++)
+        expect_poison_words += 32'(flit.poison[word]);
+      end
+      default: begin
+        beat_poison_t bad;
+        bad = '0;
+        if (item.kind == 3) begin
+          int unsigned bit_index;
+          bit_index = $urandom_range(DATA_W - 1, 0);
+          flit.data[bit_index] = !flit.data[bit_index];
+          bad[bit_index/WORD_W] = 1'b1;
+          expect_word_errors++;
+        end
+        for (int word = 0; word < WORDS_PER_BEAT; word++)
+        expect_poison_words += 32'(flit.poison[word]);
+        fill[entry].data[flit.beat]   = flit.data;
+        fill[entry].poison[flit.beat] = flit.poison | bad;
+        fill[entry].beats_sent++;
+      end
+    endcase
+    i_rxdat_valid <= 1'b1;
+    i_rxdat <= flit;
+  endfunction
+
+  // MAIN LOOP
+  function automatic void reset_models();
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) entry_state[entry] = ENTRY_FREE;
+    for (int line = 0; line < NUM_LINES; line++) line_xfer[line] = -1;
+    for (int line = POOL_FIRST; line < NUM_LINES; line++) pool_free.push_back(line);
+    for (int pcrd = 0; pcrd < 3; pcrd++) begin
+      banked[pcrd] = 0;
+      last_grant[pcrd] = 0;
+    end
+    for (int channel = 0; channel < 3; channel++) begin
+      lcrd_total[channel]   = 0;
+      flit_total[channel]   = 0;
+      rx_lcrd_seen[channel] = 0;
+      count_flits[channel]  = 0;
+    end
+  endfunction
+
+  function automatic bit quiet();
+    bit busy;
+    busy = txreq_queue.size() > 0 || ack_queue.size() > 0 || wdata_queue.size() > 0
+        || wdata_wait.size() > 0 || rsp_plan.size() > 0 || dat_plan.size() > 0
+        || expect_rxrsp.size() > 0 || expect_snp.size() > 0 || expect_txreq.size() > 0
+        || nondir_pool.size() > 0 || xfers.size() > 0 || snp_rsp_plan.size() > 0
+        || snp_dat_plan.size() > 0 || expect_reissue.size() > 0 || i_trk_txreq_valid
+        || i_trk_ack_valid || i_trk_wdata_valid || i_snp_rsp_valid || i_snp_dat_valid;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) busy |= entry_state[entry] != ENTRY_FREE;
+    return !busy;
+  endfunction
+
+  function automatic void check_rx_credits(int unsigned snp_expected, string when);
+    if (snp_credits != snp_expected) begin
+      fail($sformatf(
+           "%s: home holds %0d RXSNP credits, expected %0d", when, snp_credits, snp_expected));
+    end
+    if (rsp_credits != RXRSP_CREDITS) begin
+      fail($sformatf(
+           "%s: home holds %0d RXRSP credits, expected %0d", when, rsp_credits, RXRSP_CREDITS));
+    end
+    if (dat_credits != RXDAT_CREDITS) begin
+      fail($sformatf(
+           "%s: home holds %0d RXDAT credits, expected %0d", when, dat_credits, RXDAT_CREDITS));
+    end
+  endfunction
+
+  function automatic void enter(phase_e next);
+    phase = next;
+    $display("cycle %0d: phase %s", cycle, next.name());
+    phase_start = cycle;
+    step = 0;
+    step_start = cycle;
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", traffic_cycles)) traffic_cycles = 20000;
+    if (!$value$plusargs("retry=%d", retry_percent)) retry_percent = 25;
+    void'($urandom(seed));
+    $display("fabric port test: seed %0d, %0d traffic cycles", seed, traffic_cycles);
+    reset_models();
+    phase = PHASE_RESET;
+    cycle = 0;
+    i_init_done = 1'b0;
+    i_txreq_lcrd = 1'b0;
+    i_txrsp_lcrd = 1'b0;
+    i_txdat_lcrd = 1'b0;
+    i_rxsnp_valid = 1'b0;
+    i_rxsnp = '0;
+    i_rxrsp_valid = 1'b0;
+    i_rxrsp = '0;
+    i_rxdat_valid = 1'b0;
+    i_rxdat = '0;
+    i_trk_txreq_valid = 1'b0;
+    i_trk_txreq = '0;
+    i_trk_ack_valid = 1'b0;
+    i_trk_ack_dbid = '0;
+    i_trk_wdata_valid = 1'b0;
+    i_trk_wdata = '0;
+    i_snp_req_ready = 1'b0;
+    i_snp_rsp_valid = 1'b0;
+    i_snp_rsp = '0;
+    i_snp_dat_valid = 1'b0;
+    i_snp_dat = '0;
+    i_dir_starve = '0;
+    i_lb_wr_ready = 1'b0;
+    i_lb_rd_ready = 1'b0;
+    i_lb_rdata_valid = 1'b0;
+    i_lb_rdata = '0;
+    snoop_responds = 1'b1;
+    snp_req_ready_percent = 80;
+    lcrd_percent = 50;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: the test did not finish");
+
+    if (phase == PHASE_RESET) begin
+      if (cycle == 8) rst_n <= 1'b1;
+      if (cycle == 8) enter(PHASE_INIT);
+    end else begin
+      observe();
+      accept_inputs();
+    end
+
+    case (phase)
+      PHASE_INIT: begin
+        if (cycle == phase_start + 20) i_init_done <= 1'b1;
+        if (cycle == phase_start + 20 + SETTLE) begin
+          check_rx_credits(RXSNP_CREDITS, "after initialisation");
+          if (rx_lcrd_seen[0] != RXSNP_CREDITS) fail("wrong number of RXSNP credits after init");
+          enter(PHASE_TRAFFIC);
+        end
+        drive_line_buffer();
+      end
+      PHASE_TRAFFIC: begin
+        // Vary TX credit rate and snoop back-pressure in windows
+        if ((cycle - phase_start) % 1000 == 0) begin
+          lcrd_percent = $urandom_range(90, 10);
+          snp_req_ready_percent = $urandom_range(100, 40);
+          i_dir_starve <= chance(30) ? NUM_DIR_SLICES'(1 << $urandom_range(3, 0)) : '0;
+        end
+        drive_tracker(1'b1);
+        drive_home(1'b1, 1'b1);
+        drive_snoop_engine();
+        drive_line_buffer();
+        drive_tx_credits(1'b1);
+        if (cycle >= phase_start + traffic_cycles) enter(PHASE_DRAIN);
+      end
+      PHASE_DRAIN: begin
+        lcrd_percent = 60;
+        snp_req_ready_percent = 100;
+        i_dir_starve <= '0;
+        drive_tracker(1'b0);
+        drive_home(1'b0, 1'b0);
+        drive_snoop_engine();
+        drive_line_buffer();
+        drive_tx_credits(1'b1);
+        if (quiet()) begin
+          if (step == 0) begin
+            step = 1;
+            step_start = cycle;
+          end else if (cycle >= step_start + SETTLE) begin
+            check_rx_credits(RXSNP_CREDITS, "after drain");
+            enter(PHASE_WITHHOLD);
+          end
+        end else begin
+          step = 0;
+        end
+        if (cycle > phase_start + 20000) begin
+          fail($sformatf(
+               "traffic did not drain: txreq %0d ack %0d wdata %0d rsp %0d dat %0d",
+               expect_txreq.size(),
+               ack_queue.size(),
+               wdata_queue.size(),
+               rsp_plan.size(),
+               dat_plan.size()
+               ));
+          fail($sformatf(
+               "traffic did not drain: rxrsp %0d snp %0d nondir %0d xfers %0d",
+               expect_rxrsp.size(),
+               expect_snp.size(),
+               nondir_pool.size(),
+               xfers.size()
+               ));
+          enter(PHASE_DONE);
+        end
+      end
+      PHASE_WITHHOLD: begin
+        drive_line_buffer();
+        drive_withhold();
+      end
+      PHASE_DONE: begin
+        finish_test();
+      end
+      default: ;
+    endcase
+  end
+
+  // RXSNP CREDIT WITHHOLDING
+  // Steps: a starving directory slice takes one credit, then a forwarded
+  // response and a CompAck stuck behind an empty TXRSP credit count take one
+  // each, and everything comes back when both clear.
+  function automatic void drive_withhold();
+    int unsigned elapsed;
+    elapsed = cycle - step_start;
+    snoop_responds = 1'b0;
+    snp_req_ready_percent = 100;
+    ack_percent = 100;
+    drive_tracker(1'b0);
+    i_txreq_lcrd <= 1'b0;
+    i_txdat_lcrd <= 1'b0;
+    case (step)
+      0: begin
+        i_dir_starve <= 4'b0100;
+        i_txrsp_lcrd <= 1'b0;
+        drive_home(elapsed < 20, 1'b0);
+        if (elapsed == 20 + SETTLE) begin
+          check_rx_credits(RXSNP_CREDITS - 1, "starving slice");
+          step = 1;
+          step_start = cycle;
+        end
+      end
+      1: begin
+        // Spend the TXRSP credits the port still holds on directory answers
+        drive_home(1'b0, 1'b0);
+        i_txrsp_lcrd <= 1'b0;
+        if (lcrd_total[1] > flit_total[1] + 32'(dir_due)) begin
+          if (snp_rsp_plan.size() == 0 && !i_snp_rsp_valid) begin
+            snp_rsp_item_t item;
+            item.time_due = cycle;
+            item.rsp.txn = fab_txn_t'(next_snp_txn);
+            item.rsp.state = GS_I;
+            item.rsp.from_dir = 1'b1;
+            next_snp_txn++;
+            snp_rsp_plan.push_back(item);
+          end
+        end else if (!i_snp_rsp_valid && snp_rsp_plan.size() == 0) begin
+          // Three forwarded responses and three CompAcks: four fill the
+          // port's queue and one of each waits at its input.
+          for (int index = 0; index < 3; index++) begin
+            snp_rsp_item_t item;
+            item.time_due = cycle;
+            item.rsp.txn = fab_txn_t'(next_snp_txn);
+            item.rsp.state = GS_S;
+            item.rsp.from_dir = 1'b0;
+            next_snp_txn++;
+            snp_rsp_plan.push_back(item);
+            ack_queue.push_back(NUM_TRACKERS + 32'h50 + index);
+          end
+          step = 2;
+          step_start = cycle;
+        end
+      end
+      2: begin
+        i_txrsp_lcrd <= 1'b0;
+        // Snoops start only once all six flits wait, because credits already
+        // at the home cannot be taken back.
+        drive_home(elapsed > 16 && elapsed < 36, 1'b0);
+        if (elapsed == 36 + SETTLE) begin
+          int unsigned waiting;
+          waiting = nondir_pool.size() + 32'(i_snp_rsp_valid && !i_snp_rsp.from_dir)
+              + 32'(i_trk_ack_valid);
+          if (waiting != 6) fail($sformatf("%0d TXRSP flits wait, the step needs six", waiting));
+          check_rx_credits(RXSNP_CREDITS - 1 - waiting, "TXRSP flits waiting and a starving slice");
+          step = 3;
+          step_start = cycle;
+        end
+      end
+      3: begin
+        i_dir_starve <= '0;
+        lcrd_percent = 100;
+        drive_tx_credits(1'b1);
+        drive_home(1'b0, 1'b0);
+        if (elapsed == SETTLE) begin
+          check_rx_credits(RXSNP_CREDITS, "after the waiting flits left");
+          if (nondir_pool.size() != 0) fail("held TXRSP flits did not leave");
+          enter(PHASE_DONE);
+        end
+      end
+      default: ;
+    endcase
+    drive_snoop_engine();
+  endfunction
+
+  function automatic void finish_test();
+    if (expect_hdr_errors != seen_hdr_errors) begin
+      fail($sformatf(
+           "header parity errors: %0d reported, %0d injected", seen_hdr_errors, expect_hdr_errors));
+    end
+    if (expect_word_errors != seen_word_errors) begin
+      fail($sformatf(
+           "data parity errors: %0d reported, %0d injected", seen_word_errors, expect_word_errors));
+    end
+    if (expect_id_errors != seen_id_errors) begin
+      fail($sformatf("unknown id errors: %0d reported, %0d sent", seen_id_errors, expect_id_errors
+           ));
+    end
+    if (seen_parity_events != expect_hdr_errors + expect_word_errors)
+      fail("parity event count wrong");
+    if (seen_poison_events != expect_poison_words) begin
+      fail($sformatf(
+           "poison events %0d, poisoned words sent %0d", seen_poison_events, expect_poison_words));
+    end
+    $display("flits: TXREQ %0d TXRSP %0d TXDAT %0d", count_flits[0], count_flits[1],
+             count_flits[2]);
+    $display("retry acks %0d, reissues %0d, grants banked %0d, banked grants spent %0d",
+             count_retry, count_reissue, count_grant_banked, count_banked_spent);
+    $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned words %0d",
+             count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, seen_poison_events);
+    if (count_retry == 0 || count_reissue == 0 || count_grant_banked == 0 || count_banked_spent == 0
+        || count_dir_fast == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
+        || seen_id_errors == 0) begin
+      fail("a case the test must reach was never exercised");
+    end
+    if (failures != 0) $fatal(1, "fabric port test FAILED with %0d failures", failures);
+    $display("fabric port test PASSED");
+    $finish;
+  endfunction
+
+endmodule

@@ -1,0 +1,268 @@
+// Data channel from the home into the fill lines
+module rpf_fab_rxdat
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_fab_pkg::*;
+(
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_enable,
+    // FABRIC RXDAT
+    input  logic       i_rxdat_valid,
+    input  fdat_t      i_rxdat,
+    output logic       o_rxdat_lcrd,
+    // TRACKER
+    output trk_id_t    o_trk_lookup_entry,
+    input  line_id_t   i_trk_lookup_line,
+    input  logic       i_trk_lookup_ok,
+    output logic       o_trk_rxdat_valid,
+    output trk_rxdat_t o_trk_rxdat,
+    // LINE BUFFER
+    output logic       o_lb_wr_valid,
+    input  logic       i_lb_wr_ready,
+    output lb_wr_t     o_lb_wr,
+    // ERRORS AND EVENTS
+    output err_event_t o_hdr_err,
+    output err_event_t o_word_err,
+    output err_event_t o_id_err,
+    output logic       o_evt_poison
+);
+
+  // PARITY CHECK
+  logic         hdr_ok;
+  logic         push;
+  logic         drop;
+  beat_poison_t word_bad;
+  rxdat_entry_t entry;
+
+  assign hdr_ok = parity_fdat_hdr(i_rxdat) == i_rxdat.hdr_parity;
+  assign push = i_rxdat_valid && hdr_ok;
+  assign drop = i_rxdat_valid && !hdr_ok;
+  assign word_bad = parity_fdat_words(i_rxdat.data) ^ i_rxdat.data_parity;
+
+  always_comb begin
+    entry.txn = i_rxdat.txn;
+    entry.dbid = i_rxdat.dbid;
+    entry.state = i_rxdat.state;
+    entry.beat = i_rxdat.beat;
+    entry.poison = i_rxdat.poison | word_bad;
+    entry.data = i_rxdat.data;
+  end
+
+  // RX BUFFER
+  logic                             push_ready;
+  logic                             head_valid;
+  logic                             pop;
+  rxdat_entry_t                     head;
+  logic         [RXDAT_COUNT_W-1:0] count;
+
+  rpf_fifo #(
+      .WIDTH($bits(rxdat_entry_t)),
+      .DEPTH(RXDAT_CREDITS)
+  ) u_buffer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push),
+      .o_push_ready(push_ready),
+      .i_push_data (entry),
+      .o_pop_valid (head_valid),
+      .i_pop_ready (pop),
+      .o_pop_data  (head),
+      .o_count     (count)
+  );
+
+  rpf_fab_rx_credit #(
+      .CREDITS(RXDAT_CREDITS),
+      .COUNT_W(RXDAT_COUNT_W)
+  ) u_credit (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_enable    (i_enable),
+      .i_return    ({1'b0, pop} + {1'b0, drop}),
+      .i_withhold  ('0),
+      .i_flit_valid(i_rxdat_valid),
+      .o_lcrd      (o_rxdat_lcrd)
+  );
+
+  // LOOKUP STAGE
+  // The fill line is looked up from a register here because the tracker
+  // answers combinationally from its own state.
+  logic         look_valid_r;
+  rxdat_entry_t look_r;
+  logic         look_ok;
+  logic         look_advance;
+  logic         write_valid_r;
+  logic         write_done;
+
+  assign write_done = write_valid_r && i_lb_wr_ready;
+  assign look_advance = look_valid_r && (!write_valid_r || write_done);
+  assign pop = head_valid && (!look_valid_r || look_advance);
+  assign o_trk_lookup_entry = entry_of_txn(look_r.txn);
+  assign look_ok = i_trk_lookup_ok && txn_is_entry(look_r.txn);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      look_valid_r <= 1'b0;
+    end else if (!look_valid_r || look_advance) begin
+      look_valid_r <= head_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pop) begin
+      look_r <= head;
+    end
+  end
+
+  // WRITE STAGE
+  line_id_t     write_line_r;
+  rxdat_entry_t write_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_valid_r <= 1'b0;
+    end else if (!write_valid_r || write_done) begin
+      write_valid_r <= look_advance && look_ok;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (look_advance) begin
+      write_line_r <= i_trk_lookup_line;
+      write_r <= look_r;
+    end
+  end
+
+  always_comb begin
+    o_lb_wr.line   = write_line_r;
+    o_lb_wr.beat   = write_r.beat;
+    o_lb_wr.poison = write_r.poison;
+    o_lb_wr.data   = write_r.data;
+  end
+
+  assign o_lb_wr_valid = write_valid_r;
+
+  // BEATS RECEIVED PER ENTRY
+  // Beats of different fills may interleave, so every entry remembers
+  // whether its other beat is already in the line.
+  trk_id_t                    write_entry;
+  logic    [NUM_TRACKERS-1:0] half_r;
+  logic    [NUM_TRACKERS-1:0] half_poison_r;
+  logic                       fill_done;
+
+  assign write_entry = entry_of_txn(write_r.txn);
+  assign fill_done   = write_done && half_r[write_entry];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_r <= '0;
+      half_poison_r <= '0;
+    end else if (write_done) begin
+      half_r[write_entry] <= !half_r[write_entry];
+      half_poison_r[write_entry] <= |write_r.poison;
+    end
+  end
+
+  logic       rxdat_valid_r;
+  trk_rxdat_t rxdat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rxdat_valid_r <= 1'b0;
+    end else begin
+      rxdat_valid_r <= fill_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_done) begin
+      rxdat_r.entry <= write_entry;
+      rxdat_r.dbid <= write_r.dbid;
+      rxdat_r.state <= write_r.state;
+      rxdat_r.poisoned <= half_poison_r[write_entry] || (|write_r.poison);
+    end
+  end
+
+  assign o_trk_rxdat_valid = rxdat_valid_r;
+  assign o_trk_rxdat = rxdat_r;
+
+  // POISON EVENTS
+  // One pulse per poisoned word from the home. A beat brings up to four,
+  // so the count waits in a saturating backlog.
+  logic [POISON_BACKLOG_W-1:0] backlog_r;
+  logic [POISON_BACKLOG_W-1:0] backlog_add;
+  logic [  POISON_BACKLOG_W:0] backlog_sum;
+
+  always_comb begin
+    backlog_add = '0;
+    if (push) begin
+      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
+        backlog_add = backlog_add + POISON_BACKLOG_W'(i_rxdat.poison[word]);
+      end
+    end
+    backlog_sum = {1'b0, backlog_r} + {1'b0, backlog_add};
+    backlog_sum = backlog_sum - (POISON_BACKLOG_W + 1)'(o_evt_poison);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      backlog_r <= '0;
+    end else if (backlog_sum[POISON_BACKLOG_W]) begin
+      backlog_r <= '1;
+    end else begin
+      backlog_r <= backlog_sum[POISON_BACKLOG_W-1:0];
+    end
+  end
+
+  assign o_evt_poison = backlog_r != '0;
+
+  // ERRORS
+  always_comb begin
+    o_hdr_err  = '0;
+    o_word_err = '0;
+    o_id_err   = '0;
+    if (drop) begin
+      o_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+    end
+    if (push && (word_bad != '0)) begin
+      o_word_err = fab_error(ERR_DATA_PARITY, '0, 8'(word_bad));
+    end
+    if (look_advance && !look_ok) begin
+      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, look_r.txn);
+    end
+  end
+
+  // ASSERTIONS
+  a_buffer_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_ready);
+
+  a_comp_data_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_rxdat.op == FDAT_COMP_DATA);
+
+  a_count_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= RXDAT_CREDITS);
+
+  a_lb_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_lb_wr_valid && !i_lb_wr_ready |=> o_lb_wr_valid && $stable(
+      o_lb_wr
+  ));
+
+`ifndef SYNTHESIS
+  logic [NUM_TRACKERS-1:0] half_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      half_beat_r <= '0;
+    end else if (write_done) begin
+      half_beat_r[write_entry] <= write_r.beat;
+    end
+  end
+
+  a_beats_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_done && half_r[write_entry] |-> half_beat_r[write_entry] != write_r.beat)
+  else $error("rpf_fab_rxdat: the same CompData beat arrived twice");
+`endif
+
+endmodule

@@ -1,0 +1,257 @@
+// Link layer between the agent and the coherent fabric
+module rpf_fabric_port
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_fab_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_init_done,
+    // FABRIC TX
+    output logic                            o_txreq_valid,
+    output freq_t                           o_txreq,
+    input  logic                            i_txreq_lcrd,
+    output logic                            o_txrsp_valid,
+    output ftxrsp_t                         o_txrsp,
+    input  logic                            i_txrsp_lcrd,
+    output logic                            o_txdat_valid,
+    output fdat_t                           o_txdat,
+    input  logic                            i_txdat_lcrd,
+    // FABRIC RX
+    input  logic                            i_rxsnp_valid,
+    input  fsnp_t                           i_rxsnp,
+    output logic                            o_rxsnp_lcrd,
+    input  logic                            i_rxrsp_valid,
+    input  frxrsp_t                         i_rxrsp,
+    output logic                            o_rxrsp_lcrd,
+    input  logic                            i_rxdat_valid,
+    input  fdat_t                           i_rxdat,
+    output logic                            o_rxdat_lcrd,
+    // REQUEST TRACKER
+    input  logic                            i_trk_txreq_valid,
+    output logic                            o_trk_txreq_ready,
+    input  trk_txreq_t                      i_trk_txreq,
+    output logic                            o_trk_reissue_valid,
+    output trk_id_t                         o_trk_reissue_entry,
+    input  logic                            i_trk_ack_valid,
+    output logic                            o_trk_ack_ready,
+    input  fab_txn_t                        i_trk_ack_dbid,
+    input  logic                            i_trk_wdata_valid,
+    output logic                            o_trk_wdata_ready,
+    input  fab_wdata_t                      i_trk_wdata,
+    output logic                            o_trk_rxrsp_valid,
+    output trk_rxrsp_t                      o_trk_rxrsp,
+    output logic                            o_trk_rxdat_valid,
+    output trk_rxdat_t                      o_trk_rxdat,
+    output trk_id_t                         o_trk_lookup_entry,
+    input  line_id_t                        i_trk_lookup_line,
+    input  logic                            i_trk_lookup_ok,
+    // SNOOP ENGINE
+    output logic                            o_snp_req_valid,
+    input  logic                            i_snp_req_ready,
+    output snp_req_t                        o_snp_req,
+    input  logic                            i_snp_rsp_valid,
+    output logic                            o_snp_rsp_ready,
+    input  snp_txrsp_t                      i_snp_rsp,
+    input  logic                            i_snp_dat_valid,
+    output logic                            o_snp_dat_ready,
+    input  snp_txdat_t                      i_snp_dat,
+    // DIRECTORY SLICES
+    input  logic       [NUM_DIR_SLICES-1:0] i_dir_starve,
+    // LINE BUFFER
+    output logic                            o_lb_wr_valid,
+    input  logic                            i_lb_wr_ready,
+    output lb_wr_t                          o_lb_wr,
+    output logic                            o_lb_rd_valid,
+    input  logic                            i_lb_rd_ready,
+    output lb_rd_t                          o_lb_rd,
+    input  logic                            i_lb_rdata_valid,
+    input  lb_rdata_t                       i_lb_rdata,
+    output logic                            o_lb_free_valid,
+    output line_id_t                        o_lb_free_line,
+    // ERRORS AND EVENTS
+    output err_event_t                      o_err,
+    output logic                            o_evt_parity,
+    output logic                            o_evt_poison
+);
+
+  // LINK ENABLE
+  // No RX credit leaves before the directory slices are initialised.
+  logic enable_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+    end else if (i_init_done) begin
+      enable_r <= 1'b1;
+    end
+  end
+
+  // RXSNP CREDITS WITHHELD
+  logic [RXSNP_COUNT_W-1:0] txrsp_waiting;
+  logic [RXSNP_COUNT_W-1:0] withhold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      withhold_r <= '0;
+    end else begin
+      withhold_r <= txrsp_waiting + RXSNP_COUNT_W'(|i_dir_starve);
+    end
+  end
+
+  // RECEIVE
+  logic                             retry_valid;
+  pcrd_type_e                       retry_type;
+  trk_id_t                          retry_entry;
+  logic                             grant_valid;
+  pcrd_type_e                       grant_type;
+  err_event_t [NUM_ERR_SOURCES-1:0] err_new;
+
+  rpf_fab_rx u_rx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_enable         (enable_r),
+      .i_rxsnp_valid    (i_rxsnp_valid),
+      .i_rxsnp          (i_rxsnp),
+      .o_rxsnp_lcrd     (o_rxsnp_lcrd),
+      .i_rxrsp_valid    (i_rxrsp_valid),
+      .i_rxrsp          (i_rxrsp),
+      .o_rxrsp_lcrd     (o_rxrsp_lcrd),
+      .i_snp_withhold   (withhold_r),
+      .o_snp_req_valid  (o_snp_req_valid),
+      .i_snp_req_ready  (i_snp_req_ready),
+      .o_snp_req        (o_snp_req),
+      .o_trk_rxrsp_valid(o_trk_rxrsp_valid),
+      .o_trk_rxrsp      (o_trk_rxrsp),
+      .o_retry_valid    (retry_valid),
+      .o_retry_type     (retry_type),
+      .o_retry_entry    (retry_entry),
+      .o_grant_valid    (grant_valid),
+      .o_grant_type     (grant_type),
+      .o_snp_hdr_err    (err_new[ESRC_SNP_HDR]),
+      .o_rsp_hdr_err    (err_new[ESRC_RSP_HDR]),
+      .o_rsp_id_err     (err_new[ESRC_RSP_ID])
+  );
+
+  rpf_fab_rxdat u_rxdat (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (enable_r),
+      .i_rxdat_valid     (i_rxdat_valid),
+      .i_rxdat           (i_rxdat),
+      .o_rxdat_lcrd      (o_rxdat_lcrd),
+      .o_trk_lookup_entry(o_trk_lookup_entry),
+      .i_trk_lookup_line (i_trk_lookup_line),
+      .i_trk_lookup_ok   (i_trk_lookup_ok),
+      .o_trk_rxdat_valid (o_trk_rxdat_valid),
+      .o_trk_rxdat       (o_trk_rxdat),
+      .o_lb_wr_valid     (o_lb_wr_valid),
+      .i_lb_wr_ready     (i_lb_wr_ready),
+      .o_lb_wr           (o_lb_wr),
+      .o_hdr_err         (err_new[ESRC_DAT_HDR]),
+      .o_word_err        (err_new[ESRC_DAT_WORD]),
+      .o_id_err          (err_new[ESRC_DAT_ID]),
+      .o_evt_poison      (o_evt_poison)
+  );
+
+  // RETRY BANK
+  logic       [NUM_PCRD_TYPES-1:0] banked;
+  logic                            spend_valid;
+  pcrd_type_e                      spend_type;
+
+  rpf_retry_bank u_retry_bank (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_retry_valid  (retry_valid),
+      .i_retry_type   (retry_type),
+      .i_retry_entry  (retry_entry),
+      .i_grant_valid  (grant_valid),
+      .i_grant_type   (grant_type),
+      .i_spend_valid  (spend_valid),
+      .i_spend_type   (spend_type),
+      .o_banked       (banked),
+      .o_reissue_valid(o_trk_reissue_valid),
+      .o_reissue_entry(o_trk_reissue_entry)
+  );
+
+  // TRANSMIT
+  logic   write_accept;
+  order_t write_accept_count;
+  order_t write_sent_count;
+  order_t fwd_accept_count;
+  order_t fwd_sent_count;
+
+  rpf_fab_txreq u_txreq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_txreq_valid    (o_txreq_valid),
+      .o_txreq          (o_txreq),
+      .i_txreq_lcrd     (i_txreq_lcrd),
+      .i_trk_txreq_valid(i_trk_txreq_valid),
+      .o_trk_txreq_ready(o_trk_txreq_ready),
+      .i_trk_txreq      (i_trk_txreq),
+      .i_banked         (banked),
+      .o_spend_valid    (spend_valid),
+      .o_spend_type     (spend_type)
+  );
+
+  rpf_fab_txrsp u_txrsp (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_txrsp_valid       (o_txrsp_valid),
+      .o_txrsp             (o_txrsp),
+      .i_txrsp_lcrd        (i_txrsp_lcrd),
+      .i_snp_rsp_valid     (i_snp_rsp_valid),
+      .o_snp_rsp_ready     (o_snp_rsp_ready),
+      .i_snp_rsp           (i_snp_rsp),
+      .i_trk_ack_valid     (i_trk_ack_valid),
+      .o_trk_ack_ready     (o_trk_ack_ready),
+      .i_trk_ack_dbid      (i_trk_ack_dbid),
+      .i_write_accept      (write_accept),
+      .i_write_accept_count(write_accept_count),
+      .i_write_sent_count  (write_sent_count),
+      .o_fwd_accept_count  (fwd_accept_count),
+      .o_fwd_sent_count    (fwd_sent_count),
+      .o_waiting           (txrsp_waiting)
+  );
+
+  rpf_fab_txdat u_txdat (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .o_txdat_valid       (o_txdat_valid),
+      .o_txdat             (o_txdat),
+      .i_txdat_lcrd        (i_txdat_lcrd),
+      .i_trk_wdata_valid   (i_trk_wdata_valid),
+      .o_trk_wdata_ready   (o_trk_wdata_ready),
+      .i_trk_wdata         (i_trk_wdata),
+      .i_snp_dat_valid     (i_snp_dat_valid),
+      .o_snp_dat_ready     (o_snp_dat_ready),
+      .i_snp_dat           (i_snp_dat),
+      .o_lb_rd_valid       (o_lb_rd_valid),
+      .i_lb_rd_ready       (i_lb_rd_ready),
+      .o_lb_rd             (o_lb_rd),
+      .i_lb_rdata_valid    (i_lb_rdata_valid),
+      .i_lb_rdata          (i_lb_rdata),
+      .o_lb_free_valid     (o_lb_free_valid),
+      .o_lb_free_line      (o_lb_free_line),
+      .i_fwd_accept_count  (fwd_accept_count),
+      .i_fwd_sent_count    (fwd_sent_count),
+      .o_write_accept      (write_accept),
+      .o_write_accept_count(write_accept_count),
+      .o_write_sent_count  (write_sent_count)
+  );
+
+  // ERROR REPORTS
+  rpf_fab_err u_err (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_err       (err_new),
+      .o_err       (o_err),
+      .o_evt_parity(o_evt_parity)
+  );
+
+  // ASSERTIONS
+  a_withhold_leaves_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(withhold_r) < RXSNP_CREDITS);
+
+endmodule

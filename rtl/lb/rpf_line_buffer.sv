@@ -1,0 +1,322 @@
+// Line data buffer with poison, line allocation and two banked ports
+module rpf_line_buffer
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_lb_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // ALLOCATION AND FREE
+    output logic        [NUM_LINE_CLASSES-1:0] o_alloc_ready,
+    output line_id_t    [NUM_LINE_CLASSES-1:0] o_alloc_line,
+    input  logic        [NUM_LINE_CLASSES-1:0] i_alloc,
+    input  logic        [   LB_FREE_PORTS-1:0] i_free_valid,
+    input  line_id_t    [   LB_FREE_PORTS-1:0] i_free_line,
+    // WRITE AND READ PORTS
+    input  logic        [        LB_PORTS-1:0] i_wr_valid,
+    output logic        [        LB_PORTS-1:0] o_wr_ready,
+    input  lb_wr_t      [        LB_PORTS-1:0] i_wr,
+    input  logic        [        LB_PORTS-1:0] i_rd_valid,
+    output logic        [        LB_PORTS-1:0] o_rd_ready,
+    input  lb_rd_t      [        LB_PORTS-1:0] i_rd,
+    output logic        [        LB_PORTS-1:0] o_rdata_valid,
+    output lb_rdata_t   [        LB_PORTS-1:0] o_rdata,
+    output line_count_t                        o_free_count
+);
+
+  localparam int unsigned NUM_BANKS = BEATS_PER_GRANULE;
+  localparam int unsigned RAM_ADDR_W = $clog2(NUM_LINES);
+
+  // LINE OFFERS
+  // Every class holds one free line on offer. A class that takes its line
+  // gets the next one in the same cycle, and the picks are chained so that
+  // no two classes are offered the same line.
+  line_vec_t                        avail_r;
+  logic      [NUM_LINE_CLASSES-1:0] offer_valid_r;
+  line_id_t  [NUM_LINE_CLASSES-1:0] offer_line_r;
+  logic      [NUM_LINE_CLASSES-1:0] need;
+  line_vec_t [NUM_LINE_CLASSES-1:0] pick;
+  line_vec_t                        shared_left;
+  line_vec_t                        snoop_left;
+  line_vec_t                        recall_left;
+  line_vec_t                        freed;
+
+  assign need = ~offer_valid_r | i_alloc;
+  assign snoop_left = avail_r & SNOOP_POOL;
+  assign recall_left = avail_r & RECALL_POOL;
+
+  always_comb begin
+    shared_left = avail_r & SHARED_POOL;
+
+    pick[LCLASS_FILL] = need[LCLASS_FILL] ? lowest_one(shared_left) : '0;
+    shared_left = shared_left & ~pick[LCLASS_FILL];
+
+    pick[LCLASS_WB] = need[LCLASS_WB] ? highest_one(shared_left) : '0;
+    shared_left = shared_left & ~pick[LCLASS_WB];
+
+    if (!need[LCLASS_SNOOP]) begin
+      pick[LCLASS_SNOOP] = '0;
+    end else if (snoop_left != '0) begin
+      pick[LCLASS_SNOOP] = lowest_one(snoop_left);
+    end else begin
+      pick[LCLASS_SNOOP] = lowest_one(shared_left);
+    end
+    shared_left = shared_left & ~pick[LCLASS_SNOOP];
+
+    if (!need[LCLASS_RECALL]) begin
+      pick[LCLASS_RECALL] = '0;
+    end else if (recall_left != '0) begin
+      pick[LCLASS_RECALL] = lowest_one(recall_left);
+    end else begin
+      pick[LCLASS_RECALL] = highest_one(shared_left);
+    end
+  end
+
+  always_comb begin
+    freed = '0;
+    for (int unsigned port = 0; port < LB_FREE_PORTS; port++) begin
+      if (i_free_valid[port]) freed = freed | one_hot_of(i_free_line[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      avail_r <= '1;
+      offer_valid_r <= '0;
+    end else begin
+      avail_r <= (avail_r & ~(pick[0] | pick[1] | pick[2] | pick[3])) | freed;
+      for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
+        if (need[class_idx]) offer_valid_r[class_idx] <= pick[class_idx] != '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
+      if (need[class_idx]) offer_line_r[class_idx] <= line_of(pick[class_idx]);
+    end
+  end
+
+  assign o_alloc_ready = offer_valid_r;
+  assign o_alloc_line  = offer_line_r;
+
+  // FREE COUNT
+  line_count_t free_count_r;
+  line_count_t allocs;
+  line_count_t frees;
+
+  always_comb begin
+    allocs = '0;
+    frees  = '0;
+    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
+      allocs = allocs + line_count_t'(i_alloc[class_idx]);
+    end
+    for (int unsigned port = 0; port < LB_FREE_PORTS; port++) begin
+      frees = frees + line_count_t'(i_free_valid[port]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= line_count_t'(NUM_LINES);
+    end else begin
+      free_count_r <= free_count_r - allocs + frees;
+    end
+  end
+
+  assign o_free_count = free_count_r;
+
+  // BANKS
+  // Bank b holds beat b of every line. Each bank takes one write and one
+  // read a cycle, and when both ports want the same bank the port that lost
+  // the last such conflict wins.
+  logic [NUM_BANKS-1:0] wr_first_r;
+  logic [NUM_BANKS-1:0] rd_first_r;
+  logic [NUM_BANKS-1:0][LB_PORTS-1:0] wr_grant;
+  logic [NUM_BANKS-1:0][LB_PORTS-1:0] rd_grant;
+  logic [NUM_BANKS-1:0][DATA_W-1:0] bank_rdata;
+  beat_poison_t [NUM_BANKS-1:0] bank_rpoison_r;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
+    logic         [ LB_PORTS-1:0] wr_want;
+    logic         [ LB_PORTS-1:0] rd_want;
+    logic                         wr_port;
+    logic                         rd_port;
+    line_id_t                     wr_line;
+    line_id_t                     rd_line;
+    beat_data_t                   wr_data;
+    beat_poison_t                 wr_poison;
+    beat_poison_t [NUM_LINES-1:0] poison_r;
+
+    for (genvar port = 0; port < LB_PORTS; port++) begin : g_want
+      assign wr_want[port] = i_wr_valid[port] && (i_wr[port].beat == bank[0]);
+      assign rd_want[port] = i_rd_valid[port] && (i_rd[port].beat == bank[0]);
+    end
+
+    assign wr_port = (wr_want == 2'b11) ? wr_first_r[bank] : wr_want[1];
+    assign rd_port = (rd_want == 2'b11) ? rd_first_r[bank] : rd_want[1];
+    assign wr_grant[bank] = (wr_want != '0) ? 2'(1 << wr_port) : '0;
+    assign rd_grant[bank] = (rd_want != '0) ? 2'(1 << rd_port) : '0;
+    assign wr_line = i_wr[wr_port].line;
+    assign wr_data = i_wr[wr_port].data;
+    assign wr_poison = i_wr[wr_port].poison;
+    assign rd_line = i_rd[rd_port].line;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_first_r[bank] <= 1'b0;
+        rd_first_r[bank] <= 1'b0;
+      end else begin
+        if (wr_want == 2'b11) wr_first_r[bank] <= !wr_port;
+        if (rd_want == 2'b11) rd_first_r[bank] <= !rd_port;
+      end
+    end
+
+    rpf_ram_1r1w #(
+        .DEPTH(NUM_LINES),
+        .WIDTH(DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (wr_want != '0),
+        .i_waddr(RAM_ADDR_W'(wr_line)),
+        .i_wdata(wr_data),
+        .i_wmask('1),
+        .i_re   (rd_want != '0),
+        .i_raddr(RAM_ADDR_W'(rd_line)),
+        .o_rdata(bank_rdata[bank])
+    );
+
+    // Poison sits in flops and follows the RAM read timing.
+    always_ff @(posedge i_clk) begin
+      if (wr_want != '0) poison_r[wr_line] <= wr_poison;
+      if (rd_want != '0) bank_rpoison_r[bank] <= poison_r[rd_line];
+    end
+  end
+
+  // PORTS
+  logic [LB_PORTS-1:0] rdata_valid_r;
+  logic [LB_PORTS-1:0] rdata_bank_r;
+
+  for (genvar port = 0; port < LB_PORTS; port++) begin : g_port
+    assign o_wr_ready[port] = wr_grant[i_wr[port].beat][port];
+    assign o_rd_ready[port] = rd_grant[i_rd[port].beat][port];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        rdata_valid_r[port] <= 1'b0;
+      end else begin
+        rdata_valid_r[port] <= i_rd_valid[port] && o_rd_ready[port];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_valid[port] && o_rd_ready[port]) rdata_bank_r[port] <= i_rd[port].beat;
+    end
+
+    assign o_rdata_valid[port]  = rdata_valid_r[port];
+    assign o_rdata[port].data   = bank_rdata[rdata_bank_r[port]];
+    assign o_rdata[port].poison = bank_rpoison_r[rdata_bank_r[port]];
+  end
+
+  // ASSERTIONS
+  for (genvar port = 0; port < LB_PORTS; port++) begin : g_port_assert
+    a_wr_line_exists :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[port] |-> 32'(i_wr[port].line) < NUM_LINES);
+
+    a_rd_line_exists :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid[port] |-> 32'(i_rd[port].line) < NUM_LINES);
+
+    a_wr_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[port] && !o_wr_ready[port] |=> i_wr_valid[port] && $stable(
+        i_wr[port]
+    ));
+
+    a_rd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid[port] && !o_rd_ready[port] |=> i_rd_valid[port] && $stable(
+        i_rd[port]
+    ));
+  end
+
+  for (genvar class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin : g_class_assert
+    a_alloc_when_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_alloc[class_idx] |-> o_alloc_ready[class_idx]);
+
+    a_pick_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[class_idx]));
+  end
+
+  for (genvar port = 0; port < LB_FREE_PORTS; port++) begin : g_free_assert
+    a_free_line_exists :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_free_valid[port] |-> 32'(i_free_line[port]) < NUM_LINES);
+  end
+
+  a_reserves_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((pick[LCLASS_FILL] | pick[LCLASS_WB]) & ~SHARED_POOL) == '0
+      && (pick[LCLASS_SNOOP] & RECALL_POOL) == '0
+      && (pick[LCLASS_RECALL] & SNOOP_POOL) == '0);
+
+  a_picks_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (pick[0] & pick[1]) == '0 && (pick[0] & pick[2]) == '0 && (pick[0] & pick[3]) == '0
+      && (pick[1] & pick[2]) == '0 && (pick[1] & pick[3]) == '0 && (pick[2] & pick[3]) == '0);
+
+`ifndef SYNTHESIS
+  // Lines held by users, tracked here only to check allocation and free.
+  line_vec_t busy_r;
+  line_vec_t allocated;
+  line_vec_t offered;
+  logic      free_twice;
+
+  always_comb begin
+    allocated = '0;
+    offered   = '0;
+    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
+      if (i_alloc[class_idx]) allocated = allocated | one_hot_of(offer_line_r[class_idx]);
+      if (offer_valid_r[class_idx]) offered = offered | one_hot_of(offer_line_r[class_idx]);
+    end
+    free_twice = 1'b0;
+    for (int unsigned port = 0; port < LB_FREE_PORTS; port++) begin
+      for (int unsigned other = port + 1; other < LB_FREE_PORTS; other++) begin
+        if (i_free_valid[port] && i_free_valid[other]
+            && i_free_line[port] == i_free_line[other]) begin
+          free_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= (busy_r | allocated) & ~freed;
+    end
+  end
+
+  a_no_double_allocation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (allocated & busy_r) == '0)
+  else $error("rpf_line_buffer: a line was allocated twice");
+
+  a_no_free_of_free_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (freed & ~busy_r) == '0 && !free_twice)
+  else $error("rpf_line_buffer: a free line was freed");
+
+  a_offers_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (offered & busy_r) == '0 && (offered & avail_r) == '0 && (avail_r & busy_r) == '0);
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(free_count_r) == NUM_LINES - $countones(
+      busy_r
+  ));
+`endif
+
+endmodule
