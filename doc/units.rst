@@ -175,3 +175,64 @@ Units
    commands from P3, outcome updates and releases toward the directory
    slices, recall messages, recall-class lines, claims handed to the
    tracker, and lookup ports (``rcl_cam_t``) for the directory slices.
+
+Directory slice details
+-----------------------
+
+These rules refine the tables above and bind the units that read the
+directory's results.
+
+- A way is laid out as the state codeword in bits 71:0, tag copy 0 in
+  109:72 and tag copy 1 in 147:110. The tag codeword's data is the valid
+  bit above the tag.
+- The victim is the way with the lowest valid bit and present count. Ties
+  go down the pseudo-LRU tree. Only a completion that writes a way moves
+  the pseudo-LRU.
+- An allocation replays while its set holds a way with a corrected or
+  uncorrectable error, or when the operation just ahead corrected that set,
+  so the victim never comes from data still being repaired.
+- An uncorrectable way waits in a table of four per slice until a recall
+  slot takes it, in a cycle whose P3 allocates nothing. Until then its
+  region forwards snoops, makes writeback and Evict checks wait, and
+  replays completions.
+- When the P3 just ahead has handed a region to the recall engine, the
+  new entry's number is not yet known at P2. Checks of that region get
+  ``DRES_WAIT`` and updates, snoop outcomes included, get ``DRES_REPLAY``.
+  Every source must therefore accept a replay on any update.
+- A WriteBackFull check carries its writeback line in ``op.line``, which the
+  bypass needs. A CleanUnique that went as ReadUnique completes with
+  ``DREQ_READ_UNIQUE``.
+- A miss in a quarantined set is treated as all granules unique: snoops
+  forward, writebacks are done, CleanUnique converts, completions are done
+  without allocating.
+- A dirty recall outcome is claimed only when the recall entry still holds
+  the granule unique and unclaimed and the tracker holds no writeback claim
+  for it. A snoop outcome writes the kept state only while the directory
+  still shows the granule present.
+- The recall lookup must follow these rules after a command, and the slice
+  applies the same rules in its P2 merge:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - command
+       - effect on the granule's lookup fields
+     * - ``RCMD_GONE_CLEAN``
+       - state I, and the message flag cleared when it came from a recall
+         outcome
+     * - ``RCMD_CLAIM``
+       - claimed with the line, state I, message flag cleared
+     * - ``RCMD_CLAIM_BY_WB``
+       - state I
+     * - ``RCMD_DISCARD``
+       - message flag cleared
+     * - ``RCMD_SET_UNIQUE``
+       - state U
+     * - ``RCMD_TAKEN``
+       - claim cleared
+     * - ``RCMD_RELEASE``
+       - the whole entry cleared
+
+- Atomic checks follow the read rule for now. The interface has no way yet
+  for a slice to start a single-granule recall, which the atomic unit will
+  need.

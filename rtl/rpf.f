@@ -21,3 +21,13 @@ fab/rpf_fab_txrsp.sv
 fab/rpf_fab_txdat.sv
 fab/rpf_fab_err.sv
 fab/rpf_fabric_port.sv
+dir/rpf_dir_pkg.sv
+dir/rpf_plru.sv
+dir/rpf_dir_victim.sv
+dir/rpf_dir_arb.sv
+dir/rpf_dir_scrub.sv
+dir/rpf_dir_ue_table.sv
+dir/rpf_dir_way_dec.sv
+dir/rpf_dir_way_enc.sv
+dir/rpf_dir_decide.sv
+dir/rpf_dir_slice.sv

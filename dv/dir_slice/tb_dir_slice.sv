@@ -1,0 +1,2286 @@
+// Unit testbench of the directory slice against a transaction-level model of the directory
+module tb_dir_slice;
+
+  // The model keeps sets, ways and granule indices in plain integers, and its records carry
+  // fields that only some operations read.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+
+  localparam int unsigned NUM_SRC = 6;
+  localparam int unsigned WATCHDOG_CYCLES = 400000;
+  localparam int unsigned OP_WAIT_LIMIT = 3000;
+  localparam int unsigned UE_SLOTS = 4;
+  localparam int unsigned NUM_KINDS = 7;  // six op kinds of the sources, then scrub
+  localparam int unsigned KIND_SCRUB = 6;
+
+  // Error codeword kinds used by the injection helpers
+  localparam int unsigned CW_STATE = 0;
+  localparam int unsigned CW_TAG0 = 1;
+  localparam int unsigned CW_TAG1 = 2;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  cfg_t       cfg;
+  inj_t       inj;
+  logic       init_done;
+  logic       src_valid       [NUM_SRC];
+  logic       src_ready       [NUM_SRC];
+  dir_op_t    src_op          [NUM_SRC];
+  logic       snp_res_valid;
+  logic       trk_res_valid;
+  logic       rcl_res_valid;
+  dir_res_t   res;
+  granule_t   trk_cam_granule;
+  trk_cam_t   trk_cam;
+  region_t    rcl_cam_region;
+  gidx_t      rcl_cam_gidx;
+  rcl_cam_t   rcl_cam;
+  logic       trk_cmd_valid;
+  trk_cmd_t   trk_cmd;
+  logic       rcl_alloc_valid;
+  rcl_alloc_t rcl_alloc;
+  logic       rcl_slot_avail;
+  logic       rcl_cmd_valid;
+  rcl_cmd_t   rcl_cmd;
+  logic       starve;
+  err_event_t err;
+  logic       evt_ce;
+  logic       evt_ue;
+
+  rpf_dir_slice #(
+      .DSLICE(1)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_inj             (inj),
+      .o_init_done       (init_done),
+      .i_snp_lookup_valid(src_valid[0]),
+      .o_snp_lookup_ready(src_ready[0]),
+      .i_snp_lookup      (src_op[0]),
+      .i_snp_update_valid(src_valid[1]),
+      .o_snp_update_ready(src_ready[1]),
+      .i_snp_update      (src_op[1]),
+      .i_trk_update_valid(src_valid[2]),
+      .o_trk_update_ready(src_ready[2]),
+      .i_trk_update      (src_op[2]),
+      .i_rcl_update_valid(src_valid[3]),
+      .o_rcl_update_ready(src_ready[3]),
+      .i_rcl_update      (src_op[3]),
+      .i_trk_check_valid (src_valid[4]),
+      .o_trk_check_ready (src_ready[4]),
+      .i_trk_check       (src_op[4]),
+      .i_rcl_op_valid    (src_valid[5]),
+      .o_rcl_op_ready    (src_ready[5]),
+      .i_rcl_op          (src_op[5]),
+      .o_snp_res_valid   (snp_res_valid),
+      .o_trk_res_valid   (trk_res_valid),
+      .o_rcl_res_valid   (rcl_res_valid),
+      .o_res             (res),
+      .o_trk_cam_granule (trk_cam_granule),
+      .i_trk_cam         (trk_cam),
+      .o_rcl_cam_region  (rcl_cam_region),
+      .o_rcl_cam_gidx    (rcl_cam_gidx),
+      .i_rcl_cam         (rcl_cam),
+      .o_trk_cmd_valid   (trk_cmd_valid),
+      .o_trk_cmd         (trk_cmd),
+      .o_rcl_alloc_valid (rcl_alloc_valid),
+      .o_rcl_alloc       (rcl_alloc),
+      .i_rcl_slot_avail  (rcl_slot_avail),
+      .o_rcl_cmd_valid   (rcl_cmd_valid),
+      .o_rcl_cmd         (rcl_cmd),
+      .o_starve          (starve),
+      .o_err             (err),
+      .o_evt_ce          (evt_ce),
+      .o_evt_ue          (evt_ue)
+  );
+
+  // RANDOM NUMBERS
+  logic [63:0] rng_state;
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return (range == 0) ? 0 : int'(rng_state[62:31] % range);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  // FAILURE LOG
+  int unsigned failures;
+  int unsigned checks;
+  int unsigned cycle;
+  string       phase;
+
+  int unsigned failure_kinds[string];
+
+  function automatic void fail(string what);
+    string kind;
+    failures++;
+    kind = {phase, ": ", what.substr(0, (what.len() > 64) ? 63 : what.len() - 1)};
+    if (!failure_kinds.exists(kind)) begin
+      failure_kinds[kind] = 0;
+      $display("FAIL [%s] cycle %0d: %s", phase, cycle, what);
+    end
+    failure_kinds[kind]++;
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      fail(what);
+    end
+  endfunction
+
+  // MODEL: DIRECTORY
+  logic        [1:0] m_gs              [NUM_SETS] [NUM_WAYS] [GRANULES_PER_REGION];
+  bit                m_valid           [NUM_SETS] [NUM_WAYS];
+  tag_t              m_tag             [NUM_SETS] [NUM_WAYS];
+  logic        [6:0] m_plru            [NUM_SETS];
+  bit                m_quarantine      [NUM_SETS];
+
+  // Errors present in the RAM: 0 none, 1 single, 2 double, per codeword, seen from m_err_from
+  int unsigned       m_err             [NUM_SETS] [NUM_WAYS] [                  3];
+  int unsigned       m_err_from        [NUM_SETS] [NUM_WAYS];
+
+  // Armed injection
+  bit                m_inj_armed;
+  int unsigned       m_inj_from;
+  int unsigned       m_inj_set;
+  int unsigned       m_inj_way;
+  int unsigned       m_inj_code;
+  int unsigned       m_inj_bits;
+  int unsigned       injections_landed;
+
+  // Uncorrectable ways known to the slice
+  bit                m_ue_used         [UE_SLOTS];
+  bit                m_ue_handed       [UE_SLOTS];
+  int unsigned       m_ue_from         [UE_SLOTS];
+  int unsigned       m_ue_set          [UE_SLOTS];
+  int unsigned       m_ue_way          [UE_SLOTS];
+  region_t           m_ue_region       [UE_SLOTS];
+
+  // MODEL: TRACKER TABLE
+  typedef struct packed {
+    logic     wb_claimed;
+    trk_id_t  wb_entry;
+    line_id_t wb_line;
+    logic     up_unsent;
+    logic     up_home;
+    trk_id_t  up_entry;
+  } trk_row_t;
+
+  trk_row_t          m_trk             [ granule_t];
+
+  // MODEL: RECALL ENGINE
+  bit                m_rcl_used        [NUM_RECALL];
+  region_t           m_rcl_region      [NUM_RECALL];
+  bit                m_rcl_ue          [NUM_RECALL];
+  int unsigned       m_rcl_since       [NUM_RECALL];
+  logic        [1:0] m_rcl_gs          [NUM_RECALL] [GRANULES_PER_REGION];
+  bit                m_rcl_msg         [NUM_RECALL] [GRANULES_PER_REGION];
+  bit                m_rcl_claimed     [NUM_RECALL] [GRANULES_PER_REGION];
+  line_id_t          m_rcl_line        [NUM_RECALL] [GRANULES_PER_REGION];
+  bit                m_rcl_queued      [NUM_RECALL] [GRANULES_PER_REGION];
+  bit                m_rcl_release     [NUM_RECALL];
+  int unsigned       recalls_allocated;
+  int unsigned       ue_handoffs;
+
+  function automatic int find_recall(region_t region);
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      if (m_rcl_used[entry] && m_rcl_region[entry] == region) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_recalls();
+    int count;
+    count = 0;
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      count += m_rcl_used[entry] ? 0 : 1;
+    end
+    return count;
+  endfunction
+
+  // MODEL RESET
+  function automatic void model_reset();
+    for (int set = 0; set < NUM_SETS; set++) begin
+      m_plru[set] = '0;
+      m_quarantine[set] = 0;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        m_valid[set][way] = 0;
+        m_tag[set][way] = '0;
+        m_err_from[set][way] = 0;
+        for (int code = 0; code < 3; code++) begin
+          m_err[set][way][code] = 0;
+        end
+        for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+          m_gs[set][way][granule] = GS_I;
+        end
+      end
+    end
+    m_inj_armed = 0;
+    for (int slot = 0; slot < UE_SLOTS; slot++) begin
+      m_ue_used[slot]   = 0;
+      m_ue_handed[slot] = 0;
+    end
+    m_trk.delete();
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      m_rcl_used[entry] = 0;
+      m_rcl_release[entry] = 0;
+      for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+        m_rcl_queued[entry][granule] = 0;
+      end
+    end
+  endfunction
+
+  // PSEUDO-LRU
+  function automatic logic [6:0] plru_touch(logic [6:0] bits, int way);
+    logic [6:0] result;
+    result = bits;
+    result[0] = !way[2];
+    result[1+way[2]] = !way[1];
+    result[3+2*way[2]+way[1]] = !way[0];
+    return result;
+  endfunction
+
+  // Lowest key, ties walked down the tree
+  function automatic int choose_victim(int unsigned set);
+    int unsigned key[NUM_WAYS];
+    int unsigned best;
+    bit tied[NUM_WAYS];
+    int low;
+    int size;
+    int node;
+    best = 1000;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      key[way] = (m_valid[set][way] ? 64 : 0) + region_count(set, way);
+      if (key[way] < best) begin
+        best = key[way];
+      end
+    end
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      tied[way] = key[way] == best;
+    end
+    low  = 0;
+    size = NUM_WAYS;
+    node = 0;
+    while (size > 1) begin
+      bit lower_any;
+      bit upper_any;
+      bit go_upper;
+      lower_any = 0;
+      upper_any = 0;
+      for (int way = low; way < low + size / 2; way++) lower_any |= tied[way];
+      for (int way = low + size / 2; way < low + size; way++) upper_any |= tied[way];
+      go_upper = upper_any && (!lower_any || m_plru[set][node]);
+      node = 2 * node + (go_upper ? 2 : 1);
+      if (go_upper) low += size / 2;
+      size /= 2;
+    end
+    return low;
+  endfunction
+
+  function automatic int unsigned region_count(int unsigned set, int unsigned way);
+    int unsigned count;
+    count = 0;
+    for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+      count += (m_gs[set][way][granule] != GS_I) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  // EXPECTED OUTCOME OF ONE OPERATION
+  typedef enum int {
+    W_NONE,
+    W_STATE,
+    W_ALLOC,
+    W_CLEAR
+  } write_e;
+
+  typedef struct {
+    dir_res_t   res;
+    bit         trk_cmd_valid;
+    trk_cmd_t   trk_cmd;
+    bit         alloc_valid;
+    rcl_alloc_t alloc;
+    bit         rcl_cmd_valid;
+    rcl_cmd_t   rcl_cmd;
+    write_e     write;
+    int         target;
+    logic [1:0] new_gs;
+    bit         touch;
+    bit         ce[NUM_WAYS];
+    bit         ce_any;
+    bit         ue_insert;
+    int         ue_way;
+    bit         fatal_new;
+    int         err_way;
+    err_type_e  err_type;
+    bit         err_valid;
+    tag_t       err_tag;
+  } expect_t;
+
+  typedef struct {
+    bit          valid;
+    int unsigned src;
+    dir_op_t     op;
+    int unsigned issued;
+    expect_t     exp;
+    bit          ready;
+  } flight_t;
+
+  function automatic expect_t empty_expect();
+    expect_t e;
+    e.res = '0;
+    e.trk_cmd_valid = 0;
+    e.trk_cmd = '0;
+    e.alloc_valid = 0;
+    e.alloc = '0;
+    e.rcl_cmd_valid = 0;
+    e.rcl_cmd = '0;
+    e.write = W_NONE;
+    e.target = 0;
+    e.new_gs = '0;
+    e.touch = 0;
+    for (int way = 0; way < NUM_WAYS; way++) e.ce[way] = 0;
+    e.ce_any = 0;
+    e.ue_insert = 0;
+    e.ue_way = 0;
+    e.fatal_new = 0;
+    e.err_way = 0;
+    e.err_type = ERR_NONE;
+    e.err_valid = 0;
+    e.err_tag = '0;
+    return e;
+  endfunction
+
+  function automatic flight_t empty_flight();
+    flight_t flight;
+    flight.valid = 0;
+    flight.src = 0;
+    flight.op = '0;
+    flight.issued = 0;
+    flight.exp = empty_expect();
+    flight.ready = 0;
+    return flight;
+  endfunction
+
+  function automatic int first_set(bit vec[NUM_WAYS]);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (vec[way]) return way;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit ue_known(int unsigned set, int unsigned way);
+    for (int slot = 0; slot < UE_SLOTS; slot++) begin
+      if (m_ue_used[slot] && m_ue_set[slot] == set && m_ue_way[slot] == way) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit ue_full();
+    for (int slot = 0; slot < UE_SLOTS; slot++) begin
+      if (!m_ue_used[slot]) return 0;
+    end
+    return 1;
+  endfunction
+
+  int unsigned corrected_set;  // set whose ways the P3 op of this cycle rewrote
+  bit          corrected_now;
+
+  function automatic expect_t decide(dir_op_t op, int unsigned when, bit slot_avail);
+    expect_t e;
+    region_t region;
+    int unsigned set;
+    tag_t tag;
+    int unsigned gidx;
+    int unsigned errs[NUM_WAYS][3];
+    bit fatal[NUM_WAYS];
+    bit ue[NUM_WAYS];
+    bit hit[NUM_WAYS];
+    int hit_way;
+    bit hit_ue;
+    bit normal_hit;
+    bit quarantined;
+    bit unknown;
+    logic [1:0] dir_gs;
+    int recall;
+    bit rcl_hit;
+    logic [1:0] rcl_gs;
+    bit rcl_msg;
+    bit rcl_claimed;
+    line_id_t rcl_line;
+    bit rcl_ue;
+    bit fresh;
+    rcl_id_t rcl_entry;
+    trk_row_t trk;
+    bit upgrade;
+    bit invalidating;
+    bit any_ue;
+    bit set_dirty;
+    int victim;
+    logic [1:0] seen;
+    dir_res_e code;
+    ssnp_op_e fwd;
+    line_id_t line;
+
+    e = empty_expect();
+    region = region_of_granule(op.granule);
+    set = set_of_region(region);
+    tag = tag_of_region(region);
+    gidx = gidx_of_granule(op.granule);
+
+    // way view with the errors this op reads
+    hit_way = -1;
+    any_ue = 0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      for (int code_idx = 0; code_idx < 3; code_idx++) begin
+        errs[way][code_idx] = (m_err_from[set][way] <= when) ? m_err[set][way][code_idx] : 0;
+      end
+      fatal[way] = errs[way][CW_TAG0] == 2 && errs[way][CW_TAG1] == 2;
+      ue[way] = m_valid[set][way] && errs[way][CW_STATE] == 2 && !fatal[way];
+      e.ce[way] = !fatal[way] && !ue[way]
+          && (errs[way][CW_STATE] != 0 || errs[way][CW_TAG0] != 0 || errs[way][CW_TAG1] != 0);
+      hit[way] = m_valid[set][way] && !fatal[way] && m_tag[set][way] == tag;
+      if (hit[way]) hit_way = way;
+      any_ue |= ue[way];
+      e.ce_any |= e.ce[way];
+    end
+    quarantined = m_quarantine[set] || (first_set(fatal) >= 0);
+    hit_ue = hit_way >= 0 && ue[hit_way];
+    normal_hit = hit_way >= 0 && !hit_ue;
+    unknown = hit_ue || (quarantined && hit_way < 0);
+    dir_gs = unknown ? GS_U : (hit_way >= 0 ? m_gs[set][hit_way][gidx] : GS_I);
+
+    recall = find_recall(region);
+    rcl_hit = recall >= 0;
+    rcl_gs = rcl_hit ? m_rcl_gs[recall][gidx] : GS_I;
+    rcl_msg = rcl_hit && m_rcl_msg[recall][gidx];
+    rcl_claimed = rcl_hit && m_rcl_claimed[recall][gidx];
+    rcl_line = rcl_claimed ? m_rcl_line[recall][gidx] : '0;
+    rcl_ue = rcl_hit && m_rcl_ue[recall];
+    fresh = rcl_hit && m_rcl_since[recall] == when;
+    rcl_entry = rcl_hit ? rcl_id_t'(recall) : '0;
+    if (fresh) rcl_entry = '0;
+
+    trk = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
+    upgrade = trk.up_unsent || trk.up_home;
+    invalidating = op.snp_op == FSNP_UNIQUE || op.snp_op == FSNP_CLEAN_INVALID;
+    set_dirty = e.ce_any || any_ue || (corrected_now && corrected_set == set);
+    victim = choose_victim(set);
+
+    code = DRES_DONE;
+    fwd = SSNP_SHARED;
+    line = '0;
+    e.write = W_NONE;
+    e.target = hit_way;
+
+    case (op.opc)
+      DOP_SNP_LOOKUP: begin
+        if (trk.wb_claimed) begin
+          code = DRES_TAKE_DATA;
+          line = trk.wb_line;
+          e.trk_cmd_valid = 1;
+          e.trk_cmd = '{cmd: TCMD_WB_TAKEN, entry: trk.wb_entry};
+        end else if (rcl_claimed) begin
+          code = DRES_TAKE_DATA;
+          line = rcl_line;
+          e.rcl_cmd_valid = 1;
+          e.rcl_cmd = '{cmd: RCMD_TAKEN, entry: rcl_entry, granule: op.granule};
+        end else if (rcl_hit && (rcl_ue ? rcl_msg : rcl_gs != GS_I)) begin
+          code = DRES_WAIT;
+        end else if (unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
+          code = DRES_FORWARD;
+          fwd = (op.snp_op == FSNP_UNIQUE) ? SSNP_UNIQUE
+              : (op.snp_op == FSNP_CLEAN_INVALID) ? SSNP_CLEAN_INVALID : SSNP_SHARED;
+          if (invalidating && upgrade) begin
+            e.trk_cmd_valid = 1;
+            e.trk_cmd = '{cmd: TCMD_MARK_LOST, entry: trk.up_entry};
+          end
+        end else begin
+          code = DRES_ANSWER_DIR;
+        end
+      end
+
+      DOP_SNP_OUTCOME: begin
+        if (rcl_hit && op.state == GS_I && rcl_gs != GS_I && !rcl_claimed) begin
+          if (fresh) begin
+            code = DRES_REPLAY;
+          end else begin
+            e.rcl_cmd_valid = 1;
+            e.rcl_cmd = '{cmd: RCMD_GONE_CLEAN, entry: rcl_entry, granule: op.granule};
+          end
+        end
+        if (code == DRES_DONE && normal_hit && dir_gs != GS_I) begin
+          e.write  = W_STATE;
+          e.new_gs = op.state;
+        end
+      end
+
+      DOP_CHECK: begin
+        case (op.req)
+          DREQ_CLEAN_UNIQUE: begin
+            if ((rcl_hit && rcl_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
+              code = DRES_CONVERT;
+            end
+          end
+          DREQ_WRITEBACK: begin
+            if (rcl_hit && rcl_gs == GS_U && !rcl_claimed) begin
+              if (fresh) begin
+                code = DRES_WAIT;
+              end else begin
+                e.rcl_cmd_valid = 1;
+                e.rcl_cmd = '{cmd: RCMD_CLAIM_BY_WB, entry: rcl_entry, granule: op.granule};
+              end
+            end else if (normal_hit && dir_gs == GS_U) begin
+              e.write  = W_STATE;
+              e.new_gs = GS_I;
+            end else if (hit_ue && !rcl_hit) begin
+              code = DRES_WAIT;
+            end else if (!(quarantined && hit_way < 0)) begin
+              code = DRES_WB_TAKEN;
+            end
+          end
+          DREQ_EVICT: begin
+            code = DRES_EVICT_DONE;
+            if (normal_hit && dir_gs != GS_I) begin
+              e.write  = W_STATE;
+              e.new_gs = GS_I;
+            end else if (rcl_hit && rcl_gs != GS_I && !rcl_claimed) begin
+              if (fresh) begin
+                code = DRES_WAIT;
+              end else begin
+                e.rcl_cmd_valid = 1;
+                e.rcl_cmd = '{cmd: RCMD_GONE_CLEAN, entry: rcl_entry, granule: op.granule};
+              end
+            end else if (hit_ue && !rcl_hit) begin
+              code = DRES_WAIT;
+            end
+          end
+          default: begin
+            if (rcl_claimed) code = DRES_WAIT;
+          end
+        endcase
+      end
+
+      DOP_COMPLETE: begin
+        if (op.req == DREQ_READ_SHARED || op.req == DREQ_READ_UNIQUE
+            || op.req == DREQ_CLEAN_UNIQUE) begin
+          if (rcl_hit) begin
+            if (op.req != DREQ_CLEAN_UNIQUE || fresh) begin
+              code = DRES_REPLAY;
+            end else begin
+              e.rcl_cmd_valid = 1;
+              e.rcl_cmd = '{cmd: RCMD_SET_UNIQUE, entry: rcl_entry, granule: op.granule};
+            end
+          end else if (hit_ue) begin
+            code = DRES_REPLAY;
+          end else if (normal_hit) begin
+            e.write  = W_STATE;
+            e.new_gs = op.state;
+            e.touch  = 1;
+          end else if (quarantined) begin
+            code = DRES_DONE;
+          end else if (set_dirty || (m_valid[set][victim] && !slot_avail)) begin
+            code = DRES_REPLAY;
+          end else begin
+            e.write  = W_ALLOC;
+            e.target = victim;
+            e.new_gs = op.state;
+            e.touch  = 1;
+            if (m_valid[set][victim]) begin
+              e.alloc_valid = 1;
+              e.alloc.region = region_join_tb(m_tag[set][victim], set);
+              e.alloc.way = way_t'(victim);
+              e.alloc.ue = 0;
+              for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+                e.alloc.gstates[2*granule+:2] = m_gs[set][victim][granule];
+              end
+            end
+          end
+        end
+      end
+
+      DOP_RCL_OUTCOME: begin
+        e.rcl_cmd_valid   = 1;
+        e.rcl_cmd.entry   = op.tag[RCL_ID_W-1:0];
+        e.rcl_cmd.granule = op.granule;
+        if (!op.dirty) begin
+          e.rcl_cmd.cmd = RCMD_GONE_CLEAN;
+        end else if (rcl_gs == GS_U && !rcl_claimed && !trk.wb_claimed) begin
+          e.rcl_cmd.cmd = RCMD_CLAIM;
+        end else begin
+          e.rcl_cmd.cmd = RCMD_DISCARD;
+        end
+        line = op.line;
+      end
+
+      DOP_RCL_RELEASE: begin
+        e.rcl_cmd_valid = 1;
+        e.rcl_cmd = '{cmd: RCMD_RELEASE, entry: op.tag[RCL_ID_W-1:0], granule: op.granule};
+        if (hit_ue) begin
+          e.write = W_CLEAR;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    seen = (hit_way >= 0 || unknown) ? dir_gs : (rcl_hit ? rcl_gs : GS_I);
+    if (seen == 2'b11) seen = GS_U;
+    e.res = '{
+        opc: op.opc,
+        tag: op.tag,
+        res: code,
+        state: gstate_e'(seen),
+        fwd_op: fwd,
+        line: line,
+        ue: hit_ue || rcl_ue
+    };
+
+    // errors reported at P3
+    e.fatal_new = (first_set(fatal) >= 0) && !m_quarantine[set];
+    e.ue_insert = 0;
+    if (!ue_full()) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (!e.ue_insert && ue[way] && !ue_known(
+                set, way
+            ) && !(e.write == W_CLEAR && way == hit_way)) begin
+          e.ue_insert = 1;
+          e.ue_way = way;
+        end
+      end
+    end
+    e.err_valid = 1;
+    if (e.fatal_new) begin
+      e.err_type = ERR_DIR_FATAL;
+      e.err_way  = first_set(fatal);
+      e.err_tag  = '0;
+    end else if (e.ue_insert) begin
+      e.err_type = ERR_DIR_UE;
+      e.err_way  = e.ue_way;
+      e.err_tag  = m_tag[set][e.ue_way];
+    end else if (e.ce_any) begin
+      e.err_type = ERR_DIR_CE;
+      e.err_way  = first_set(e.ce);
+      e.err_tag  = m_tag[set][e.err_way];
+    end else begin
+      e.err_valid = 0;
+    end
+    return e;
+  endfunction
+
+  function automatic region_t region_join_tb(tag_t tag, int unsigned set);
+    return {tag, set_t'(set)};
+  endfunction
+
+  // APPLY AN OUTCOME AT THE END OF P3
+  function automatic void apply(dir_op_t op, expect_t e, int unsigned now, rcl_id_t alloc_id);
+    region_t region;
+    int unsigned set;
+    int unsigned gidx;
+    bit written[NUM_WAYS];
+    region = region_of_granule(op.granule);
+    set = set_of_region(region);
+    gidx = gidx_of_granule(op.granule);
+
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      written[way] = e.ce[way];
+    end
+
+    // directory row
+    case (e.write)
+      W_STATE: begin
+        m_gs[set][e.target][gidx] = e.new_gs;
+        if (region_count(set, e.target) == 0) begin
+          m_valid[set][e.target] = 0;
+        end
+        written[e.target] = 1;
+      end
+      W_ALLOC: begin
+        m_valid[set][e.target] = 1;
+        m_tag[set][e.target]   = tag_of_region(region);
+        for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+          m_gs[set][e.target][granule] = GS_I;
+        end
+        m_gs[set][e.target][gidx] = e.new_gs;
+        written[e.target] = 1;
+      end
+      W_CLEAR: begin
+        m_valid[set][e.target] = 0;
+        for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+          m_gs[set][e.target][granule] = GS_I;
+        end
+        written[e.target] = 1;
+        for (int slot = 0; slot < UE_SLOTS; slot++) begin
+          if (m_ue_used[slot] && m_ue_set[slot] == set && m_ue_way[slot] == e.target) begin
+            m_ue_used[slot] = 0;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (e.touch) begin
+      m_plru[set] = plru_touch(m_plru[set], e.target);
+    end
+    rewrite_ways(set, written, now);
+
+    // error bookkeeping
+    if (e.fatal_new) begin
+      m_quarantine[set] = 1;
+    end
+    if (e.ue_insert) begin
+      ue_insert(set, e.ue_way, region_join_tb(m_tag[set][e.ue_way], set), now);
+    end
+    corrected_now = e.ce_any;
+    corrected_set = set;
+
+    // tracker table
+    if (op.opc == DOP_CHECK && e.res.res == DRES_DONE && op.req == DREQ_WRITEBACK) begin
+      trk_row_t row;
+      row = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
+      row.wb_claimed = 1;
+      row.wb_entry = op.tag[TRK_ID_W-1:0];
+      row.wb_line = op.line;
+      m_trk[op.granule] = row;
+    end
+    if (op.opc == DOP_CHECK && e.res.res == DRES_DONE && op.req == DREQ_CLEAN_UNIQUE) begin
+      trk_row_t row;
+      row = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
+      row.up_unsent = 1;
+      row.up_home = 0;
+      row.up_entry = op.tag[TRK_ID_W-1:0];
+      m_trk[op.granule] = row;
+    end
+    if (m_trk.exists(op.granule)) begin
+      if (op.opc == DOP_COMPLETE && op.req == DREQ_CLEAN_UNIQUE && e.res.res == DRES_DONE) begin
+        m_trk[op.granule].up_unsent = 0;
+        m_trk[op.granule].up_home   = 0;
+      end
+      if (e.trk_cmd_valid && e.trk_cmd.cmd == TCMD_WB_TAKEN) begin
+        m_trk[op.granule].wb_claimed = 0;
+      end
+      if (e.trk_cmd_valid && e.trk_cmd.cmd == TCMD_MARK_LOST) begin
+        m_trk[op.granule].up_unsent = 0;
+        m_trk[op.granule].up_home   = 0;
+      end
+    end
+
+    // recall engine
+    if (e.alloc_valid) begin
+      recall_alloc(alloc_id, e.alloc, now);
+    end
+    if (e.rcl_cmd_valid) begin
+      recall_command(e.rcl_cmd, op, now);
+    end
+  endfunction
+
+  // Ways rewritten clean lose their errors, and the armed injection lands on one of them.
+  function automatic void rewrite_ways(int unsigned set, bit written[NUM_WAYS], int unsigned now);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (written[way]) begin
+        for (int code = 0; code < 3; code++) begin
+          m_err[set][way][code] = 0;
+        end
+        if (m_inj_armed && now >= m_inj_from && m_inj_set == set && m_inj_way == way) begin
+          m_err[set][way][m_inj_code] = m_inj_bits;
+          m_err_from[set][way] = now + 1;
+          m_inj_armed = 0;
+          injections_landed++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void ue_insert(int unsigned set, int unsigned way, region_t region,
+                                    int unsigned now);
+    for (int slot = 0; slot < UE_SLOTS; slot++) begin
+      if (!m_ue_used[slot]) begin
+        m_ue_used[slot] = 1;
+        m_ue_handed[slot] = 0;
+        m_ue_from[slot] = now + 1;
+        m_ue_set[slot] = set;
+        m_ue_way[slot] = way;
+        m_ue_region[slot] = region;
+        return;
+      end
+    end
+    fail("model UE table overflow");
+  endfunction
+
+  function automatic void recall_alloc(rcl_id_t id, rcl_alloc_t alloc, int unsigned now);
+    if (m_rcl_used[id]) begin
+      fail("recall id already in use");
+    end
+    m_rcl_used[id] = 1;
+    m_rcl_region[id] = alloc.region;
+    m_rcl_ue[id] = alloc.ue;
+    m_rcl_since[id] = now;
+    m_rcl_release[id] = 0;
+    for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+      m_rcl_gs[id][granule] = alloc.gstates[2*granule+:2];
+      m_rcl_msg[id][granule] = 0;
+      m_rcl_claimed[id][granule] = 0;
+      m_rcl_line[id][granule] = '0;
+      m_rcl_queued[id][granule] = 0;
+    end
+    recalls_allocated++;
+  endfunction
+
+  function automatic void recall_command(rcl_cmd_t command, dir_op_t op, int unsigned now);
+    int entry;
+    int unsigned gidx;
+    entry = find_recall(region_of_granule(command.granule));
+    gidx  = gidx_of_granule(command.granule);
+    if (op.opc == DOP_RCL_OUTCOME && command.cmd != RCMD_RELEASE) begin
+      if (op.tag[RCL_ID_W-1:0] < NUM_RECALL) begin
+        m_rcl_queued[op.tag[RCL_ID_W-1:0]][gidx] = 0;
+      end
+    end
+    if (entry < 0) begin
+      return;
+    end
+    case (command.cmd)
+      RCMD_GONE_CLEAN: begin
+        m_rcl_gs[entry][gidx] = GS_I;
+        if (op.opc == DOP_RCL_OUTCOME) m_rcl_msg[entry][gidx] = 0;
+      end
+      RCMD_CLAIM: begin
+        m_rcl_gs[entry][gidx] = GS_I;
+        m_rcl_claimed[entry][gidx] = 1;
+        m_rcl_line[entry][gidx] = op.line;
+        m_rcl_msg[entry][gidx] = 0;
+      end
+      RCMD_CLAIM_BY_WB: m_rcl_gs[entry][gidx] = GS_I;
+      RCMD_DISCARD: m_rcl_msg[entry][gidx] = 0;
+      RCMD_SET_UNIQUE: m_rcl_gs[entry][gidx] = GS_U;
+      RCMD_TAKEN: m_rcl_claimed[entry][gidx] = 0;
+      RCMD_RELEASE: begin
+        m_rcl_used[entry] = 0;
+        m_rcl_release[entry] = 0;
+      end
+      default: begin
+      end
+    endcase
+  endfunction
+
+  // SOURCES
+  dir_op_t     queue_op                                                [NUM_SRC] [$];
+  int unsigned queue_from                                              [NUM_SRC] [$];
+  bit          presenting                                              [NUM_SRC];
+  int unsigned wait_cycles                                             [NUM_SRC];
+  bit          hold_snoops;  // the fabric port withholds snoop lookups
+  bit          retry_waits;  // sources reissue after WAIT and REPLAY
+  int unsigned ops_done;
+
+  function automatic int unsigned source_of(dir_opc_e opc);
+    case (opc)
+      DOP_SNP_LOOKUP: return 0;
+      DOP_SNP_OUTCOME: return 1;
+      DOP_COMPLETE: return 2;
+      DOP_RCL_OUTCOME: return 3;
+      DOP_CHECK: return 4;
+      default: return 5;
+    endcase
+  endfunction
+
+  function automatic void push(dir_op_t op, int unsigned delay);
+    int unsigned src;
+    src = source_of(op.opc);
+    queue_op[src].push_back(op);
+    queue_from[src].push_back(cycle + delay);
+  endfunction
+
+  function automatic int unsigned queued();
+    int unsigned count;
+    count = 0;
+    for (int src = 0; src < NUM_SRC; src++) count += queue_op[src].size();
+    return count;
+  endfunction
+
+  // PIPELINE MIRROR
+  flight_t p1;
+  flight_t p2;
+  flight_t p3;
+  flight_t accepted;
+  bit      slot_next;
+  bit      slot_block;
+  bit      slot_always;
+
+  // Pair coverage by distance 1 to 3 in one set
+  bit      pair_seen   [NUM_KINDS][NUM_KINDS][3];
+
+  function automatic int kind_of(dir_opc_e opc);
+    case (opc)
+      DOP_SNP_LOOKUP: return 0;
+      DOP_SNP_OUTCOME: return 1;
+      DOP_CHECK: return 2;
+      DOP_COMPLETE: return 3;
+      DOP_RCL_OUTCOME: return 4;
+      DOP_RCL_RELEASE: return 5;
+      default: return KIND_SCRUB;
+    endcase
+  endfunction
+
+  function automatic bit granule_busy(granule_t granule);
+    return (p1.valid && p1.op.granule == granule) || (p2.valid && p2.op.granule == granule)
+        || (p3.valid && p3.op.granule == granule)
+        || (accepted.valid && accepted.op.granule == granule);
+  endfunction
+
+  // RANDOM TRAFFIC
+  int unsigned pool_sets;
+  int unsigned pool_tags;
+  int unsigned pool_granules;
+  int unsigned traffic_rate;
+  int unsigned inject_rate;
+  int unsigned ue_inject_rate;
+
+  function automatic granule_t pool_granule();
+    region_t region;
+    region = {tag_t'(rnd(pool_tags) * 3 + 1), set_t'(7 + 40 * rnd(pool_sets))};
+    return granule_join(region, gidx_t'(rnd(pool_granules) * 5));
+  endfunction
+
+  function automatic dir_op_t random_op();
+    dir_op_t op;
+    int unsigned pick;
+    op = '0;
+    op.granule = pool_granule();
+    op.tag = 8'(rnd(64));
+    op.line = line_id_t'(rnd(96));
+    pick = rnd(100);
+    if (pick < 22) begin
+      op.opc = DOP_SNP_LOOKUP;
+      op.snp_op = fsnp_op_e'(rnd(3));
+      op.tag = 8'(rnd(32));
+    end else if (pick < 36) begin
+      op.opc   = DOP_SNP_OUTCOME;
+      op.state = chance(50) ? GS_I : GS_S;
+    end else if (pick < 66) begin
+      op.opc = DOP_CHECK;
+      op.req = dir_req_e'(rnd(7));
+    end else begin
+      op.opc = DOP_COMPLETE;
+      pick = rnd(100);
+      op.req = (pick < 40) ? DREQ_READ_SHARED : (pick < 75) ? DREQ_READ_UNIQUE
+             : (pick < 95) ? DREQ_CLEAN_UNIQUE : DREQ_ATOMIC_ACQ;
+      op.state = (op.req == DREQ_READ_SHARED && chance(60)) ? GS_S : GS_U;
+    end
+    return op;
+  endfunction
+
+  // The recall engine model sends messages and reports answers and releases.
+  function automatic void recall_engine_step();
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      bit busy;
+      if (!m_rcl_used[entry]) continue;
+      busy = 0;
+      for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+        granule_t name;
+        name = granule_join(m_rcl_region[entry], gidx_t'(granule));
+        if (m_rcl_gs[entry][granule] != GS_I && !m_rcl_msg[entry][granule] && !granule_busy(
+                name
+            ) && chance(
+                30
+            )) begin
+          m_rcl_msg[entry][granule] = 1;
+        end
+        if (m_rcl_msg[entry][granule] && !m_rcl_queued[entry][granule] && chance(40)) begin
+          dir_op_t op;
+          op = '0;
+          op.opc = DOP_RCL_OUTCOME;
+          op.granule = name;
+          op.tag = 8'(entry);
+          op.state = GS_I;
+          op.dirty = (m_rcl_gs[entry][granule] == GS_U) && chance(50);
+          op.line = line_id_t'(rnd(96));
+          m_rcl_queued[entry][granule] = 1;
+          push(op, rnd(3));
+        end
+        busy |= m_rcl_gs[entry][granule] != GS_I || m_rcl_msg[entry][granule]
+            || m_rcl_queued[entry][granule];
+      end
+      if (!busy && !m_rcl_release[entry] && chance(50)) begin
+        dir_op_t op;
+        op = '0;
+        op.opc = DOP_RCL_RELEASE;
+        op.granule = granule_join(m_rcl_region[entry], '0);
+        op.tag = 8'(entry);
+        m_rcl_release[entry] = 1;
+        push(op, rnd(3));
+      end
+    end
+  endfunction
+
+  // Tracker events that are not decided at P3
+  function automatic void tracker_step();
+    foreach (m_trk[granule]) begin
+      if (granule_busy(granule)) continue;
+      if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;
+      if (m_trk[granule].up_unsent && chance(10)) begin
+        m_trk[granule].up_unsent = 0;
+        m_trk[granule].up_home   = 1;
+      end else if (m_trk[granule].up_home && chance(4)) begin
+        m_trk[granule].up_home = 0;
+      end
+    end
+  endfunction
+
+  // INJECTION
+  inj_t inj_next;
+
+  function automatic void arm_injection(int unsigned set, int unsigned way, int unsigned code,
+                                        int unsigned bits);
+    inj_t request;
+    int unsigned width;
+    int unsigned first;
+    int unsigned second;
+    width = (code == CW_STATE) ? 72 : 38;
+    first = rnd(width);
+    second = (first + 1 + rnd(width - 1)) % width;
+    request = '0;
+    request.valid = 1;
+    request.dslice = 2'd1;
+    request.set = set_t'(set);
+    request.way = way_t'(way);
+    request.tag_copy = code != CW_STATE;
+    request.second_copy = code == CW_TAG1;
+    request.mask = 72'(1) << first;
+    if (bits == 2) request.mask |= 72'(1) << second;
+    inj_next = request;
+    m_inj_armed = 1;
+    m_inj_from = cycle + 2;
+    m_inj_set = set;
+    m_inj_way = way;
+    m_inj_code = code;
+    m_inj_bits = bits;
+  endfunction
+
+  // RAM BACKDOOR
+  localparam int unsigned MACROS = (148 * NUM_WAYS + 63) / 64;
+
+  bit                          poke_now;
+  int unsigned                 poke_set;
+  logic        [MACROS*64-1:0] poke_row;
+
+  for (genvar column = 0; column < MACROS; column++) begin : g_poke
+    always @(negedge clk) begin
+      if (poke_now) begin
+        dut.u_ram.g_macro.g_column[column].u_macro.words[poke_set] ^= poke_row[column*64+:64];
+      end
+    end
+  end
+
+  // Flips bits of one codeword in the RAM. The pipeline must be empty.
+  task automatic poke(int unsigned set, int unsigned way, int unsigned code, int unsigned bits);
+    int unsigned width;
+    int unsigned base;
+    int unsigned first;
+    int unsigned second;
+    width = (code == CW_STATE) ? 72 : 38;
+    base = way * 148 + ((code == CW_STATE) ? 0 : (code == CW_TAG0) ? 72 : 110);
+    first = rnd(width);
+    second = (first + 1 + rnd(width - 1)) % width;
+    poke_row = '0;
+    poke_row[base+first] = 1'b1;
+    if (bits == 2) poke_row[base+second] = 1'b1;
+    poke_set = set;
+    poke_now = 1;
+    m_err[set][way][code] = bits;
+    m_err_from[set][way] = cycle + 3;
+    step();
+    poke_now = 0;
+    run(3);
+  endtask
+
+  // CYCLE LOOP
+  bit          running;
+  bit          in_reset;
+  int unsigned error_reports;
+  int unsigned ce_events;
+  int unsigned ue_events;
+
+  task automatic drive_inputs();
+    // table lookups answer the query of the op now in P2
+    begin
+      trk_row_t row;
+      int entry;
+      row = m_trk.exists(trk_cam_granule) ? m_trk[trk_cam_granule] : '0;
+      trk_cam = '0;
+      trk_cam.any = chance(50);
+      trk_cam.wb_claimed = row.wb_claimed;
+      trk_cam.wb_entry = row.wb_entry;
+      trk_cam.wb_line = row.wb_line;
+      trk_cam.upgrade_unsent = row.up_unsent;
+      trk_cam.upgrade_at_home = row.up_home;
+      trk_cam.upgrade_entry = row.up_entry;
+      trk_cam.rsp_unaccepted = chance(50);
+      rcl_cam = '0;
+      entry = find_recall(rcl_cam_region);
+      if (entry >= 0) begin
+        rcl_cam.hit = 1;
+        rcl_cam.entry = rcl_id_t'(entry);
+        rcl_cam.gstate = gstate_e'(m_rcl_gs[entry][rcl_cam_gidx]);
+        rcl_cam.msg_sent = m_rcl_msg[entry][rcl_cam_gidx];
+        rcl_cam.claimed = m_rcl_claimed[entry][rcl_cam_gidx];
+        rcl_cam.claim_line = m_rcl_line[entry][rcl_cam_gidx];
+        rcl_cam.ue = m_rcl_ue[entry];
+      end else begin
+        rcl_cam.claim_line = line_id_t'(rnd(96));
+      end
+    end
+
+    rcl_slot_avail = slot_next;
+    inj = inj_next;
+    inj_next = '0;
+
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (!presenting[src] && queue_op[src].size() > 0 && queue_from[src][0] <= cycle
+          && !(src == 0 && hold_snoops) && !in_reset) begin
+        presenting[src] = 1;
+      end
+      src_valid[src] = presenting[src];
+      src_op[src] = presenting[src] ? queue_op[src][0] : dir_op_t'(rnd(1 << 30));
+    end
+  endtask
+
+  // Checks one stage-3 operation against its expected outcome.
+  task automatic check_p3();
+    bit any_result;
+    any_result = snp_res_valid || trk_res_valid || rcl_res_valid;
+    corrected_now = 0;
+    if (!p3.valid) begin
+      check(!any_result, "result with no operation in P3");
+      check(!trk_cmd_valid, "tracker command with no operation in P3");
+      check(!rcl_cmd_valid, "recall command with no operation in P3");
+      check(!(rcl_alloc_valid && !rcl_alloc.ue), "victim hand-off with no operation in P3");
+      scrub_reports();
+      return;
+    end
+    begin
+      expect_t e;
+      bit exp_snp;
+      bit exp_trk;
+      bit exp_rcl;
+      rcl_id_t alloc_id;
+      e = p3.exp;
+      exp_snp = p3.src <= 1;
+      exp_trk = p3.src == 2 || p3.src == 4;
+      exp_rcl = p3.src == 3 || p3.src == 5;
+      check(snp_res_valid == exp_snp && trk_res_valid == exp_trk && rcl_res_valid == exp_rcl,
+            $sformatf("result valid to the wrong source (opc %0d)", p3.op.opc));
+      check(res == e.res, $sformatf(
+            "result opc %0d granule %h: got res %0d state %0d fwd %0d line %0d ue %0d tag %0d, want res %0d state %0d fwd %0d line %0d ue %0d tag %0d",
+            p3.op.opc,
+            p3.op.granule,
+            res.res,
+            res.state,
+            res.fwd_op,
+            res.line,
+            res.ue,
+            res.tag,
+            e.res.res,
+            e.res.state,
+            e.res.fwd_op,
+            e.res.line,
+            e.res.ue,
+            e.res.tag
+            ));
+      check(trk_cmd_valid == e.trk_cmd_valid && (!e.trk_cmd_valid || trk_cmd == e.trk_cmd),
+            $sformatf(
+            "tracker command: got %0d %0d/%0d, want %0d %0d/%0d",
+            trk_cmd_valid,
+            trk_cmd.cmd,
+            trk_cmd.entry,
+            e.trk_cmd_valid,
+            e.trk_cmd.cmd,
+            e.trk_cmd.entry
+            ));
+      check(rcl_cmd_valid == e.rcl_cmd_valid && (!e.rcl_cmd_valid || rcl_cmd == e.rcl_cmd),
+            $sformatf(
+            "recall command: got %0d %0d/%0d, want %0d %0d/%0d",
+            rcl_cmd_valid,
+            rcl_cmd.cmd,
+            rcl_cmd.entry,
+            e.rcl_cmd_valid,
+            e.rcl_cmd.cmd,
+            e.rcl_cmd.entry
+            ));
+      if (e.alloc_valid) begin
+        check(rcl_alloc_valid && rcl_alloc == e.alloc, $sformatf(
+              "victim hand-off: got %0d region %h way %0d, want region %h way %0d",
+              rcl_alloc_valid,
+              rcl_alloc.region,
+              rcl_alloc.way,
+              e.alloc.region,
+              e.alloc.way
+              ));
+      end else begin
+        check(!(rcl_alloc_valid && !rcl_alloc.ue), "unexpected victim hand-off");
+      end
+      check_error(e.err_valid, e.err_type, region_of_granule(p3.op.granule), e.err_way, e.err_tag);
+      check(evt_ce == e.ce_any, "corrected-error event");
+      check(evt_ue == e.ue_insert, "uncorrectable-error event");
+      alloc_id = '0;
+      if (e.alloc_valid) begin
+        for (int entry = NUM_RECALL - 1; entry >= 0; entry--) begin
+          if (!m_rcl_used[entry]) alloc_id = rcl_id_t'(entry);
+        end
+      end
+      apply(p3.op, e, cycle, alloc_id);
+      ops_done++;
+      if (retry_waits && (e.res.res == DRES_WAIT || e.res.res == DRES_REPLAY)) begin
+        push(p3.op, rnd(6));
+      end
+    end
+  endtask
+
+  task automatic check_error(bit want, err_type_e kind, region_t region, int way, tag_t tag);
+    check(err.valid == want, $sformatf("error report valid %0d, want %0d", err.valid, want));
+    if (want && err.valid) begin
+      check(
+          err.err == kind && err.unit == UNIT_DIR && err.set == set_of_region(region
+          ) && int'(err.way) == way, $sformatf(
+          "error report %0d set %0d way %0d, want %0d way %0d", err.err, err.set, err.way, kind, way
+          ));
+      check(err.syndrome != '0, "error report with a zero syndrome");
+      if (kind != ERR_DIR_FATAL) begin
+        check(err.addr == {region_join_tb(tag, set_of_region(region)), 11'b0},
+              "error report address");
+      end
+    end
+  endtask
+
+  // Reports from a scrub op in P3, which the testbench did not issue.
+  task automatic scrub_reports();
+    int unsigned set;
+    bit ce[NUM_WAYS];
+    bit ue[NUM_WAYS];
+    bit fatal[NUM_WAYS];
+    bit any;
+    if (!err.valid && !evt_ce && !evt_ue) return;
+    check(err.valid, "error event without a report");
+    if (!err.valid) return;
+    set = err.set;
+    any = 0;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      bit seen;
+      seen = m_err_from[set][way] + 1 <= cycle;
+      fatal[way] = seen && m_err[set][way][CW_TAG0] == 2 && m_err[set][way][CW_TAG1] == 2;
+      ue[way] = seen && m_valid[set][way] && m_err[set][way][CW_STATE] == 2 && !fatal[way];
+      ce[way] = seen && !fatal[way] && !ue[way] && (m_err[set][way][CW_STATE] != 0
+          || m_err[set][way][CW_TAG0] != 0 || m_err[set][way][CW_TAG1] != 0);
+      any |= ce[way];
+    end
+    if (err.err == ERR_DIR_FATAL) begin
+      check(first_set(fatal) == int'(err.way) && !m_quarantine[set], "scrub fatal report");
+      m_quarantine[set] = 1;
+    end
+    if (evt_ue) begin
+      int way;
+      way = -1;
+      for (int candidate = NUM_WAYS - 1; candidate >= 0; candidate--) begin
+        if (ue[candidate] && !ue_known(set, candidate)) way = candidate;
+      end
+      check(way >= 0 && !ue_full(), "scrub uncorrectable report with no such way");
+      if (err.err == ERR_DIR_UE) check(int'(err.way) == way, "scrub uncorrectable report way");
+      if (way >= 0 && !ue_full()) begin
+        ue_insert(set, way, region_join_tb(m_tag[set][way], set), cycle);
+      end
+    end
+    check(evt_ce == any, "scrub corrected-error event");
+    if (err.err == ERR_DIR_CE) begin
+      check(first_set(ce) == int'(err.way), "scrub corrected report way");
+    end
+    if (evt_ce) begin
+      rewrite_ways(set, ce, cycle);
+      corrected_now = 1;
+      corrected_set = set;
+    end
+  endtask
+
+  // A hand-off of an uncorrectable way from the slice's own table
+  task automatic check_ue_handoff();
+    bit expect_any;
+    bit matched;
+    expect_any = rcl_slot_avail && !(p3.valid && p3.exp.alloc_valid);
+    begin
+      bit pending;
+      pending = 0;
+      for (int slot = 0; slot < UE_SLOTS; slot++) begin
+        pending |= m_ue_used[slot] && !m_ue_handed[slot] && m_ue_from[slot] <= cycle;
+      end
+      expect_any &= pending;
+    end
+    if (!(rcl_alloc_valid && rcl_alloc.ue)) begin
+      check(!expect_any, "uncorrectable way pending but not handed off");
+      return;
+    end
+    check(expect_any, "unexpected uncorrectable hand-off");
+    matched = 0;
+    for (int slot = 0; slot < UE_SLOTS; slot++) begin
+      if (!matched && m_ue_used[slot] && !m_ue_handed[slot] && m_ue_region[slot] == rcl_alloc.region
+          && int'(rcl_alloc.way) == m_ue_way[slot]) begin
+        matched = 1;
+        m_ue_handed[slot] = 1;
+      end
+    end
+    check(matched, "uncorrectable hand-off of an unknown way");
+    for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+      check(rcl_alloc.gstates[2*granule+:2] == GS_U, "uncorrectable hand-off not all unique");
+    end
+    if (matched) begin
+      rcl_id_t id;
+      id = '0;
+      for (int entry = NUM_RECALL - 1; entry >= 0; entry--) begin
+        if (!m_rcl_used[entry]) id = rcl_id_t'(entry);
+      end
+      recall_alloc(id, rcl_alloc, cycle);
+      ue_handoffs++;
+    end
+  endtask
+
+  // Starvation as seen by the sources
+  task automatic check_starvation();
+    bit want;
+    want = 0;
+    for (int src = 1; src < NUM_SRC; src++) begin
+      if (src_valid[src] && cfg.starve_limit != 0 && wait_cycles[src] >= cfg.starve_limit) begin
+        want = 1;
+      end
+    end
+    // Scrub waits are not visible here, so only a missing starve signal is an error.
+    check(!(want && !starve), "source starved without o_starve");
+  endtask
+
+  task automatic sample ();
+    bit one;
+    check_starvation();
+    // acceptance
+    accepted = empty_flight();
+    one = 0;
+    for (int src = 0; src < NUM_SRC; src++) begin
+      if (src_valid[src] && src_ready[src]) begin
+        check(!one, "two sources accepted in one cycle");
+        one = 1;
+        accepted.valid = 1;
+        accepted.src = src;
+        accepted.op = queue_op[src][0];
+        accepted.issued = cycle;
+        void'(queue_op[src].pop_front());
+        void'(queue_from[src].pop_front());
+        presenting[src]  = 0;
+        wait_cycles[src] = 0;
+      end else if (src_valid[src] && init_done) begin
+        wait_cycles[src]++;
+        check(wait_cycles[src] < OP_WAIT_LIMIT, $sformatf("source %0d waits forever", src));
+      end
+    end
+    check(!(src_valid[0] && !src_ready[0] && init_done), "snoop lookup not taken first");
+    if (!src_valid[0] && init_done) begin
+      bit any_valid;
+      any_valid = 0;
+      for (int src = 1; src < NUM_SRC; src++) any_valid |= src_valid[src];
+      // A starving scrub may take the slot ahead of the sources.
+      check(!any_valid || one || (dut.issue.valid && dut.issue.src == DSRC_SCRUB),
+            "free slot left unused");
+    end
+
+    slot_next = !slot_block && (free_recalls() > 0) && (slot_always || chance(85));
+
+    check_p3();
+    check_ue_handoff();
+
+    if (p2.valid) begin
+      p2.exp = decide(p2.op, cycle, slot_next);
+    end
+    cover_pairs();
+  endtask
+
+  // Pair coverage from the pipeline registers
+  function automatic void cover_pairs();
+    int kind [4];
+    int set  [4];
+    bit valid[4];
+    valid[0] = dut.issue.valid;
+    valid[1] = dut.p1_r.valid;
+    valid[2] = dut.p2_r.valid;
+    valid[3] = dut.p3_r.valid;
+    kind[0]  = kind_of(dut.issue.op.opc);
+    kind[1]  = kind_of(dut.p1_r.op.opc);
+    kind[2]  = kind_of(dut.p2_r.op.opc);
+    kind[3]  = kind_of(dut.p3_r.op.opc);
+    set[0]   = int'(set_of_region(region_of_granule(dut.issue.op.granule)));
+    set[1]   = int'(set_of_region(region_of_granule(dut.p1_r.op.granule)));
+    set[2]   = int'(set_of_region(region_of_granule(dut.p2_r.op.granule)));
+    set[3]   = int'(set_of_region(region_of_granule(dut.p3_r.op.granule)));
+    for (int younger = 0; younger < 3; younger++) begin
+      for (int older = younger + 1; older <= 3; older++) begin
+        if (valid[younger] && valid[older] && set[younger] == set[older]) begin
+          pair_seen[kind[older]][kind[younger]][older-younger-1] = 1;
+        end
+      end
+    end
+  endfunction
+
+  // The recall engine and tracker models act once a cycle while enabled.
+  bit recall_active;
+  bit tracker_active;
+
+  // The monitor drives and checks every cycle. Test code runs between its sample and the next
+  // clock edge.
+  initial begin
+    forever begin
+      @(posedge clk);
+      cycle++;
+      p3 = p2;
+      p2 = p1;
+      p1 = accepted;
+      #1;
+      drive_inputs();
+      #6;
+      if (!in_reset) begin
+        sample ();
+        if (recall_active) recall_engine_step();
+        if (tracker_active) tracker_step();
+      end
+      if (cycle >= WATCHDOG_CYCLES) begin
+        $display("FAIL watchdog at cycle %0d", cycle);
+        $fatal(1, "dir_slice unit test hit the cycle watchdog");
+      end
+    end
+  end
+
+  task automatic step();
+    @(posedge clk);
+    #8;
+  endtask
+
+
+
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) begin
+      step();
+    end
+  endtask
+
+  // Runs until every queue is empty and the pipeline has drained.
+  task automatic drain(int unsigned limit);
+    int unsigned spent;
+    spent = 0;
+    while ((queued() > 0 || p1.valid || p2.valid || p3.valid || accepted.valid) && spent < limit)
+    begin
+      step();
+      spent++;
+    end
+    check(spent < limit, "operations did not drain");
+    run(4);
+  endtask
+
+  task automatic flush_sources();
+    for (int src = 0; src < NUM_SRC; src++) begin
+      queue_op[src].delete();
+      queue_from[src].delete();
+      presenting[src]  = 0;
+      wait_cycles[src] = 0;
+      src_valid[src]   = 0;
+    end
+    accepted = empty_flight();
+    p1 = empty_flight();
+    p2 = empty_flight();
+    p3 = empty_flight();
+  endtask
+
+  task automatic do_reset(int unsigned length);
+    in_reset = 1;
+    rst_n = 0;
+    flush_sources();
+    model_reset();
+    run(length);
+    rst_n = 1;
+    in_reset = 0;
+  endtask
+
+  // Waits for the end of initialisation and checks its length.
+  task automatic wait_init();
+    int unsigned spent;
+    spent = 0;
+    while (!init_done && spent < 400) begin
+      check(!src_ready[0] && !src_ready[2], "ready during initialisation");
+      step();
+      spent++;
+    end
+    check(spent >= NUM_SETS - 2 && spent <= NUM_SETS + 2, $sformatf(
+          "initialisation took %0d cycles", spent));
+  endtask
+
+  // DIRECTED HELPERS
+  function automatic dir_op_t make_op(dir_opc_e opc, region_t region, int unsigned gidx);
+    dir_op_t op;
+    op = '0;
+    op.opc = opc;
+    op.granule = granule_join(region, gidx_t'(gidx));
+    op.tag = 8'(rnd(32));
+    op.line = line_id_t'(rnd(96));
+    return op;
+  endfunction
+
+  function automatic dir_op_t complete_op(region_t region, int unsigned gidx, gstate_e state);
+    dir_op_t op;
+    op = make_op(DOP_COMPLETE, region, gidx);
+    op.req = (state == GS_S) ? DREQ_READ_SHARED : DREQ_READ_UNIQUE;
+    op.state = state;
+    return op;
+  endfunction
+
+  function automatic dir_op_t check_op(region_t region, int unsigned gidx, dir_req_e req);
+    dir_op_t op;
+    op = make_op(DOP_CHECK, region, gidx);
+    op.req = req;
+    return op;
+  endfunction
+
+  function automatic dir_op_t lookup_op(region_t region, int unsigned gidx, fsnp_op_e snoop);
+    dir_op_t op;
+    op = make_op(DOP_SNP_LOOKUP, region, gidx);
+    op.snp_op = snoop;
+    return op;
+  endfunction
+
+  function automatic dir_op_t outcome_op(region_t region, int unsigned gidx, gstate_e kept);
+    dir_op_t op;
+    op = make_op(DOP_SNP_OUTCOME, region, gidx);
+    op.state = kept;
+    return op;
+  endfunction
+
+  function automatic region_t make_region(int unsigned tag, int unsigned set);
+    return {tag_t'(tag), set_t'(set)};
+  endfunction
+
+  // Last result seen for an operation, for directed checks on top of the model
+  dir_res_t last_res           [$];
+  bit       last_trk_cmd_valid;
+  trk_cmd_t last_trk_cmd;
+
+  always @(posedge clk) begin
+    if (snp_res_valid || trk_res_valid || rcl_res_valid) begin
+      last_res.push_back(res);
+      last_trk_cmd_valid <= trk_cmd_valid;
+      last_trk_cmd <= trk_cmd;
+      if (last_res.size() > 64) void'(last_res.pop_front());
+    end
+  end
+
+  task automatic expect_last(dir_res_e code, string what);
+    check(last_res.size() > 0 && last_res[$].res == code, $sformatf(
+          "%s: last result %0d, want %0d", what, last_res.size() > 0 ? last_res[$].res : 15, code));
+  endtask
+
+  task automatic quiet_config();
+    cfg = '0;
+    cfg.starve_limit = 8'd16;
+    cfg.scrub_interval = 16'd200;
+    hold_snoops = 0;
+    retry_waits = 0;
+  endtask
+
+  // TESTS
+  task automatic test_init_first_op();
+    phase = "init";
+    quiet_config();
+    do_reset(5);
+    // ops already waiting while the slice initialises
+    push(lookup_op(make_region(5, 3), 1, FSNP_SHARED), 0);
+    push(complete_op(make_region(5, 3), 1, GS_U), 0);
+    wait_init();
+    check(accepted.valid && accepted.src == 0, "no op in the first cycle after initialisation");
+    drain(100);
+    push(lookup_op(make_region(5, 3), 1, FSNP_UNIQUE), 0);
+    drain(100);
+    expect_last(DRES_FORWARD, "lookup after allocation");
+  endtask
+
+  task automatic test_basic();
+    region_t region;
+    phase  = "basic";
+    region = make_region(9, 20);
+    push(complete_op(region, 0, GS_S), 0);
+    drain(100);
+    push(complete_op(region, 3, GS_U), 0);
+    drain(100);
+    push(lookup_op(region, 0, FSNP_SHARED), 0);
+    drain(100);
+    expect_last(DRES_FORWARD, "lookup of a shared granule");
+    push(lookup_op(region, 1, FSNP_SHARED), 0);
+    drain(100);
+    expect_last(DRES_ANSWER_DIR, "lookup of an invalid granule");
+    push(check_op(region, 0, DREQ_CLEAN_UNIQUE), 0);
+    drain(100);
+    expect_last(DRES_DONE, "upgrade of a shared granule");
+    push(lookup_op(region, 0, FSNP_UNIQUE), 0);
+    drain(100);
+    check(last_res[$].res == DRES_FORWARD, "invalidating lookup under an upgrade");
+    push(outcome_op(region, 0, GS_I), 0);
+    drain(100);
+    push(check_op(region, 0, DREQ_CLEAN_UNIQUE), 0);
+    drain(100);
+    expect_last(DRES_CONVERT, "upgrade after the copy was lost");
+    push(check_op(region, 3, DREQ_WRITEBACK), 0);
+    drain(100);
+    expect_last(DRES_DONE, "writeback of a unique granule");
+    push(lookup_op(region, 3, FSNP_UNIQUE), 0);
+    drain(100);
+    expect_last(DRES_TAKE_DATA, "snoop takes a claimed writeback");
+    push(check_op(region, 3, DREQ_WRITEBACK), 0);
+    drain(100);
+    expect_last(DRES_WB_TAKEN, "writeback after the snoop took it");
+    push(lookup_op(region, 3, FSNP_SHARED), 0);
+    drain(100);
+    expect_last(DRES_ANSWER_DIR, "region left invalid");
+    check(!m_valid[20][0] && !m_valid[20][1], "region invalidated when its last granule left");
+  endtask
+
+  // Fills one set, then allocates past it.
+  task automatic test_victim();
+    int unsigned set;
+    phase = "victim";
+    set   = 33;
+    for (int round = 0; round < 6; round++) begin
+      for (int tag = 0; tag < 12; tag++) begin
+        int unsigned granules;
+        granules = 1 + rnd(4);
+        for (int granule = 0; granule < granules; granule++) begin
+          push(complete_op(
+               make_region(100 + tag + 20 * round, set), rnd(32), chance(50) ? GS_S : GS_U), 0);
+        end
+        drain(200);
+      end
+      // slot refused: the allocation replays
+      slot_block = 1;
+      push(complete_op(make_region(300 + 8 * round, set), 2, GS_U), 0);
+      drain(100);
+      expect_last(DRES_REPLAY, "allocation without a recall slot");
+      slot_block  = 0;
+      retry_waits = 1;
+      for (int attempt = 0; attempt < 4; attempt++) begin
+        push(complete_op(make_region(300 + attempt + 8 * round, set), 2, GS_U), rnd(3));
+      end
+      drain(400);
+      retry_waits   = 0;
+      // release the recalls made so far
+      recall_active = 1;
+      for (int spin = 0; spin < 400 && free_recalls() < NUM_RECALL; spin++) step();
+      recall_active = 0;
+      drain(400);
+    end
+    check(recalls_allocated > 20, $sformatf("only %0d victims recalled", recalls_allocated));
+  endtask
+
+  // Pairs of kinds at distance 1 to 3 in one set, issued at exact cycles
+  task automatic test_pairs();
+    phase = "pairs";
+    recall_active = 1;
+    tracker_active = 1;
+    cfg.scrub_enable = 1;
+    cfg.scrub_interval = 16'd5;
+    pool_sets = 1;
+    pool_tags = 10;
+    pool_granules = 3;
+    for (int round = 0; round < 600; round++) begin
+      dir_op_t first;
+      dir_op_t second;
+      int unsigned distance;
+      first  = random_op();
+      second = random_op();
+      if (rnd(4) == 0) begin
+        first = pick_recall_op(first);
+      end
+      if (rnd(4) == 0) begin
+        second = pick_recall_op(second);
+      end
+      if (chance(40)) second.granule = first.granule;
+      cfg.scrub_interval = (round % 3 == 0) ? 16'd1 : 16'd5;
+      distance = rnd(3);
+      push(first, 0);
+      push(second, distance);
+      for (int idle = 0; idle < 4; idle++) begin
+        step();
+      end
+      drain(200);
+    end
+    cfg.scrub_enable = 0;
+    recall_active = 0;
+    tracker_active = 0;
+  endtask
+
+  // An outcome or release of a live recall entry when there is one
+  function automatic dir_op_t pick_recall_op(dir_op_t fallback);
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      if (m_rcl_used[entry] && chance(50)) begin
+        dir_op_t op;
+        int unsigned gidx;
+        op   = '0;
+        gidx = rnd(32);
+        if (chance(60)) begin
+          op.opc = DOP_RCL_OUTCOME;
+          op.granule = granule_join(m_rcl_region[entry], gidx_t'(gidx));
+          op.dirty = chance(50);
+          op.line = line_id_t'(rnd(96));
+        end else begin
+          op.opc = DOP_RCL_RELEASE;
+          op.granule = granule_join(m_rcl_region[entry], '0);
+        end
+        op.tag = 8'(entry);
+        return op;
+      end
+    end
+    return fallback;
+  endfunction
+
+  // Injects one error, makes the next write to the way land it, and lets the scrub find it.
+  task automatic inject_and_land(int unsigned set, int unsigned way, int unsigned code,
+                                 int unsigned bits, region_t region, int unsigned gidx,
+                                 gstate_e state);
+    arm_injection(set, way, code, bits);
+    step();
+    push(complete_op(region, gidx, state), 0);
+    drain(100);
+    check(!m_inj_armed, "injection did not land");
+    run(8);
+  endtask
+
+  task automatic test_errors();
+    int unsigned set;
+    phase = "errors";
+    quiet_config();
+    set = 50;
+    for (int code = 0; code < 3; code++) begin
+      for (int bits = 1; bits <= 2; bits++) begin
+        for (int way_pick = 0; way_pick < 2; way_pick++) begin
+          region_t region;
+          int way;
+          int unsigned reports_before;
+          region = make_region(700 + 10 * code + 3 * bits + way_pick, set);
+          push(complete_op(region, 4, GS_U), 0);
+          push(complete_op(region, 9, GS_S), 2);
+          drain(100);
+          way = -1;
+          for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+            if (m_valid[set][candidate] && m_tag[set][candidate] == tag_of_region(region)) begin
+              way = candidate;
+            end
+          end
+          check(way >= 0, "error test region not allocated");
+          if (way < 0) continue;
+          reports_before = error_reports;
+          // an uncorrectable way must wait in the slice until a recall slot opens
+          slot_block = code == CW_STATE && bits == 2;
+          inject_and_land(set, way, code, bits, region, 9, GS_U);
+          if (slot_block) begin
+            run(20);
+            check(find_recall(region) < 0, "uncorrectable region handed off without a slot");
+            slot_block = 0;
+          end
+          check(error_reports == reports_before + 1, $sformatf(
+                "codeword %0d bits %0d: %0d reports", code, bits, error_reports - reports_before));
+          // the region keeps working, or is recovered when its state was lost
+          push(lookup_op(region, 4, FSNP_SHARED), 0);
+          drain(100);
+          expect_last(DRES_FORWARD, "lookup after an injected error");
+          if (code == CW_STATE && bits == 2) begin
+            push(check_op(region, 4, DREQ_WRITEBACK), 0);
+            drain(100);
+            check(last_res[$].res == DRES_WAIT || last_res[$].res == DRES_DONE,
+                  "writeback of a region under recovery");
+            for (int spin = 0; spin < 2000 && find_recall(region) < 0; spin++) step();
+            check(find_recall(region) >= 0, "uncorrectable region not handed off");
+            recall_active = 1;
+            for (int spin = 0; spin < 3000 && find_recall(region) >= 0; spin++) step();
+            recall_active = 0;
+            drain(200);
+            check(find_recall(region) < 0, "uncorrectable region not released");
+            check(!m_valid[set][way], "uncorrectable way not rewritten invalid");
+          end else begin
+            push(outcome_op(region, 4, GS_I), 0);
+            push(outcome_op(region, 9, GS_I), 2);
+            drain(100);
+          end
+        end
+      end
+    end
+
+    // an invalid way with a lost state codeword
+    begin
+      int way;
+      region_t region;
+      region = make_region(900, set);
+      push(complete_op(region, 1, GS_S), 0);
+      drain(100);
+      way = -1;
+      for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+        if (m_valid[set][candidate] && m_tag[set][candidate] == tag_of_region(region)) begin
+          way = candidate;
+        end
+      end
+      arm_injection(set, way, CW_STATE, 2);
+      step();
+      push(outcome_op(region, 1, GS_I), 0);
+      drain(100);
+      check(!m_valid[set][way], "region not invalidated");
+      run(10);
+    end
+
+    // both tag copies lost: the set is quarantined
+    begin
+      int way;
+      region_t region;
+      region = make_region(901, set + 1);
+      push(complete_op(region, 2, GS_U), 0);
+      drain(100);
+      way = 0;
+      for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+        if (m_valid[set+1][candidate] && m_tag[set+1][candidate] == tag_of_region(region)) begin
+          way = candidate;
+        end
+      end
+      // Both copies are out of the fault model and cannot be reached through the injection port.
+      poke(set + 1, way, CW_TAG0, 2);
+      poke(set + 1, way, CW_TAG1, 2);
+      push(lookup_op(region, 2, FSNP_SHARED), 0);
+      drain(100);
+      expect_last(DRES_FORWARD, "lookup of a region whose tags are lost");
+      check(m_quarantine[set+1], "set not quarantined");
+      push(lookup_op(make_region(902, set + 1), 3, FSNP_SHARED), 0);
+      drain(100);
+      expect_last(DRES_FORWARD, "lookup in a quarantined set");
+      push(complete_op(make_region(902, set + 1), 3, GS_U), 0);
+      drain(100);
+      expect_last(DRES_DONE, "completion in a quarantined set");
+    end
+  endtask
+
+  task automatic test_starve();
+    phase = "starve";
+    quiet_config();
+    cfg.starve_limit = 8'd6;
+    // a steady stream of snoop lookups holds off a check until the port withholds a snoop
+    for (int index = 0; index < 40; index++) begin
+      push(lookup_op(make_region(60 + index % 5, 70), index % 4, FSNP_SHARED), 0);
+    end
+    push(check_op(make_region(61, 71), 0, DREQ_READ_SHARED), 0);
+    begin
+      int unsigned spent;
+      bit was_starved;
+      spent = 0;
+      was_starved = 0;
+      while (queue_op[4].size() > 0 && spent < 200) begin
+        step();
+        spent++;
+        was_starved |= starve;
+        hold_snoops = starve;
+      end
+      hold_snoops = 0;
+      check(was_starved, "starve never raised");
+      check(queue_op[4].size() == 0, "starving check never served");
+      check(spent >= 6 && spent < 12, $sformatf("check served after %0d cycles", spent));
+    end
+    drain(200);
+  endtask
+
+  task automatic test_scrub_walk();
+    phase = "scrub";
+    quiet_config();
+    for (int index = 0; index < 6; index++) begin
+      region_t region;
+      int way;
+      int unsigned set;
+      set = 90 + 5 * index;
+      region = make_region(40 + index, set);
+      push(complete_op(region, 0, GS_U), 0);
+      drain(100);
+      way = -1;
+      for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+        if (m_valid[set][candidate] && m_tag[set][candidate] == tag_of_region(region)) begin
+          way = candidate;
+        end
+      end
+      poke(set, way, index % 3, 1 + index / 3);
+    end
+    cfg.scrub_enable   = 1;
+    cfg.scrub_interval = 16'd2;
+    run(600);
+    cfg.scrub_enable = 0;
+    run(4);
+    for (int index = 0; index < 6; index++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (index % 3 == 0 && index / 3 == 1) continue;
+        check(
+            m_err[90+5*index][way][0] == 0 && m_err[90+5*index][way][1] == 0
+              && m_err[90+5*index][way][2] == 0,
+            "scrub left an error behind");
+      end
+    end
+  endtask
+
+  // Finds the way that holds a region in the model, or -1.
+  function automatic int way_of(region_t region);
+    int unsigned set;
+    set = set_of_region(region);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (m_valid[set][way] && m_tag[set][way] == tag_of_region(region)) return way;
+    end
+    return -1;
+  endfunction
+
+  // Issues two ops exactly the given number of cycles apart and returns the second result.
+  task automatic issue_pair(dir_op_t first, dir_op_t second, int unsigned distance,
+                            output dir_res_t second_res);
+    // A push becomes valid in the next cycle at the earliest.
+    push(first, 0);
+    push(second, distance + 1);
+    drain(100);
+    second_res = last_res[$];
+  endtask
+
+  // Each P3 side effect met by the next op at distances 1 to 3
+  task automatic test_bypass();
+    region_t  region;
+    dir_res_t got;
+    phase = "bypass";
+    quiet_config();
+    region = make_region(501, 40);
+    for (int distance = 1; distance <= 3; distance++) begin
+      dir_op_t first;
+      dir_op_t second;
+
+      // upgrade check then an invalidating snoop: the snoop marks it lost
+      push(complete_op(region, 0, GS_S), 0);
+      drain(100);
+      first = check_op(region, 0, DREQ_CLEAN_UNIQUE);
+      first.tag = 8'(20 + distance);
+      issue_pair(first, lookup_op(region, 0, FSNP_UNIQUE), distance, got);
+      check(
+          got.res == DRES_FORWARD && last_trk_cmd_valid && last_trk_cmd.cmd == TCMD_MARK_LOST
+            && last_trk_cmd.entry == trk_id_t'(20 + distance),
+          $sformatf("upgrade check then snoop at distance %0d", distance));
+      push(outcome_op(region, 0, GS_I), 0);
+      drain(100);
+
+      // upgrade completion then an invalidating snoop: nothing left to mark
+      push(complete_op(region, 0, GS_S), 0);
+      push(check_op(region, 0, DREQ_CLEAN_UNIQUE), 2);
+      drain(100);
+      first = complete_op(region, 0, GS_U);
+      first.req = DREQ_CLEAN_UNIQUE;
+      issue_pair(first, lookup_op(region, 0, FSNP_CLEAN_INVALID), distance, got);
+      check(got.res == DRES_FORWARD && !last_trk_cmd_valid, $sformatf(
+            "upgrade completion then snoop at distance %0d", distance));
+      push(outcome_op(region, 0, GS_I), 0);
+      drain(100);
+
+      // writeback check then a snoop, which takes the data, then a second snoop
+      push(complete_op(region, 1, GS_U), 0);
+      drain(100);
+      first = check_op(region, 1, DREQ_WRITEBACK);
+      first.line = line_id_t'(40 + distance);
+      issue_pair(first, lookup_op(region, 1, FSNP_SHARED), distance, got);
+      check(got.res == DRES_TAKE_DATA && got.line == line_id_t'(40 + distance), $sformatf(
+            "writeback check then snoop at distance %0d", distance));
+      issue_pair(lookup_op(region, 1, FSNP_SHARED), lookup_op(region, 1, FSNP_UNIQUE), distance,
+                 got);
+      check(got.res == DRES_ANSWER_DIR, $sformatf(
+            "snoop after a taken claim at distance %0d", distance));
+    end
+    bypass_victims();
+  endtask
+
+  // A victim hand-off met by ops on the old region, then recall outcomes and the release
+  task automatic bypass_victims();
+    int unsigned set;
+    dir_res_t got;
+    set = 41;
+    slot_always = 1;
+    for (int round = 0; round < 3 * 6; round++) begin
+      int unsigned distance;
+      int unsigned follower;
+      int victim;
+      region_t old;
+      region_t fresh_region;
+      dir_op_t second;
+      int entry;
+      distance = 1 + round % 3;
+      follower = round / 3;
+      // fill the set, every region holding granule 2 unique and a few more
+      for (int tag = 0; tag < NUM_WAYS; tag++) begin
+        region_t filler;
+        filler = make_region(600 + 10 * round + tag, set);
+        push(complete_op(filler, 2, GS_U), 0);
+        for (int extra = 0; extra < tag % 3; extra++)
+        push(complete_op(filler, 10 + extra, GS_S), 0);
+      end
+      drain(200);
+      victim = choose_victim(set);
+      old = make_region(m_tag[set][victim], set);
+      fresh_region = make_region(690 + 10 * round, set);
+      case (follower)
+        0: second = lookup_op(old, 2, FSNP_SHARED);
+        1: second = outcome_op(old, 2, GS_I);
+        2: second = check_op(old, 2, DREQ_WRITEBACK);
+        3: second = check_op(old, 2, DREQ_EVICT);
+        4: begin
+          second = complete_op(old, 2, GS_U);
+          second.req = DREQ_CLEAN_UNIQUE;
+        end
+        default: second = complete_op(make_region(695 + 10 * round, set), 4, GS_S);
+      endcase
+      slot_block = 0;
+      issue_pair(complete_op(fresh_region, 3, GS_U), second, distance, got);
+      entry = find_recall(old);
+      check(entry >= 0, "victim not recalled");
+      if (entry < 0) continue;
+
+      // recall outcome claims the data, a snoop then takes it
+      begin
+        dir_op_t outcome;
+        outcome = '0;
+        outcome.opc = DOP_RCL_OUTCOME;
+        outcome.granule = granule_join(old, 5'd2);
+        outcome.tag = 8'(entry);
+        outcome.dirty = 1;
+        outcome.line = line_id_t'(70 + round);
+        if (m_rcl_gs[entry][2] == GS_U && !m_rcl_claimed[entry][2]) begin
+          issue_pair(outcome, lookup_op(old, 2, FSNP_UNIQUE), distance, got);
+          check(got.res == DRES_TAKE_DATA && got.line == line_id_t'(70 + round), $sformatf(
+                "recall claim then snoop at distance %0d", distance));
+        end
+      end
+
+      // the recall ends and the region allocates again right behind the release
+      recall_active = 1;
+      for (int spin = 0; spin < 2000 && recall_busy(entry); spin++) step();
+      recall_active = 0;
+      drain(100);
+      if (find_recall(old) >= 0) begin
+        dir_op_t release_op;
+        release_op = '0;
+        release_op.opc = DOP_RCL_RELEASE;
+        release_op.granule = granule_join(old, 5'd0);
+        release_op.tag = 8'(entry);
+        if (!m_rcl_release[entry]) begin
+          issue_pair(release_op, complete_op(old, 6, GS_S), distance, got);
+          check(got.res != DRES_REPLAY || free_recalls() == 0, $sformatf(
+                "completion right after the release at distance %0d", distance));
+        end
+        drain(100);
+      end
+      // empty the set for the next round
+      recall_active = 1;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (m_valid[set][way]) begin
+          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+            if (m_gs[set][way][granule] != GS_I) begin
+              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
+            end
+          end
+        end
+      end
+      drain(400);
+      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
+      recall_active = 0;
+      drain(100);
+    end
+    slot_always = 0;
+  endtask
+
+  // A recall entry that still has granules, messages or queued answers
+  function automatic bit recall_busy(int entry);
+    if (!m_rcl_used[entry]) return 0;
+    for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+      if (m_rcl_gs[entry][granule] != GS_I || m_rcl_msg[entry][granule]
+          || m_rcl_queued[entry][granule]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // The scrub that follows an injection meets the paced walk in the same set. The walk pointer
+  // is read only to time the stimulus.
+  task automatic test_scrub_pairs();
+    int unsigned set;
+    region_t region;
+    int way;
+    phase = "scrub pairs";
+    quiet_config();
+    set = 60;
+    region = make_region(77, set);
+    push(complete_op(region, 0, GS_U), 0);
+    drain(100);
+    way = -1;
+    for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+      if (m_valid[set][candidate] && m_tag[set][candidate] == tag_of_region(region)) begin
+        way = candidate;
+      end
+    end
+    cfg.scrub_enable   = 1;
+    cfg.scrub_interval = 16'd1;
+    for (int lead = 0; lead < 8; lead++) begin
+      int unsigned spin;
+      arm_injection(set, way, CW_STATE, 1);
+      spin = 0;
+      while (int'(dut.u_scrub.pointer_r) != (set + 128 - lead) % 128 && spin < 400) begin
+        step();
+        spin++;
+      end
+      push(complete_op(region, 1 + lead, GS_U), 0);
+      drain(100);
+      check(!m_inj_armed, "injection did not land");
+      run(6);
+    end
+    cfg.scrub_enable = 0;
+    run(4);
+  endtask
+
+  task automatic test_random(int unsigned seed, int unsigned cycles, bit with_reset);
+    phase = $sformatf("random %0d", seed);
+    rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
+    quiet_config();
+    retry_waits = 1;
+    cfg.scrub_enable = chance(50);
+    cfg.scrub_interval = 16'(1 + rnd(30));
+    cfg.starve_limit = 8'(4 + rnd(20));
+    pool_sets = 1 + rnd(3);
+    pool_tags = 6 + rnd(10);
+    pool_granules = 2 + rnd(6);
+    traffic_rate = 40 + rnd(50);
+    inject_rate = 1;
+    ue_inject_rate = seed % 2;
+    recall_active = 1;
+    tracker_active = 1;
+    for (int index = 0; index < cycles; index++) begin
+      if (chance(traffic_rate) && queued() < 12) begin
+        push(random_op(), rnd(3));
+      end
+      if (!m_inj_armed && chance(inject_rate)) begin
+        int unsigned set;
+        set = 7 + 40 * rnd(pool_sets);
+        arm_injection(set, rnd(8), rnd(3), (chance(ue_inject_rate * 20)) ? 2 : 1);
+      end
+      if (with_reset && index == cycles / 2) begin
+        do_reset(3);
+        push(random_op(), 0);
+        wait_init();
+        check(accepted.valid, "no op in the first cycle after a reset in traffic");
+      end
+      step();
+    end
+    retry_waits = 0;
+    drain(3000);
+    recall_active  = 0;
+    tracker_active = 0;
+  endtask
+
+  // Counts every error report.
+  always @(posedge clk) begin
+    if (rst_n && err.valid) error_reports <= error_reports + 1;
+    if (rst_n && evt_ce) ce_events <= ce_events + 1;
+    if (rst_n && evt_ue) ue_events <= ue_events + 1;
+  end
+
+  // MAIN
+  initial begin
+    int unsigned seeds;
+    int unsigned first_seed;
+    failures = 0;
+    checks = 0;
+    cycle = 0;
+    rng_state = 64'h1234_5678_9abc_def1;
+    inj = '0;
+    inj_next = '0;
+    slot_next = 1;
+    slot_block = 0;
+    slot_always = 0;
+    poke_now = 0;
+    recall_active = 0;
+    tracker_active = 0;
+    in_reset = 1;
+    rst_n = 0;
+    quiet_config();
+    for (int src = 0; src < NUM_SRC; src++) begin
+      src_valid[src] = 0;
+      src_op[src] = '0;
+    end
+    trk_cam = '0;
+    rcl_cam = '0;
+    rcl_slot_avail = 1;
+    if (!$value$plusargs("seeds=%d", seeds)) seeds = 6;
+    if (!$value$plusargs("first=%d", first_seed)) first_seed = 1;
+
+    test_init_first_op();
+    test_basic();
+    test_victim();
+    test_errors();
+    test_starve();
+    test_scrub_walk();
+    test_bypass();
+    test_pairs();
+    test_scrub_pairs();
+    for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
+      test_random(seed, 6000, seed % 3 == 0);
+    end
+
+    phase = "coverage";
+    for (int older = 0; older < NUM_KINDS; older++) begin
+      for (int younger = 0; younger < NUM_KINDS; younger++) begin
+        for (int distance = 0; distance < 3; distance++) begin
+          check(pair_seen[older][younger][distance], $sformatf(
+                "pair not covered: kind %0d then kind %0d at distance %0d",
+                older,
+                younger,
+                distance + 1
+                ));
+        end
+      end
+    end
+
+    $display(
+        "dir_slice: %0d checks, %0d operations, %0d victims, %0d uncorrectable hand-offs, %0d injections landed, %0d error reports, %0d cycles",
+        checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
+    foreach (failure_kinds[kind]) begin
+      $display("  %0d x %s", failure_kinds[kind], kind);
+    end
+    if (failures == 0) begin
+      $display("dir_slice: 1 passed, 0 failed");
+    end else begin
+      $display("dir_slice: 0 passed, 1 failed (%0d failing checks)", failures);
+      $fatal(1, "dir_slice unit test failed");
+    end
+    $finish;
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHTRUNC */
+  /* verilator lint_on WIDTHEXPAND */
+
+endmodule

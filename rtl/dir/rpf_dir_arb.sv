@@ -1,0 +1,175 @@
+// Stage P0 source arbitration and starvation guard of the directory slice
+module rpf_dir_arb
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_dir_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_enable,
+    input  logic    [STARVE_W-1:0] i_starve_limit,
+    // sources
+    input  logic                   i_snp_lookup_valid,
+    output logic                   o_snp_lookup_ready,
+    input  dir_op_t                i_snp_lookup,
+    input  logic                   i_snp_update_valid,
+    output logic                   o_snp_update_ready,
+    input  dir_op_t                i_snp_update,
+    input  logic                   i_trk_update_valid,
+    output logic                   o_trk_update_ready,
+    input  dir_op_t                i_trk_update,
+    input  logic                   i_rcl_update_valid,
+    output logic                   o_rcl_update_ready,
+    input  dir_op_t                i_rcl_update,
+    input  logic                   i_trk_check_valid,
+    output logic                   o_trk_check_ready,
+    input  dir_op_t                i_trk_check,
+    input  logic                   i_rcl_op_valid,
+    output logic                   o_rcl_op_ready,
+    input  dir_op_t                i_rcl_op,
+    input  logic                   i_scrub_valid,
+    output logic                   o_scrub_ready,
+    input  set_t                   i_scrub_set,
+    // issued operation
+    output stage_t                 o_issue,
+    output logic                   o_starve
+);
+
+  // WAITING SOURCES
+  logic [NUM_WAITERS-1:0] waiting;
+  logic [NUM_WAITERS-1:0] starving;
+  logic [NUM_WAITERS-1:0] eligible;
+  logic [NUM_WAITERS-1:0] granted;
+  logic [STARVE_W-1:0] wait_count_r[NUM_WAITERS];
+  logic [STARVE_W-1:0] wait_count_nxt[NUM_WAITERS];
+
+  assign waiting[WAIT_SNP_UPDATE] = i_enable && i_snp_update_valid;
+  assign waiting[WAIT_TRK_UPDATE] = i_enable && i_trk_update_valid;
+  assign waiting[WAIT_RCL_UPDATE] = i_enable && i_rcl_update_valid;
+  assign waiting[WAIT_TRK_CHECK]  = i_enable && i_trk_check_valid;
+  assign waiting[WAIT_RCL_OP]     = i_enable && i_rcl_op_valid;
+  assign waiting[WAIT_SCRUB]      = i_enable && i_scrub_valid;
+
+  for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_starving
+    assign starving[waiter] = waiting[waiter] && (i_starve_limit != '0)
+        && (wait_count_r[waiter] >= i_starve_limit);
+  end
+
+  // A starving source keeps its place: once any source starves, only starving sources compete
+  // for the slots that snoops leave.
+  assign eligible = (|starving) ? starving : waiting;
+  assign o_starve = |starving;
+
+  // UPDATE ROUND ROBIN
+  logic [2:0] update_grant;
+  logic [1:0] update_idx;
+  logic       update_valid;
+  logic       update_pick;
+  logic       snoop_pick;
+
+  assign snoop_pick  = i_enable && i_snp_lookup_valid;
+  assign update_pick = i_enable && !i_snp_lookup_valid && update_valid;
+
+  rpf_rr_arb #(
+      .N(3)
+  ) u_update_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (eligible[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE]),
+      .i_advance    (update_pick),
+      .o_grant      (update_grant),
+      .o_grant_idx  (update_idx),
+      .o_grant_valid(update_valid)
+  );
+
+  // FIXED PRIORITY
+  logic lower_free;
+
+  assign lower_free = i_enable && !i_snp_lookup_valid && !update_valid;
+
+  assign granted[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE] = update_pick ? update_grant : 3'b000;
+  assign granted[WAIT_TRK_CHECK] = lower_free && eligible[WAIT_TRK_CHECK];
+  assign granted[WAIT_RCL_OP] = lower_free && !eligible[WAIT_TRK_CHECK] && eligible[WAIT_RCL_OP];
+  assign granted[WAIT_SCRUB] = lower_free && !eligible[WAIT_TRK_CHECK]
+      && !eligible[WAIT_RCL_OP] && eligible[WAIT_SCRUB];
+
+  assign o_snp_lookup_ready = snoop_pick;
+  assign o_snp_update_ready = granted[WAIT_SNP_UPDATE];
+  assign o_trk_update_ready = granted[WAIT_TRK_UPDATE];
+  assign o_rcl_update_ready = granted[WAIT_RCL_UPDATE];
+  assign o_trk_check_ready = granted[WAIT_TRK_CHECK];
+  assign o_rcl_op_ready = granted[WAIT_RCL_OP];
+  assign o_scrub_ready = granted[WAIT_SCRUB];
+
+  // ISSUE
+  dir_op_t scrub_op;
+
+  always_comb begin
+    scrub_op = '0;
+    scrub_op.opc = DOP_SCRUB;
+    scrub_op.granule = granule_join(region_join('0, i_scrub_set), '0);
+  end
+
+  always_comb begin
+    o_issue = '0;
+    if (snoop_pick) begin
+      o_issue = '{valid: 1'b1, src: DSRC_SNP_LOOKUP, op: i_snp_lookup};
+    end else if (update_pick) begin
+      unique case (update_idx)
+        2'd0: o_issue = '{valid: 1'b1, src: DSRC_SNP_UPDATE, op: i_snp_update};
+        2'd1: o_issue = '{valid: 1'b1, src: DSRC_TRK_UPDATE, op: i_trk_update};
+        default: o_issue = '{valid: 1'b1, src: DSRC_RCL_UPDATE, op: i_rcl_update};
+      endcase
+    end else if (granted[WAIT_TRK_CHECK]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_TRK_CHECK, op: i_trk_check};
+    end else if (granted[WAIT_RCL_OP]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_RCL_OP, op: i_rcl_op};
+    end else if (granted[WAIT_SCRUB]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_SCRUB, op: scrub_op};
+    end
+  end
+
+  // STARVATION COUNTERS
+  for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_count
+    always_comb begin
+      if (!waiting[waiter] || granted[waiter]) begin
+        wait_count_nxt[waiter] = '0;
+      end else if (wait_count_r[waiter] == '1) begin
+        wait_count_nxt[waiter] = wait_count_r[waiter];
+      end else begin
+        wait_count_nxt[waiter] = wait_count_r[waiter] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wait_count_r[waiter] <= '0;
+      end else begin
+        wait_count_r[waiter] <= wait_count_nxt[waiter];
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({snoop_pick, granted}));
+
+  a_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (granted & ~waiting) == '0);
+
+  a_snoop_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enable && i_snp_lookup_valid |-> granted == '0);
+
+  a_slot_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enable && !i_snp_lookup_valid && (|waiting) |-> |granted);
+
+  a_starving_served_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|granted) && (|starving) |-> (granted & ~starving) == '0);
+
+  a_idle_before_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_issue.valid);
+
+endmodule

@@ -1,0 +1,313 @@
+// Stage P3 decision of the directory slice: result, row update and side effects
+module rpf_dir_decide
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_dir_pkg::*;
+(
+    input  logic      i_valid,
+    input  dir_op_t   i_op,
+    input  lookup_t   i_lookup,
+    input  logic      i_quarantined,
+    input  logic      i_slot_avail,
+    output decision_t o_decision
+);
+
+  // OPERATION FIELDS
+  dir_op_t op;
+  gidx_t   gidx;
+  set_t    set;
+  tag_t    tag;
+
+  assign op   = i_op;
+  assign gidx = gidx_of_granule(op.granule);
+  assign set  = set_of_region(region_of_granule(op.granule));
+  assign tag  = tag_of_region(region_of_granule(op.granule));
+
+  // HIT WAY
+  way_t  hit_way;
+  logic  hit_any;
+  tag_t  hit_tag;
+  gvec_t hit_gstates;
+  logic  hit_ue;
+
+  rpf_pick_first #(
+      .N(NUM_WAYS)
+  ) u_pick_hit (
+      .i_vec  (i_lookup.hit),
+      .o_idx  (hit_way),
+      .o_valid(hit_any)
+  );
+
+  assign hit_tag = i_lookup.entries[hit_way].tag;
+  assign hit_gstates = i_lookup.entries[hit_way].gstates;
+  assign hit_ue = |(i_lookup.hit & i_lookup.ue);
+
+  // VIEW OF THE GRANULE
+  // An uncorrectable way, and a miss in a quarantined set, count as all granules unique and are
+  // never written.
+  logic    normal_hit;
+  logic    unknown;
+  gstate_e dir_gs;
+  logic    recall;
+  gstate_e recall_gs;
+  logic    upgrade;
+  logic    invalidating;
+  logic    set_dirty;
+
+  assign normal_hit = hit_any && !hit_ue;
+  assign unknown = hit_ue || (i_quarantined && !hit_any);
+  assign dir_gs = unknown ? GS_U : (hit_any ? gstate_at(hit_gstates, gidx) : GS_I);
+  assign recall = i_lookup.rcl.hit;
+  assign recall_gs = i_lookup.rcl.gstate;
+  assign upgrade = i_lookup.trk.upgrade_unsent || i_lookup.trk.upgrade_at_home;
+  assign invalidating = (op.snp_op == FSNP_UNIQUE) || (op.snp_op == FSNP_CLEAN_INVALID);
+  assign set_dirty = (i_lookup.ce != '0) || (i_lookup.ue != '0) || i_lookup.corrected_ahead;
+
+  // VICTIM
+  dir_entry_t victim_entry;
+
+  assign victim_entry = i_lookup.entries[i_lookup.victim];
+
+  // DECISION
+  dir_res_e    res;
+  ssnp_op_e    fwd_op;
+  line_id_t    line;
+  write_kind_e write;
+  gstate_e     new_gs;
+  logic        touch;
+  logic        trk_cmd_valid;
+  trk_cmd_t    trk_cmd;
+  logic        alloc_valid;
+  logic        rcl_cmd_valid;
+  rcl_cmd_e    rcl_cmd;
+
+  always_comb begin
+    res = DRES_DONE;
+    fwd_op = SSNP_SHARED;
+    line = '0;
+    write = WR_NONE;
+    new_gs = GS_I;
+    touch = 1'b0;
+    trk_cmd_valid = 1'b0;
+    trk_cmd = '{cmd: TCMD_MARK_LOST, entry: i_lookup.trk.upgrade_entry};
+    alloc_valid = 1'b0;
+    rcl_cmd_valid = 1'b0;
+    rcl_cmd = RCMD_GONE_CLEAN;
+
+    unique case (op.opc)
+      DOP_SNP_LOOKUP: begin
+        if (i_lookup.trk.wb_claimed) begin
+          res = DRES_TAKE_DATA;
+          line = i_lookup.trk.wb_line;
+          trk_cmd_valid = 1'b1;
+          trk_cmd = '{cmd: TCMD_WB_TAKEN, entry: i_lookup.trk.wb_entry};
+        end else if (recall && i_lookup.rcl.claimed) begin
+          res = DRES_TAKE_DATA;
+          line = i_lookup.rcl.claim_line;
+          rcl_cmd_valid = 1'b1;
+          rcl_cmd = RCMD_TAKEN;
+        end else if (recall && (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I)) begin
+          res = DRES_WAIT;
+        end else if (unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I)) begin
+          res = DRES_FORWARD;
+          fwd_op = slice_snoop_of(op.snp_op);
+          trk_cmd_valid = invalidating && upgrade;
+        end else begin
+          res = DRES_ANSWER_DIR;
+        end
+      end
+
+      DOP_SNP_OUTCOME: begin
+        if (recall && op.state == GS_I && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
+          if (i_lookup.rcl_fresh) begin
+            res = DRES_REPLAY;
+          end else begin
+            rcl_cmd_valid = 1'b1;
+            rcl_cmd = RCMD_GONE_CLEAN;
+          end
+        end
+        if (res == DRES_DONE && normal_hit && dir_gs != GS_I) begin
+          write  = WR_STATE;
+          new_gs = op.state;
+        end
+      end
+
+      DOP_CHECK: begin
+        unique case (op.req)
+          DREQ_CLEAN_UNIQUE: begin
+            if ((recall && recall_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
+              res = DRES_CONVERT;
+            end
+          end
+          DREQ_WRITEBACK: begin
+            if (recall && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
+              if (i_lookup.rcl_fresh) begin
+                res = DRES_WAIT;
+              end else begin
+                rcl_cmd_valid = 1'b1;
+                rcl_cmd = RCMD_CLAIM_BY_WB;
+              end
+            end else if (normal_hit && dir_gs == GS_U) begin
+              write  = WR_STATE;
+              new_gs = GS_I;
+            end else if (hit_ue && !recall) begin
+              res = DRES_WAIT;
+            end else if (!(i_quarantined && !hit_any)) begin
+              res = DRES_WB_TAKEN;
+            end
+          end
+          DREQ_EVICT: begin
+            res = DRES_EVICT_DONE;
+            if (normal_hit && dir_gs != GS_I) begin
+              write  = WR_STATE;
+              new_gs = GS_I;
+            end else if (recall && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
+              if (i_lookup.rcl_fresh) begin
+                res = DRES_WAIT;
+              end else begin
+                rcl_cmd_valid = 1'b1;
+                rcl_cmd = RCMD_GONE_CLEAN;
+              end
+            end else if (hit_ue && !recall) begin
+              res = DRES_WAIT;
+            end
+          end
+          default: begin
+            if (recall && i_lookup.rcl.claimed) begin
+              res = DRES_WAIT;
+            end
+          end
+        endcase
+      end
+
+      DOP_COMPLETE: begin
+        if (op.req inside {DREQ_READ_SHARED, DREQ_READ_UNIQUE, DREQ_CLEAN_UNIQUE}) begin
+          if (recall) begin
+            if (op.req != DREQ_CLEAN_UNIQUE || i_lookup.rcl_fresh) begin
+              res = DRES_REPLAY;
+            end else begin
+              rcl_cmd_valid = 1'b1;
+              rcl_cmd = RCMD_SET_UNIQUE;
+            end
+          end else if (hit_ue) begin
+            res = DRES_REPLAY;
+          end else if (normal_hit) begin
+            write  = WR_STATE;
+            new_gs = op.state;
+            touch  = 1'b1;
+          end else if (i_quarantined) begin
+            res = DRES_DONE;
+          end else if (set_dirty || (victim_entry.valid && !i_slot_avail)) begin
+            // The victim was chosen on raw counts. A row being corrected replays once to choose
+            // again on clean data, and a row with an uncorrectable way replays until its release.
+            res = DRES_REPLAY;
+          end else begin
+            write = WR_ALLOC;
+            touch = 1'b1;
+            alloc_valid = victim_entry.valid;
+          end
+        end
+      end
+
+      DOP_RCL_OUTCOME: begin
+        rcl_cmd_valid = 1'b1;
+        if (!op.dirty) begin
+          rcl_cmd = RCMD_GONE_CLEAN;
+        end else if (recall_gs == GS_U && !i_lookup.rcl.claimed && !i_lookup.trk.wb_claimed) begin
+          rcl_cmd = RCMD_CLAIM;
+        end else begin
+          rcl_cmd = RCMD_DISCARD;
+        end
+      end
+
+      DOP_RCL_RELEASE: begin
+        rcl_cmd_valid = 1'b1;
+        rcl_cmd = RCMD_RELEASE;
+        if (hit_ue) begin
+          write = WR_CLEAR;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  // ROW UPDATE
+  gvec_t      updated;
+  dir_entry_t target_entry;
+  way_t       target;
+  count_t     target_count;
+
+  assign updated = gstate_set(hit_gstates, gidx, new_gs);
+
+  always_comb begin
+    target = hit_way;
+    target_entry = '{valid: 1'b0, tag: hit_tag, gstates: '0};
+    target_count = '0;
+    unique case (write)
+      WR_STATE: begin
+        target_entry = '{valid: |updated, tag: hit_tag, gstates: updated};
+        if (|updated) begin
+          target_count = i_lookup.counts[hit_way] + count_t'(new_gs != GS_I)
+              - count_t'(dir_gs != GS_I);
+        end
+      end
+      WR_ALLOC: begin
+        target = i_lookup.victim;
+        target_entry = '{valid: 1'b1, tag: tag, gstates: gstate_set('0, gidx, op.state)};
+        target_count = count_t'(op.state != GS_I);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // OUTPUT
+  logic    recall_own;
+  rcl_id_t recall_entry;
+  gstate_e seen_gs;
+
+  assign recall_own = (op.opc == DOP_RCL_OUTCOME) || (op.opc == DOP_RCL_RELEASE);
+  assign recall_entry = recall_own ? op.tag[RCL_ID_W-1:0] : i_lookup.rcl.entry;
+  assign seen_gs = (hit_any || unknown) ? dir_gs : (recall ? recall_gs : GS_I);
+
+  always_comb begin
+    o_decision = '0;
+    o_decision.res = '{
+        opc: op.opc,
+        tag: op.tag,
+        res: res,
+        state: seen_gs,
+        fwd_op: fwd_op,
+        line: (op.opc == DOP_RCL_OUTCOME) ? op.line : line,
+        ue: hit_ue || (recall && i_lookup.rcl.ue)
+    };
+    o_decision.write = i_valid ? write : WR_NONE;
+    o_decision.target = target;
+    o_decision.target_entry = target_entry;
+    o_decision.target_count = target_count;
+    o_decision.touch = i_valid && touch;
+    o_decision.trk_cmd_valid = i_valid && trk_cmd_valid;
+    o_decision.trk_cmd = trk_cmd;
+    o_decision.alloc_valid = i_valid && alloc_valid;
+    o_decision.alloc = '{
+        region: region_join(victim_entry.tag, set),
+        way: i_lookup.victim,
+        ue: 1'b0,
+        gstates: victim_entry.gstates
+    };
+    o_decision.rcl_cmd_valid = i_valid && rcl_cmd_valid;
+    o_decision.rcl_cmd = '{cmd: rcl_cmd, entry: recall_entry, granule: op.granule};
+  end
+
+  // ASSERTIONS
+  always_comb begin
+    assert final (!(alloc_valid && !i_slot_avail));
+    assert final (!(write == WR_ALLOC && hit_any));
+    assert final (!(write == WR_STATE && !normal_hit));
+    assert final (!(write == WR_CLEAR && !hit_ue));
+    assert final (!(trk_cmd_valid && rcl_cmd_valid));
+  end
+
+endmodule
