@@ -31,3 +31,9 @@ dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
 dir/rpf_dir_slice.sv
+snp/rpf_snp_pkg.sv
+snp/rpf_snoop_engine.sv
+rcl/rpf_rcl_pkg.sv
+rcl/rpf_rcl_lines.sv
+rcl/rpf_rcl_issue.sv
+rcl/rpf_recall_engine.sv

@@ -292,8 +292,8 @@ package rpf_core_pkg;
     logic evict_to_home;
     logic scrub_enable;
     logic [15:0] scrub_interval;
-    logic [15:0] trk_timeout;  // cycles, 0 disables
-    logic [15:0] snp_timeout;
+    logic [15:0] trk_timeout;  // units of 16 cycles, 0 disables
+    logic [15:0] snp_timeout;  // units of 16 cycles, 0 disables
     logic [7:0] starve_limit;
   } cfg_t;
 

@@ -1,0 +1,1001 @@
+// Recall engine testbench with directory, slice, tracker, snoop-engine and line-buffer models
+module tb_recall_engine;
+
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+
+  localparam int unsigned D = NUM_DIR_SLICES;
+  localparam int unsigned G = GRANULES_PER_REGION;
+  localparam int unsigned NREG = 160;  // regions over the whole test
+  localparam int unsigned P3_DELAY = 3;
+  localparam int unsigned UE_BUDGET = 150;  // allocation to release of a UE region, in cycles
+  localparam int unsigned WATCHDOG = 100000;
+  localparam int NEVER = 1 << 30;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  cfg_t                   cfg;
+  logic           [D-1:0] alloc_valid;
+  rcl_alloc_t     [D-1:0] alloc;
+  logic           [D-1:0] slot_avail;
+  logic           [D-1:0] cmd_valid;
+  rcl_cmd_t       [D-1:0] cmd;
+  logic           [D-1:0] upd_valid;
+  logic           [D-1:0] upd_ready;
+  dir_op_t        [D-1:0] upd;
+  logic           [D-1:0] rel_valid;
+  logic           [D-1:0] rel_ready;
+  dir_op_t        [D-1:0] rel;
+  logic           [D-1:0] res_valid;
+  dir_res_t       [D-1:0] res;
+  region_t        [D-1:0] cam_region;
+  gidx_t          [D-1:0] cam_gidx;
+  rcl_cam_t       [D-1:0] cam;
+  logic                   msg_valid;
+  logic                   msg_ready;
+  slice_snp_t             msg;
+  snp_msg_id_t            line_lookup_id;
+  line_id_t               line_lookup_line;
+  logic                   msg_rsp_valid;
+  slice_snp_rsp_t         msg_rsp;
+  granule_t               trk_cam_granule;
+  trk_cam_t               trk_cam;
+  logic                   trk_lost_valid;
+  trk_id_t                trk_lost_entry;
+  granule_t               snp_cam_granule;
+  logic                   snp_cam_hit;
+  logic                   lb_alloc_ready;
+  line_id_t               lb_alloc_line;
+  logic                   lb_alloc;
+  logic                   lb_free_valid;
+  line_id_t               lb_free_line;
+  logic                   wb_valid;
+  logic                   wb_ready;
+  rcl_wb_t                wb;
+  err_event_t             err;
+  logic                   evt_recall;
+
+  rpf_recall_engine u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_alloc_valid     (alloc_valid),
+      .i_alloc           (alloc),
+      .o_slot_avail      (slot_avail),
+      .i_cmd_valid       (cmd_valid),
+      .i_cmd             (cmd),
+      .o_dir_upd_valid   (upd_valid),
+      .i_dir_upd_ready   (upd_ready),
+      .o_dir_upd         (upd),
+      .o_dir_rel_valid   (rel_valid),
+      .i_dir_rel_ready   (rel_ready),
+      .o_dir_rel         (rel),
+      .i_dir_res_valid   (res_valid),
+      .i_dir_res         (res),
+      .i_cam_region      (cam_region),
+      .i_cam_gidx        (cam_gidx),
+      .o_cam             (cam),
+      .o_msg_valid       (msg_valid),
+      .i_msg_ready       (msg_ready),
+      .o_msg             (msg),
+      .i_line_lookup_id  (line_lookup_id),
+      .o_line_lookup_line(line_lookup_line),
+      .i_msg_rsp_valid   (msg_rsp_valid),
+      .i_msg_rsp         (msg_rsp),
+      .o_trk_cam_granule (trk_cam_granule),
+      .i_trk_cam         (trk_cam),
+      .o_trk_lost_valid  (trk_lost_valid),
+      .o_trk_lost_entry  (trk_lost_entry),
+      .o_snp_cam_granule (snp_cam_granule),
+      .i_snp_cam_hit     (snp_cam_hit),
+      .i_lb_alloc_ready  (lb_alloc_ready),
+      .i_lb_alloc_line   (lb_alloc_line),
+      .o_lb_alloc        (lb_alloc),
+      .o_lb_free_valid   (lb_free_valid),
+      .o_lb_free_line    (lb_free_line),
+      .o_wb_valid        (wb_valid),
+      .i_wb_ready        (wb_ready),
+      .o_wb              (wb),
+      .o_err             (err),
+      .o_evt_recall      (evt_recall)
+  );
+
+  // KNOBS
+  int unsigned upd_ready_pct;
+  int unsigned rel_ready_pct;
+  int unsigned msg_ready_pct;
+  int unsigned alloc_ready_pct;
+  int unsigned wb_ready_pct;
+  int unsigned slice_lat_max;
+  int unsigned alloc_pct;
+  int unsigned hold_pct;
+  int unsigned foreign_pct;
+  int unsigned taken_pct;
+
+  // REGION MODEL
+  // Hold windows are in cycles. A hold is active while cyc is at most its end.
+  int cyc;
+  int errors;
+  int nreg;
+  region_t rg[NREG];
+  int rg_dslice[NREG];
+  bit rg_ue[NREG];
+  int rg_entry[NREG];
+  int rg_alloc_cyc[NREG];
+  int rg_rel_op_cyc[NREG];
+  int rg_rel_cyc[NREG];  // cycle of the RCMD_RELEASE
+  bit rg_active[NREG];
+  gstate_e g_state[NREG][G];  // state the entry should hold
+  bit g_present[NREG][G];
+  bit g_dirty[NREG][G];  // the slice answers with data
+  int g_rsp_until[NREG][G];
+  int g_home_until[NREG][G];
+  int g_unsent_until[NREG][G];
+  int g_snp_until[NREG][G];
+  int g_trk_entry[NREG][G];
+  bit g_lost_seen[NREG][G];
+  int g_set_unique_at[NREG][G];
+  int g_foreign_at[NREG][G];
+  rcl_cmd_e g_foreign_cmd[NREG][G];
+  int g_msg_cyc[NREG][G];  // message transfer
+  int g_msg_valid_cyc[NREG][G];  // first cycle the message is valid
+  int g_ans_cyc[NREG][G];
+  bit g_ans_dirty[NREG][G];
+  line_id_t g_line[NREG][G];
+  bit g_line_known[NREG][G];
+  int g_finish_cyc[NREG][G];  // command that ended the granule
+  bit g_outcome_flight[NREG][G];
+  int g_outcomes[NREG][G];
+  int g_claim_cyc[NREG][G];
+  int g_claim_end[NREG][G];  // TAKEN or hand-off
+  bit g_taken[NREG][G];
+  bit g_handed[NREG][G];
+  int entry_owner[int];  // recall entry to region, while allocated
+
+  // LINE BUFFER MODEL
+  bit line_free[NUM_LINES];
+  int lines_out;
+
+  // PENDING DIRECTORY RESULTS
+  typedef struct {
+    int       due;
+    dir_res_t res;
+    rcl_cmd_t cmd;
+    bit       has_cmd;
+    bit       is_release;
+    int       region;
+    int       gidx;
+    bit       dirty;
+  } p3_t;
+  p3_t p3_q[D][$];
+
+  // SLICE ANSWERS
+  typedef struct {
+    int due;
+    int region;
+    int gidx;
+  } ans_t;
+  ans_t ans_q[$];
+
+  // TAKEN CANDIDATES FROM THE LAST LOOKUP
+  bit taken_cand[D];
+  int taken_region[D];
+  int taken_gidx[D];
+
+  int messages;
+  int evt_count;
+  int claims_made;
+  int claims_handed;
+  int claims_taken;
+  int ue_worst;
+  int lost_marks;
+  int set_uniques;
+  int late_answers;  // answers to discard after another op ended the granule
+  int leaving_views;
+  int pending_claims[$];  // region * G + granule of claims not yet gone
+
+  function automatic void fail(string text);
+    $display("ERROR cycle %0d: %s", cyc, text);
+    errors++;
+  endfunction
+
+  function automatic bit pct(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int region_index(region_t region);
+    for (int r = 0; r < nreg; r++) begin
+      if (rg[r] == region) return r;
+    end
+    return -1;
+  endfunction
+
+  // Unique region for one directory slice
+  function automatic region_t new_region(int dslice);
+    region_t region;
+    do begin
+      region = region_t'({$urandom, $urandom});
+    end while (dslice_of_region(
+        region
+    ) != dslice_id_t'(dslice) || region_index(
+        region
+    ) >= 0);
+    return region;
+  endfunction
+
+  // COMBINATIONAL TRACKER AND SNOOP ENGINE LOOKUPS
+  always_comb begin
+    int r;
+    int g;
+    trk_cam = '0;
+    r = -1;
+    for (int k = 0; k < nreg; k++) begin
+      if (rg[k] == region_of_granule(trk_cam_granule)) r = k;
+    end
+    g = int'(gidx_of_granule(trk_cam_granule));
+    if (r >= 0) begin
+      trk_cam.any = 1'b1;
+      trk_cam.rsp_unaccepted = (cyc <= g_rsp_until[r][g]);
+      trk_cam.upgrade_at_home = (cyc <= g_home_until[r][g]);
+      trk_cam.upgrade_unsent = (cyc <= g_unsent_until[r][g]);
+      trk_cam.upgrade_entry = trk_id_t'(g_trk_entry[r][g]);
+    end
+  end
+
+  always_comb begin
+    int r;
+    int g;
+    snp_cam_hit = 1'b0;
+    r = -1;
+    for (int k = 0; k < nreg; k++) begin
+      if (rg[k] == region_of_granule(snp_cam_granule)) r = k;
+    end
+    g = int'(gidx_of_granule(snp_cam_granule));
+    if (r >= 0) snp_cam_hit = (cyc <= g_snp_until[r][g]);
+  end
+
+  // Allocation at P3 happens only while the slot is available in that cycle
+  logic [D-1:0] alloc_want;
+  int           offer      [D];
+  bit           ue_request;
+  assign alloc_valid = alloc_want & slot_avail;
+
+  // Directory P0: an outcome goes ahead of a release in the same slice
+  logic [D-1:0] upd_ready_knob;
+  logic [D-1:0] rel_ready_knob;
+  assign upd_ready = upd_ready_knob;
+  assign rel_ready = rel_ready_knob & ~upd_valid;
+
+  // NEW REGION
+  function automatic int allocate(int dslice, bit ue, output rcl_alloc_t a);
+    int r;
+    r = nreg++;
+    rg[r] = new_region(dslice);
+    rg_dslice[r] = dslice;
+    rg_ue[r] = ue;
+    rg_entry[r] = -1;
+    rg_alloc_cyc[r] = NEVER;
+    rg_rel_op_cyc[r] = NEVER;
+    rg_rel_cyc[r] = NEVER;
+    rg_active[r] = 0;
+    a = '0;
+    a.region = rg[r];
+    a.ue = ue;
+    for (int g = 0; g < G; g++) begin
+      int roll;
+      roll = int'($urandom % 10);
+      g_state[r][g] = ue ? GS_U : (roll < 4) ? GS_I : (roll < 7) ? GS_S : GS_U;
+      g_present[r][g] = (g_state[r][g] != GS_I);
+      g_dirty[r][g] = (g_state[r][g] == GS_U) && (ue || pct(60));
+      g_rsp_until[r][g] = -1;
+      g_home_until[r][g] = -1;
+      g_unsent_until[r][g] = -1;
+      g_snp_until[r][g] = -1;
+      g_trk_entry[r][g] = int'($urandom % 64);
+      g_lost_seen[r][g] = 0;
+      g_set_unique_at[r][g] = NEVER;
+      g_foreign_at[r][g] = NEVER;
+      g_foreign_cmd[r][g] = RCMD_GONE_CLEAN;
+      g_msg_cyc[r][g] = NEVER;
+      g_msg_valid_cyc[r][g] = NEVER;
+      g_ans_cyc[r][g] = NEVER;
+      g_ans_dirty[r][g] = 0;
+      g_line[r][g] = '0;
+      g_line_known[r][g] = 0;
+      g_finish_cyc[r][g] = g_present[r][g] ? NEVER : -1;
+      g_outcome_flight[r][g] = 0;
+      g_outcomes[r][g] = 0;
+      g_claim_cyc[r][g] = NEVER;
+      g_claim_end[r][g] = NEVER;
+      g_taken[r][g] = 0;
+      g_handed[r][g] = 0;
+      if (g_present[r][g] && !ue && pct(hold_pct)) begin
+        case ($urandom % 4)
+          0: g_rsp_until[r][g] = 5 + int'($urandom % 40);
+          1: g_snp_until[r][g] = 5 + int'($urandom % 40);
+          2:
+          if (g_state[r][g] == GS_S) begin
+            // Upgrade at the home: completes into the entry, then the grant waits at the slice
+            g_home_until[r][g] = NEVER;
+            g_set_unique_at[r][g] = 10 + int'($urandom % 40);
+          end
+          default: if (g_state[r][g] == GS_S) g_unsent_until[r][g] = NEVER;
+        endcase
+      end
+      if (g_present[r][g] && !ue && g_set_unique_at[r][g] == NEVER && pct(foreign_pct)) begin
+        g_foreign_at[r][g] = 2 + int'($urandom % 30);
+        g_foreign_cmd[r][g] = (g_state[r][g] == GS_U && pct(50)) ? RCMD_CLAIM_BY_WB :
+            RCMD_GONE_CLEAN;
+      end
+      a.gstates[2*g+:2] = g_state[r][g];
+    end
+    return r;
+  endfunction
+
+  // Hold windows and command times are drawn as offsets and start when the slice allocates.
+  function automatic void activate(int r);
+    rg_active[r] = 1;
+    rg_alloc_cyc[r] = cyc;
+    for (int g = 0; g < G; g++) begin
+      if (g_rsp_until[r][g] >= 0) g_rsp_until[r][g] += cyc;
+      if (g_snp_until[r][g] >= 0) g_snp_until[r][g] += cyc;
+      if (g_set_unique_at[r][g] != NEVER) g_set_unique_at[r][g] += cyc;
+      if (g_foreign_at[r][g] != NEVER) g_foreign_at[r][g] += cyc;
+    end
+  endfunction
+
+  // EXPECTED LOOKUP
+  function automatic void check_cam(int d);
+    int r;
+    int g;
+    bit leaving_ok;
+    rcl_cam_t c;
+    c = cam[d];
+    r = region_index(cam_region[d]);
+    g = int'(cam_gidx[d]);
+    if (r < 0) begin
+      if (c.hit || c.claimed) fail("lookup hit for a region never recalled");
+      return;
+    end
+    // A released claim on its way to the tracker may show as held unanswered instead.
+    leaving_ok = (rg_rel_cyc[r] < cyc) && (g_claim_cyc[r][g] < cyc) && !g_taken[r][g] &&
+        (g_claim_end[r][g] >= cyc);
+    if (leaving_ok && c.hit && !c.claimed && c.gstate == GS_U && !c.msg_sent) begin
+      leaving_views++;
+      return;
+    end
+    if (rg_alloc_cyc[r] < cyc && rg_rel_cyc[r] >= cyc) begin
+      bit sent;
+      gstate_e held;
+      if (!c.hit) begin
+        fail($sformatf("lookup misses region %0d under recall", r));
+        return;
+      end
+      if (rg_entry[r] < 0) begin
+        if (entry_owner.exists(int'(c.entry))) fail("lookup names the entry of another recall");
+        rg_entry[r] = int'(c.entry);
+        entry_owner[int'(c.entry)] = r;
+      end
+      if (int'(c.entry) != rg_entry[r]) fail("lookup entry");
+      if (c.ue != rg_ue[r]) fail("lookup ue");
+      held = (g_finish_cyc[r][g] < cyc) ? GS_I : g_state[r][g];
+      if (c.gstate != held)
+        fail($sformatf(
+             "lookup gstate %0d, expected %0d (region %0d granule %0d)", c.gstate, held, r, g));
+      sent = (msg_valid && msg.msg.granule == granule_join(rg[r], gidx_t'(g))) ||
+          ((g_msg_cyc[r][g] < cyc) && (g_ans_cyc[r][g] >= cyc));
+      if (c.msg_sent != sent)
+        fail($sformatf("lookup msg_sent %0d, expected %0d", c.msg_sent, sent));
+    end else if (c.hit) begin
+      fail("lookup hit for a released region");
+    end
+    if ((g_claim_cyc[r][g] < cyc) && (g_claim_end[r][g] >= cyc)) begin
+      if (!c.claimed || c.claim_line != g_line[r][g]) fail("lookup misses a claim");
+    end else if (c.claimed) begin
+      fail("lookup shows a claim that does not exist");
+    end
+  endfunction
+
+  // MODELS
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (!rst_n) begin
+      alloc_want <= '0;
+      cmd_valid <= '0;
+      res_valid <= '0;
+      msg_rsp_valid <= 1'b0;
+    end else begin
+      // Lookups seen in this cycle
+      for (int d = 0; d < D; d++) begin
+        int r;
+        check_cam(d);
+        r = region_index(cam_region[d]);
+        taken_cand[d] = (r >= 0) && cam[d].claimed && pct(taken_pct) && (rg_dslice[r] == d);
+        taken_region[d] = r;
+        taken_gidx[d] = int'(cam_gidx[d]);
+      end
+
+      // Slot reserve
+      begin
+        int free_count;
+        int used[D];
+        int empty_count;
+        free_count = NUM_RECALL;
+        for (int d = 0; d < D; d++) used[d] = 0;
+        for (int r = 0; r < nreg; r++) begin
+          if (rg_active[r] && rg_alloc_cyc[r] < cyc) begin
+            free_count--;
+            used[rg_dslice[r]]++;
+          end
+        end
+        empty_count = 0;
+        for (int d = 0; d < D; d++) if (used[d] == 0) empty_count++;
+        if (free_count < empty_count) fail("a free entry is missing for an empty slice");
+        for (int d = 0; d < D; d++) begin
+          if (used[d] == 0 && free_count > 0 && !slot_avail[d])
+            fail($sformatf("slice %0d has no entry but no slot", d));
+          if (slot_avail[d] && free_count - 1 < empty_count - ((used[d] == 0) ? 1 : 0))
+            fail($sformatf("slice %0d may take a reserved slot", d));
+        end
+      end
+
+      // Allocations taken in this cycle
+      for (int d = 0; d < D; d++) begin
+        if (alloc_valid[d]) begin
+          activate(offer[d]);
+          offer[d] = -1;
+        end
+      end
+
+      // Messages
+      // A hold seen at S1 in cycle c lets the message be valid from c + 2 at the earliest.
+      if (msg_valid) begin
+        int r;
+        int g;
+        r = region_index(region_of_granule(msg.msg.granule));
+        g = int'(gidx_of_granule(msg.msg.granule));
+        if (r >= 0 && g_msg_valid_cyc[r][g] == NEVER) begin
+          g_msg_valid_cyc[r][g] = cyc;
+          if (cyc <= g_rsp_until[r][g] + 2) fail("message while a response waits at the slice");
+          if (cyc <= g_home_until[r][g] + 2) fail("message while an upgrade is at the home");
+          if (cyc <= g_unsent_until[r][g] + 2) fail("message before the upgrade was marked lost");
+          if (cyc <= g_snp_until[r][g] + 2) fail("message while a snoop is at the slice");
+          if (g_finish_cyc[r][g] < cyc - 1) fail("message for a granule already ended");
+        end
+      end
+      if (msg_valid && msg_ready) begin
+        int r;
+        int g;
+        int entry;
+        r = region_index(region_of_granule(msg.msg.granule));
+        g = int'(gidx_of_granule(msg.msg.granule));
+        entry = int'(msg.msg.id[GIDX_W+:RCL_ID_W]);
+        messages++;
+        if (r < 0) begin
+          fail("message for an unknown region");
+        end else begin
+          if (msg.msg.op != SSNP_RECALL) fail("message op");
+          if (msg.port != l2_slice_of_granule(msg.msg.granule)) fail("message port");
+          if (msg.msg.id != msg_id_of_recall(rcl_id_t'(entry), gidx_t'(g))) fail("message id");
+          if (rg_entry[r] < 0) begin
+            if (entry_owner.exists(entry)) fail("entry id of a live recall reused");
+            rg_entry[r] = entry;
+            entry_owner[entry] = r;
+          end else if (rg_entry[r] != entry) begin
+            fail("message entry differs within a region");
+          end
+          if (!g_present[r][g]) fail("message for a granule not present");
+          if (g_msg_cyc[r][g] != NEVER) fail("second message for a granule");
+          if (rg_alloc_cyc[r] >= cyc) fail("message before allocation");
+          g_msg_cyc[r][g] = cyc;
+          begin
+            ans_t a;
+            a.due = cyc + 1 + int'($urandom % slice_lat_max);
+            a.region = r;
+            a.gidx = g;
+            ans_q.push_back(a);
+          end
+        end
+      end
+      if (evt_recall) evt_count++;
+
+      // Upgrades marked lost
+      if (trk_lost_valid) begin
+        bit found;
+        lost_marks++;
+        found = 0;
+        for (int r = 0; r < nreg; r++) begin
+          if (!rg_active[r]) continue;
+          for (int g = 0; g < G; g++) begin
+            if (g_unsent_until[r][g] == NEVER && g_trk_entry[r][g] == int'(trk_lost_entry)) begin
+              g_unsent_until[r][g] = cyc + 2;
+              g_lost_seen[r][g] = 1;
+              found = 1;
+            end
+          end
+        end
+        if (!found) begin
+          for (int r = 0; r < nreg; r++) begin
+            for (int g = 0; g < G; g++) begin
+              if (g_lost_seen[r][g] && g_trk_entry[r][g] == int'(trk_lost_entry)) found = 1;
+            end
+          end
+          if (!found) fail("lost mark for a tracker entry with no unsent upgrade");
+        end
+      end
+
+      // Answers in this cycle, with the crossbar's line lookup for dirty data
+      if (msg_rsp_valid) begin
+        int r;
+        int g;
+        r = entry_owner[int'(msg_rsp.id[GIDX_W+:RCL_ID_W])];
+        g = int'(msg_rsp.id[GIDX_W-1:0]);
+        g_ans_cyc[r][g] = cyc;
+        g_ans_dirty[r][g] = msg_rsp.dirty;
+        if (g_finish_cyc[r][g] < cyc) late_answers++;
+        if (msg_rsp.dirty) begin
+          if (int'(line_lookup_line) >= NUM_LINES || line_free[int'(line_lookup_line)])
+            fail($sformatf(
+                 "dirty answer names line %0d not held (region %0d granule %0d state %0d msg %0d valid %0d set_unique %0d home %0d)",
+                 line_lookup_line,
+                 r,
+                 g,
+                 g_state[r][g],
+                 g_msg_cyc[r][g],
+                 g_msg_valid_cyc[r][g],
+                 g_set_unique_at[r][g],
+                 g_home_until[r][g]
+                 ));
+          g_line[r][g] = line_lookup_line;
+          g_line_known[r][g] = 1;
+        end
+      end
+
+      // Line buffer
+      if (lb_alloc) begin
+        if (!lb_alloc_ready) fail("line taken without ready");
+        if (!line_free[int'(lb_alloc_line)]) fail("line allocated twice");
+        line_free[int'(lb_alloc_line)] = 0;
+        lines_out++;
+      end
+      if (lb_free_valid) begin
+        if (line_free[int'(lb_free_line)]) fail($sformatf("line %0d freed twice", lb_free_line));
+        for (int r = 0; r < nreg; r++) begin
+          for (int g = 0; g < G; g++) begin
+            if (g_line_known[r][g] && g_line[r][g] == lb_free_line && g_claim_cyc[r][g] < cyc &&
+                !g_taken[r][g] && !g_handed[r][g])
+              fail("claimed line freed");
+          end
+        end
+        line_free[int'(lb_free_line)] = 1;
+        lines_out--;
+      end
+
+      // Claims to the tracker
+      if (wb_valid && wb_ready) begin
+        int r;
+        int g;
+        r = region_index(region_of_granule(wb.granule));
+        g = int'(gidx_of_granule(wb.granule));
+        if (r < 0 || g_claim_cyc[r][g] >= cyc || g_taken[r][g] || g_handed[r][g]) begin
+          fail("claim handed over that does not exist");
+        end else begin
+          if (rg_rel_cyc[r] >= cyc) fail("claim handed over before its region was released");
+          if (wb.line != g_line[r][g]) fail("claim handed over with the wrong line");
+          g_handed[r][g] = 1;
+          g_claim_end[r][g] = cyc;
+          claims_handed++;
+          line_free[int'(wb.line)] = 1;
+          lines_out--;
+        end
+      end
+
+      // Directory ops at P0
+      for (int d = 0; d < D; d++) begin
+        if (upd_valid[d] && upd_ready[d]) begin
+          int  r;
+          int  g;
+          p3_t p;
+          r = entry_owner.exists(int'(upd[d].tag)) ? entry_owner[int'(upd[d].tag)] : -1;
+          g = int'(gidx_of_granule(upd[d].granule));
+          if (r < 0 || region_of_granule(upd[d].granule) != rg[r]) begin
+            fail("outcome for an unknown entry");
+          end else begin
+            if (upd[d].opc != DOP_RCL_OUTCOME || upd[d].state != GS_I) fail("outcome form");
+            if (g_ans_cyc[r][g] >= cyc) fail("outcome before the answer");
+            if (g_finish_cyc[r][g] < g_ans_cyc[r][g]) fail("outcome for an answer to discard");
+            if (upd[d].dirty != g_ans_dirty[r][g]) fail("outcome dirty flag");
+            if (upd[d].dirty && upd[d].line != g_line[r][g]) fail("outcome line");
+            if (rg_dslice[r] != d) fail("outcome routed wrong");
+            g_outcomes[r][g]++;
+            if (g_outcomes[r][g] > 1) fail("second outcome for a granule");
+            g_outcome_flight[r][g] = 1;
+            p.due = cyc + P3_DELAY;
+            p.res = '0;
+            p.res.opc = DOP_RCL_OUTCOME;
+            p.res.tag = upd[d].tag;
+            p.res.res = DRES_DONE;
+            p.has_cmd = 1;
+            p.is_release = 0;
+            p.region = r;
+            p.gidx = g;
+            p.dirty = upd[d].dirty;
+            p.cmd = '0;
+            p3_q[d].push_back(p);
+          end
+        end
+        if (rel_valid[d] && rel_ready[d]) begin
+          int  r;
+          p3_t p;
+          r = entry_owner.exists(int'(rel[d].tag)) ? entry_owner[int'(rel[d].tag)] : -1;
+          if (r < 0 || region_of_granule(
+                  rel[d].granule
+              ) != rg[r] || rel[d].opc != DOP_RCL_RELEASE) begin
+            fail("release for an unknown entry");
+          end else begin
+            if (rg_rel_op_cyc[r] != NEVER) fail("second release");
+            rg_rel_op_cyc[r] = cyc;
+            for (int g = 0; g < G; g++) begin
+              if (g_finish_cyc[r][g] >= cyc) fail($sformatf("release with granule %0d open", g));
+              if (g_msg_cyc[r][g] != NEVER && g_ans_cyc[r][g] >= cyc)
+                fail("release with a message unanswered");
+              if (g_outcome_flight[r][g]) fail("release with an outcome in flight");
+            end
+            p.due = cyc + P3_DELAY;
+            p.res = '0;
+            p.res.opc = DOP_RCL_RELEASE;
+            p.res.tag = rel[d].tag;
+            p.res.res = DRES_DONE;
+            p.has_cmd = 1;
+            p.is_release = 1;
+            p.region = r;
+            p.gidx = 0;
+            p.dirty = 0;
+            p.cmd = '0;
+            p3_q[d].push_back(p);
+          end
+        end
+      end
+
+      // Commands and results applied in this cycle
+      for (int d = 0; d < D; d++) begin
+        if (cmd_valid[d]) begin
+          int r;
+          int g;
+          r = region_index(region_of_granule(cmd[d].granule));
+          g = int'(gidx_of_granule(cmd[d].granule));
+          case (cmd[d].cmd)
+            RCMD_RELEASE: begin
+              rg_rel_cyc[r] = cyc;
+              rg_active[r]  = 0;
+              entry_owner.delete(rg_entry[r]);
+              if (rg_ue[r] && cyc - rg_alloc_cyc[r] > ue_worst) ue_worst = cyc - rg_alloc_cyc[r];
+            end
+            RCMD_CLAIM: begin
+              g_claim_cyc[r][g] = cyc;
+              pending_claims.push_back(r * G + g);
+              g_finish_cyc[r][g] = cyc;
+              g_outcome_flight[r][g] = 0;
+              claims_made++;
+            end
+            RCMD_DISCARD: begin
+              g_outcome_flight[r][g] = 0;
+              if (g_finish_cyc[r][g] == NEVER) g_finish_cyc[r][g] = cyc;
+            end
+            RCMD_TAKEN: begin
+              g_taken[r][g] = 1;
+              g_claim_end[r][g] = cyc;
+              claims_taken++;
+              line_free[int'(g_line[r][g])] = 1;
+              lines_out--;
+            end
+            RCMD_SET_UNIQUE: begin
+              g_state[r][g] = GS_U;
+              set_uniques++;
+              g_home_until[r][g] = cyc;
+              g_rsp_until[r][g] = cyc + 6;
+              g_dirty[r][g] = pct(50);
+            end
+            default: begin
+              if (res_valid[d] && res[d].opc == DOP_RCL_OUTCOME) g_outcome_flight[r][g] = 0;
+              if (g_finish_cyc[r][g] == NEVER) g_finish_cyc[r][g] = cyc;
+            end
+          endcase
+        end
+      end
+
+      // Drive the next cycle: P3 results first, then a TAKEN, then other commands
+      for (int d = 0; d < D; d++) begin
+        bit used;
+        used = 0;
+        res_valid[d] <= 1'b0;
+        cmd_valid[d] <= 1'b0;
+        if (p3_q[d].size() > 0 && p3_q[d][0].due == cyc + 1) begin
+          p3_t p;
+          rcl_cmd_t c;
+          p = p3_q[d].pop_front();
+          c = '0;
+          c.entry = rcl_id_t'(rg_entry[p.region]);
+          c.granule = granule_join(rg[p.region], gidx_t'(p.gidx));
+          if (p.is_release) begin
+            c.cmd = RCMD_RELEASE;
+          end else if (g_finish_cyc[p.region][p.gidx] <= cyc) begin
+            c.cmd = p.dirty ? RCMD_DISCARD : RCMD_GONE_CLEAN;
+          end else begin
+            c.cmd = p.dirty ? RCMD_CLAIM : RCMD_GONE_CLEAN;
+          end
+          res_valid[d] <= 1'b1;
+          res[d] <= p.res;
+          cmd_valid[d] <= 1'b1;
+          cmd[d] <= c;
+          used = 1;
+        end
+        if (!used && taken_cand[d]) begin
+          int r;
+          int g;
+          r = taken_region[d];
+          g = taken_gidx[d];
+          if (!g_taken[r][g] && !g_handed[r][g]) begin
+            rcl_cmd_t c;
+            c = '0;
+            c.cmd = RCMD_TAKEN;
+            c.entry = rcl_id_t'((rg_entry[r] < 0) ? 0 : rg_entry[r]);
+            c.granule = granule_join(rg[r], gidx_t'(g));
+            cmd_valid[d] <= 1'b1;
+            cmd[d] <= c;
+            used = 1;
+          end
+        end
+        if (!used) begin
+          for (int r = 0; r < nreg && !used; r++) begin
+            if (!rg_active[r] || rg_dslice[r] != d || rg_entry[r] < 0 || rg_alloc_cyc[r] > cyc)
+              continue;
+            for (int g = 0; g < G && !used; g++) begin
+              rcl_cmd_t c;
+              c = '0;
+              c.entry = rcl_id_t'(rg_entry[r]);
+              c.granule = granule_join(rg[r], gidx_t'(g));
+              if (g_set_unique_at[r][g] <= cyc + 1) begin
+                g_set_unique_at[r][g] = NEVER;
+                c.cmd = RCMD_SET_UNIQUE;
+                cmd_valid[d] <= 1'b1;
+                cmd[d] <= c;
+                used = 1;
+              end else if (g_foreign_at[r][g] <= cyc + 1) begin
+                g_foreign_at[r][g] = NEVER;
+                if (g_finish_cyc[r][g] == NEVER) begin
+                  c.cmd = g_foreign_cmd[r][g];
+                  cmd_valid[d] <= 1'b1;
+                  cmd[d] <= c;
+                  used = 1;
+                end
+              end
+            end
+          end
+        end
+      end
+
+      // Slice answers
+      msg_rsp_valid <= 1'b0;
+      begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < ans_q.size(); i++) begin
+          if (ans_q[i].due <= cyc + 1 && pick < 0) pick = i;
+        end
+        if (pick >= 0) begin
+          int r;
+          int g;
+          r = ans_q[pick].region;
+          g = ans_q[pick].gidx;
+          msg_rsp_valid <= 1'b1;
+          msg_rsp.id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
+          msg_rsp.state <= GS_I;
+          msg_rsp.dirty <= g_dirty[r][g] && (g_state[r][g] == GS_U);
+          msg_rsp.poisoned <= 1'b0;
+          line_lookup_id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
+          ans_q.delete(pick);
+        end
+      end
+
+      // New regions, offered until the slice has a slot
+      if (ue_request && offer[1] < 0) begin
+        rcl_alloc_t a;
+        offer[1] = allocate(1, 1'b1, a);
+        alloc[1] <= a;
+        ue_request = 0;
+      end
+      for (int d = 0; d < D; d++) begin
+        if (offer[d] < 0 && nreg < NREG - D && pct(alloc_pct)) begin
+          rcl_alloc_t a;
+          offer[d] = allocate(d, 1'b0, a);
+          alloc[d] <= a;
+        end
+        alloc_want[d] <= (offer[d] >= 0);
+      end
+
+      // Lookups for the next cycle: regions and claims of interest
+      for (int i = pending_claims.size() - 1; i >= 0; i--) begin
+        if (g_taken[pending_claims[i] / G][pending_claims[i] % G] ||
+            g_handed[pending_claims[i] / G][pending_claims[i] % G])
+          pending_claims.delete(i);
+      end
+      for (int d = 0; d < D; d++) begin
+        if (pending_claims.size() > 0 && pct(40)) begin
+          int k;
+          k = pending_claims[$urandom%pending_claims.size()];
+          if (rg_dslice[k/G] == d) begin
+            cam_region[d] <= rg[k/G];
+            cam_gidx[d]   <= gidx_t'(k % G);
+          end
+        end else if (nreg > 0 && pct(90)) begin
+          int r;
+          r = nreg - 1 - int'($urandom % ((nreg < 24) ? nreg : 24));
+          cam_region[d] <= rg[r];
+          cam_gidx[d]   <= gidx_t'($urandom);
+        end else begin
+          cam_region[d] <= region_t'({$urandom, $urandom});
+          cam_gidx[d]   <= gidx_t'($urandom);
+        end
+      end
+
+      // Ready signals
+      begin
+        int first_free;
+        first_free = -1;
+        for (int l = 0; l < NUM_LINES; l++) begin
+          if (line_free[l] && first_free < 0) first_free = l;
+        end
+        lb_alloc_ready <= (first_free >= 0) && pct(alloc_ready_pct);
+        lb_alloc_line  <= line_id_t'((first_free >= 0) ? first_free : 0);
+      end
+      for (int d = 0; d < D; d++) begin
+        upd_ready_knob[d] <= pct(upd_ready_pct);
+        rel_ready_knob[d] <= pct(rel_ready_pct);
+      end
+      msg_ready <= pct(msg_ready_pct);
+      wb_ready  <= pct(wb_ready_pct);
+
+      if (err.valid) fail($sformatf("unexpected error %0d code %0d", err.err, err.syndrome));
+    end
+  end
+
+  // PHASES
+  task automatic drain(string name, int limit);
+    int start;
+    bit busy;
+    start = cyc;
+    do begin
+      @(posedge clk);
+      busy = ue_request;
+      for (int d = 0; d < D; d++) if (offer[d] >= 0) busy = 1;
+      for (int r = 0; r < nreg; r++) if (rg_active[r]) busy = 1;
+      for (int r = 0; r < nreg; r++) begin
+        for (int g = 0; g < G; g++) begin
+          if (g_claim_cyc[r][g] != NEVER && !g_taken[r][g] && !g_handed[r][g]) busy = 1;
+        end
+      end
+    end while (busy && cyc - start < limit);
+    repeat (20) @(posedge clk);
+    if (busy) fail($sformatf("%s: not drained after %0d cycles", name, limit));
+    if (lines_out != 0) fail($sformatf("%s: %0d lines not returned", name, lines_out));
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cyc = 0;
+    errors = 0;
+    nreg = 0;
+    messages = 0;
+    evt_count = 0;
+    claims_made = 0;
+    claims_handed = 0;
+    claims_taken = 0;
+    ue_worst = 0;
+    lost_marks = 0;
+    set_uniques = 0;
+    late_answers = 0;
+    leaving_views = 0;
+    lines_out = 0;
+    for (int l = 0; l < NUM_LINES; l++) line_free[l] = 1;
+    for (int d = 0; d < D; d++) taken_cand[d] = 0;
+    cfg = '0;
+    upd_ready_pct = 100;
+    rel_ready_pct = 100;
+    msg_ready_pct = 100;
+    alloc_ready_pct = 100;
+    wb_ready_pct = 100;
+    slice_lat_max = 8;
+    alloc_pct = 0;
+    hold_pct = 0;
+    foreign_pct = 0;
+    taken_pct = 0;
+    rst_n = 1'b0;
+    alloc_want = '0;
+    for (int d = 0; d < D; d++) offer[d] = -1;
+    ue_request = 0;
+    cmd_valid = '0;
+    res_valid = '0;
+    msg_rsp_valid = 1'b0;
+    msg_ready = 1'b1;
+    wb_ready = 1'b1;
+    lb_alloc_ready = 1'b0;
+    lb_alloc_line = '0;
+    upd_ready_knob = '1;
+    rel_ready_knob = '1;
+    cam_region = '0;
+    cam_gidx = '0;
+    line_lookup_id = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // One UE region: 32 dirty granules over the eight slices, answers within 8 cycles
+    if (!slot_avail[1]) fail("no slot after reset");
+    ue_request = 1;
+    drain("UE region", 2000);
+    $display("UE region: released %0d cycles after allocation, %0d claims", ue_worst, claims_made);
+    if (ue_worst > int'(UE_BUDGET))
+      fail($sformatf("UE region took %0d cycles, budget %0d", ue_worst, UE_BUDGET));
+    if (claims_made != G) fail("UE region did not claim every granule");
+
+    // Regions of clean and dirty granules with every hold, foreign commands and snoops taking
+    // claims, back-pressure everywhere
+    alloc_pct = 8;
+    hold_pct = 25;
+    foreign_pct = 15;
+    taken_pct = 30;
+    upd_ready_pct = 60;
+    rel_ready_pct = 50;
+    msg_ready_pct = 70;
+    alloc_ready_pct = 60;
+    wb_ready_pct = 20;
+    slice_lat_max = 20;
+    repeat (4000) @(posedge clk);
+    alloc_pct = 0;
+    drain("mixed recalls", 20000);
+
+    // Totals
+    if (evt_count != messages) fail("recall events differ from messages");
+    if (claims_made != claims_handed + claims_taken) fail("claims lost");
+    if (claims_taken == 0) fail("no claim was taken by a snoop");
+    if (lost_marks == 0 || set_uniques == 0 || late_answers == 0 || leaving_views == 0)
+      fail($sformatf(
+           "a case was not reached: lost %0d, set-unique %0d, late %0d, leaving %0d",
+           lost_marks,
+           set_uniques,
+           late_answers,
+           leaving_views
+           ));
+    for (int r = 0; r < nreg; r++) begin
+      for (int g = 0; g < G; g++) begin
+        if (g_present[r][g] && g_msg_cyc[r][g] == NEVER && g_finish_cyc[r][g] == NEVER)
+          fail("granule never recalled");
+      end
+    end
+    if (errors != 0) begin
+      $display("FAIL: %0d errors (seed %0d)", errors, seed);
+      $fatal(1);
+    end
+    $display("PASS: %0d regions, %0d messages, %0d claims (%0d taken), UE %0d cycles (seed %0d)",
+             nreg, messages, claims_made, claims_taken, ue_worst, seed);
+    $display("      lost marks %0d, set-unique %0d, late answers %0d, claims seen leaving %0d",
+             lost_marks, set_uniques, late_answers, leaving_views);
+    $finish;
+  end
+
+  initial begin
+    #(WATCHDOG * 10);
+    $display("FAIL: watchdog at cycle %0d", cyc);
+    $fatal(1);
+  end
+
+endmodule
