@@ -26,6 +26,7 @@ module rpf_fabric_port_tb;
 
   // DUT
   logic                            i_init_done;
+  cfg_t                            i_cfg;
   logic                            o_txreq_valid;
   freq_t                           o_txreq;
   logic                            i_txreq_lcrd;
@@ -90,6 +91,7 @@ module rpf_fabric_port_tb;
       .i_clk              (clk),
       .i_rst_n            (rst_n),
       .i_init_done        (i_init_done),
+      .i_cfg              (i_cfg),
       .o_txreq_valid      (o_txreq_valid),
       .o_txreq            (o_txreq),
       .i_txreq_lcrd       (i_txreq_lcrd),
@@ -307,6 +309,7 @@ module rpf_fabric_port_tb;
     bit          is_fwd;
     int unsigned writes_before;
     int unsigned fwd_seq;
+    int unsigned start;          // first cycle it waited with the link enabled
   } nondir_t;
 
   nondir_t nondir_pool[$];
@@ -327,11 +330,11 @@ module rpf_fabric_port_tb;
     int unsigned fwd_before;
   } xfer_t;
 
-  xfer_t       xfers               [int];
+  xfer_t       xfers              [int];
   int unsigned write_accepts;
   int unsigned fwd_accepts;
-  bit          write_done          [int];
-  bit          fwd_seen            [int];
+  bit          write_done         [int];
+  bit          fwd_seen           [int];
   int unsigned first_open_write;
   int unsigned first_open_fwd;
   int unsigned snp_passed;
@@ -341,12 +344,11 @@ module rpf_fabric_port_tb;
   int unsigned expect_hdr_errors;
   int unsigned expect_word_errors;
   int unsigned expect_id_errors;
-  int unsigned expect_poison_words;
+  int unsigned count_poison_flits;
   int unsigned seen_hdr_errors;
   int unsigned seen_word_errors;
   int unsigned seen_id_errors;
   int unsigned seen_parity_events;
-  int unsigned seen_poison_events;
 
   // Coverage of the interesting cases, printed at the end
   int unsigned count_retry;
@@ -354,7 +356,22 @@ module rpf_fabric_port_tb;
   int unsigned count_banked_spent;
   int unsigned count_reissue;
   int unsigned count_dir_fast;
-  int unsigned count_flits         [3];
+  int unsigned count_flits        [3];
+
+  // RXSNP CREDIT MODEL
+  // The agent holds the credits of drained snoops and returns one in the
+  // cycle after any cycle without a withholding condition.
+  int unsigned snp_owed;
+  bit          snp_give_due;
+  bit          snp_enabled;
+  int unsigned enable_cycle;
+  bit          withhold_now;
+  int unsigned fwd_start;
+  int unsigned ack_start;
+  bit          fwd_pending_prev;
+  bit          ack_pending_prev;
+  bit          poison_due;
+  bit          junk_quiet;
 
   typedef enum int {
     PHASE_RESET,
@@ -567,8 +584,62 @@ module rpf_fabric_port_tb;
   endfunction
 
   // OUTPUT CHECKS AND MODEL UPDATES FOR ONE CYCLE
+  function automatic int unsigned starve_limit_now();
+    return (i_cfg.starve_limit == '0) ? 1 : 32'(i_cfg.starve_limit);
+  endfunction
+
+  // A TXRSP flit other than a directory answer waits from its first offer
+  // with the link enabled until it shows on the pins.
+  function automatic bit withhold_condition();
+    int unsigned limit;
+    limit = starve_limit_now();
+    if (i_dir_starve != '0) return 1'b1;
+    if (i_snp_rsp_valid && !i_snp_rsp.from_dir && cycle - fwd_start >= limit) return 1'b1;
+    if (i_trk_ack_valid && cycle - ack_start >= limit) return 1'b1;
+    foreach (nondir_pool[index]) begin
+      if (cycle - nondir_pool[index].start >= limit) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void update_snp_credits();
+    bit drained;
+    bit dropped;
+    if (!fwd_pending_prev) fwd_start = cycle;
+    if (!ack_pending_prev) ack_start = cycle;
+    withhold_now = withhold_condition();
+    drained = o_snp_req_valid && i_snp_req_ready;
+    dropped = i_rxsnp_valid && even_fsnp(i_rxsnp) != i_rxsnp.parity;
+    snp_give_due = snp_enabled && snp_owed > 0 && !withhold_now;
+    snp_owed = snp_owed - 32'(snp_give_due) + 32'(drained) + 32'(dropped);
+    fwd_pending_prev = snp_enabled && i_snp_rsp_valid && !i_snp_rsp.from_dir && !o_snp_rsp_ready;
+    ack_pending_prev = snp_enabled && i_trk_ack_valid && !o_trk_ack_ready;
+    if (!snp_enabled && i_init_done) enable_cycle = cycle + 1;
+    snp_enabled |= i_init_done;
+  endfunction
+
   function automatic void observe();
     int unsigned held_rsp;
+
+    // Exact RXSNP credit returns and poison events
+    if (o_rxsnp_lcrd != snp_give_due) begin
+      fail($sformatf("RXSNP credit %0d, the model expects %0d", o_rxsnp_lcrd, snp_give_due));
+    end
+    if (o_evt_poison != poison_due) begin
+      fail($sformatf("poison event %0d, the model expects %0d", o_evt_poison, poison_due));
+    end
+    poison_due = i_rxdat_valid && even_fdat_hdr(i_rxdat) == i_rxdat.hdr_parity &&
+        i_rxdat.poison != '0;
+    count_poison_flits += 32'(poison_due);
+
+    // Nothing is taken or sent before the link is enabled
+    if (!snp_enabled && (o_trk_txreq_ready || o_trk_ack_ready || o_trk_wdata_ready
+                         || o_snp_rsp_ready || o_snp_dat_ready)) begin
+      fail("a request is taken before initialisation finished");
+    end
+    if (!snp_enabled && (o_txreq_valid || o_txrsp_valid || o_txdat_valid)) begin
+      fail("a TX flit is sent before initialisation finished");
+    end
 
     // TX credits: a flit needs a credit granted in an earlier cycle
     held_rsp = lcrd_total[1] - flit_total[1] - 32'(o_txrsp_valid);
@@ -588,9 +659,11 @@ module rpf_fabric_port_tb;
 
     // Directory answers own TXRSP while a credit is held
     dir_due = 1'b0;
-    if (i_snp_rsp_valid && i_snp_rsp.from_dir && held_rsp > 0 && !o_snp_rsp_ready) begin
+    if (snp_enabled && i_snp_rsp_valid && i_snp_rsp.from_dir && held_rsp > 0 && !o_snp_rsp_ready)
+    begin
       fail("directory answer refused although a TXRSP credit was held");
     end
+    update_snp_credits();
     lcrd_total[0] += 32'(i_txreq_lcrd);
     lcrd_total[1] += 32'(i_txrsp_lcrd);
     lcrd_total[2] += 32'(i_txdat_lcrd);
@@ -736,7 +809,6 @@ module rpf_fabric_port_tb;
       endcase
     end
     seen_parity_events += 32'(o_evt_parity);
-    seen_poison_events += 32'(o_evt_poison);
   endfunction
 
   function automatic void plan_snoop_answer(snp_req_t snoop);
@@ -829,6 +901,7 @@ module rpf_fabric_port_tb;
       item.is_fwd = 1'b0;
       item.writes_before = 0;
       item.fwd_seq = 0;
+      item.start = ack_start;
       nondir_pool.push_back(item);
       if (tag < NUM_TRACKERS) entry_state[tag] = ENTRY_FREE;
     end
@@ -862,6 +935,7 @@ module rpf_fabric_port_tb;
         item.is_fwd = 1'b1;
         item.writes_before = writes_at_start;
         item.fwd_seq = fwd_accepts;
+        item.start = fwd_start;
         nondir_pool.push_back(item);
         fwd_accepts++;
       end
@@ -882,6 +956,7 @@ module rpf_fabric_port_tb;
 
   // NEXT-CYCLE INPUTS
   int unsigned ack_percent = 70;
+  int unsigned snp_percent = 40;
   bit          txreq_next_valid;
   trk_txreq_t  txreq_next;
 
@@ -1019,7 +1094,7 @@ module rpf_fabric_port_tb;
 
     // RXSNP
     i_rxsnp_valid <= 1'b0;
-    if (allow_snoops && snp_credits > 0 && chance(40)) begin
+    if (allow_snoops && snp_credits > 0 && chance(snp_percent)) begin
       fsnp_t flit;
       flit.op = fsnp_op_e'($urandom_range(2, 0));
       flit.txn = fab_txn_t'(next_snp_txn);
@@ -1078,6 +1153,7 @@ module rpf_fabric_port_tb;
       pick = -1;
       foreach (rsp_plan[index]) begin
         if (pick < 0 && rsp_plan[index].time_due <= cycle
+            && !(junk_quiet && rsp_plan[index].kind inside {1, 2})
             && !(rsp_plan[index].flit.op == FRXRSP_PCRD_GRANT
                  && tracker_new[rsp_plan[index].flit.pcrd_type])) begin
           pick = index;
@@ -1093,7 +1169,10 @@ module rpf_fabric_port_tb;
       int pick;
       pick = -1;
       foreach (dat_plan[index]) begin
-        if (pick < 0 && dat_plan[index].time_due <= cycle) pick = index;
+        if (pick < 0 && dat_plan[index].time_due <= cycle
+            && !(junk_quiet && dat_plan[index].kind inside {1, 2})) begin
+          pick = index;
+        end
       end
       if (pick >= 0) begin
         send_dat(dat_plan[pick]);
@@ -1177,23 +1256,17 @@ module rpf_fabric_port_tb;
         flit.hdr_parity = !flit.hdr_parity;
         expect_hdr_errors++;
       end
-      2: begin
-        expect_id_errors++;
-        for (int word = 0; word < WORDS_PER_BEAT; word++)
-        expect_poison_words += 32'(flit.poison[word]);
-      end
+      2: expect_id_errors++;
       default: begin
         beat_poison_t bad;
         bad = '0;
-        if (item.kind == 3) begin
+        if (item.kind == 3 && !junk_quiet) begin
           int unsigned bit_index;
           bit_index = $urandom_range(DATA_W - 1, 0);
           flit.data[bit_index] = !flit.data[bit_index];
           bad[bit_index/WORD_W] = 1'b1;
           expect_word_errors++;
         end
-        for (int word = 0; word < WORDS_PER_BEAT; word++)
-        expect_poison_words += 32'(flit.poison[word]);
         fill[entry].data[flit.beat]   = flit.data;
         fill[entry].poison[flit.beat] = flit.poison | bad;
         fill[entry].beats_sent++;
@@ -1207,8 +1280,10 @@ module rpf_fabric_port_tb;
   function automatic void reset_models();
     for (int entry = 0; entry < NUM_TRACKERS; entry++) entry_state[entry] = ENTRY_FREE;
     for (int line = 0; line < NUM_LINES; line++) line_xfer[line] = -1;
+    pool_free.delete();
     for (int line = POOL_FIRST; line < NUM_LINES; line++) pool_free.push_back(line);
     for (int pcrd = 0; pcrd < 3; pcrd++) begin
+      retry_queue[pcrd].delete();
       banked[pcrd] = 0;
       last_grant[pcrd] = 0;
     end
@@ -1216,8 +1291,44 @@ module rpf_fabric_port_tb;
       lcrd_total[channel]   = 0;
       flit_total[channel]   = 0;
       rx_lcrd_seen[channel] = 0;
-      count_flits[channel]  = 0;
     end
+    txreq_queue.delete();
+    ack_queue.delete();
+    wdata_queue.delete();
+    wdata_wait.delete();
+    expect_reissue.delete();
+    rsp_plan.delete();
+    dat_plan.delete();
+    expect_rxrsp.delete();
+    expect_snp.delete();
+    expect_txreq.delete();
+    snp_rsp_plan.delete();
+    snp_dat_plan.delete();
+    nondir_pool.delete();
+    xfers.delete();
+    write_done.delete();
+    fwd_seen.delete();
+    snp_credits = 0;
+    rsp_credits = 0;
+    dat_credits = 0;
+    snp_in_port = 0;
+    write_accepts = 0;
+    fwd_accepts = 0;
+    first_open_write = 0;
+    first_open_fwd = 0;
+    snp_passed = 0;
+    write_passed = 0;
+    dir_due = 1'b0;
+    rdata_due = 1'b0;
+    txreq_next_valid = 1'b0;
+    snp_owed = RXSNP_CREDITS;
+    snp_give_due = 1'b0;
+    snp_enabled = 1'b0;
+    enable_cycle = 0;
+    fwd_pending_prev = 1'b0;
+    ack_pending_prev = 1'b0;
+    poison_due = 1'b0;
+    junk_quiet = 1'b0;
   endfunction
 
   function automatic bit quiet();
@@ -1247,12 +1358,224 @@ module rpf_fabric_port_tb;
     end
   endfunction
 
+  function automatic void check_error_counts(string when);
+    if (expect_hdr_errors != seen_hdr_errors) begin
+      fail($sformatf(
+           "%s: header parity errors %0d reported, %0d injected",
+           when,
+           seen_hdr_errors,
+           expect_hdr_errors
+           ));
+    end
+    if (expect_word_errors != seen_word_errors) begin
+      fail($sformatf(
+           "%s: data parity errors %0d reported, %0d injected",
+           when,
+           seen_word_errors,
+           expect_word_errors
+           ));
+    end
+    if (expect_id_errors != seen_id_errors) begin
+      fail($sformatf(
+           "%s: unknown id errors %0d reported, %0d sent", when, seen_id_errors, expect_id_errors));
+    end
+    if (seen_parity_events != expect_hdr_errors + expect_word_errors) begin
+      fail($sformatf("%s: parity event count wrong", when));
+    end
+  endfunction
+
   function automatic void enter(phase_e next);
     phase = next;
     $display("cycle %0d: phase %s", cycle, next.name());
     phase_start = cycle;
     step = 0;
     step_start = cycle;
+  endfunction
+
+  // RESETS IN TRAFFIC
+  localparam int unsigned NUM_RESETS = 3;
+  localparam int unsigned QUIET_JUNK = 40;  // no error injected this long before a reset
+  localparam logic [7:0] TRAFFIC_LIMITS[7] = '{0, 1, 2, 8, 16, 64, 255};
+
+  int unsigned reset_at           [NUM_RESETS];
+  int unsigned resets_done;
+  int unsigned reset_end;
+  int unsigned reset_edges;
+  int unsigned init_delay;
+  int unsigned traffic_end;
+  bit          traffic_started;
+  int unsigned first_taken;
+  int unsigned count_first_access;
+
+  localparam int unsigned FIRST_TXREQ = 0;
+  localparam int unsigned FIRST_ACK = 1;
+  localparam int unsigned FIRST_WDATA = 2;
+  localparam int unsigned FIRST_DIR = 3;
+  localparam int unsigned NUM_FIRST = 4;
+
+  function automatic logic [511:0] random_wide();
+    logic [511:0] bits;
+    for (int word = 0; word < 16; word++) bits[word*32+:32] = $urandom();
+    return bits;
+  endfunction
+
+  function automatic void plan_resets();
+    int unsigned slot;
+    slot = traffic_cycles / (NUM_RESETS + 1);
+    for (int index = 0; index < NUM_RESETS; index++) begin
+      reset_at[index] = cycle + (index + 1) * slot - slot / 3 + $urandom_range(2 * slot / 3, 0);
+    end
+  endfunction
+
+  // Once an edge has sampled the reset, nothing may leave the port
+  function automatic void check_in_reset();
+    if (reset_edges == 0) return;
+    if (o_rxsnp_lcrd || o_rxrsp_lcrd || o_rxdat_lcrd) fail("RX credit during reset");
+    if (o_txreq_valid || o_txrsp_valid || o_txdat_valid) fail("TX flit during reset");
+    if (o_trk_txreq_ready || o_trk_ack_ready || o_trk_wdata_ready || o_snp_rsp_ready
+        || o_snp_dat_ready) begin
+      fail("a ready is high during reset");
+    end
+    if (o_snp_req_valid || o_trk_rxrsp_valid || o_trk_rxdat_valid || o_trk_reissue_valid
+        || o_lb_wr_valid || o_lb_rd_valid || o_lb_free_valid) begin
+      fail("a valid toward another unit is high during reset");
+    end
+    if (o_err.valid || o_evt_parity || o_evt_poison) fail("error report during reset");
+  endfunction
+
+  // Every input is random while reset is low
+  function automatic void drive_reset_noise();
+    logic [511:0] bits;
+    bits = random_wide();
+    i_init_done <= bits[0];
+    i_txreq_lcrd <= bits[1];
+    i_txrsp_lcrd <= bits[2];
+    i_txdat_lcrd <= bits[3];
+    i_rxsnp_valid <= bits[4];
+    i_rxrsp_valid <= bits[5];
+    i_rxdat_valid <= bits[6];
+    i_trk_txreq_valid <= bits[7];
+    i_trk_ack_valid <= bits[8];
+    i_trk_wdata_valid <= bits[9];
+    i_snp_req_ready <= bits[10];
+    i_snp_rsp_valid <= bits[11];
+    i_snp_dat_valid <= bits[12];
+    i_lb_wr_ready <= bits[13];
+    i_lb_rd_ready <= bits[14];
+    i_lb_rdata_valid <= bits[15];
+    i_dir_starve <= bits[19:16];
+    bits = random_wide();
+    i_rxdat <= bits[$bits(fdat_t)-1:0];
+    i_rxsnp <= bits[$bits(fdat_t)+:$bits(fsnp_t)];
+    bits = random_wide();
+    i_trk_txreq <= bits[$bits(trk_txreq_t)-1:0];
+    i_rxrsp <= bits[$bits(trk_txreq_t)+:$bits(frxrsp_t)];
+    bits = random_wide();
+    i_lb_rdata <= bits[$bits(lb_rdata_t)-1:0];
+    i_trk_wdata <= bits[$bits(lb_rdata_t)+:$bits(fab_wdata_t)];
+    i_trk_ack_dbid <= bits[300+:$bits(fab_txn_t)];
+    i_snp_rsp <= bits[320+:$bits(snp_txrsp_t)];
+    i_snp_dat <= bits[360+:$bits(snp_txdat_t)];
+  endfunction
+
+  // A request, a CompAck, write data and a directory answer wait from the
+  // first cycle after reset, and TX credits arrive from that cycle on. Each
+  // must be taken in the first cycle the link is enabled.
+  function automatic void drive_first_access();
+    trk_txreq_t  req;
+    fab_wdata_t  wdata;
+    snp_txrsp_t  answer;
+    int unsigned entry;
+    int unsigned dbid;
+    i_rxsnp_valid <= 1'b0;
+    i_rxrsp_valid <= 1'b0;
+    i_rxdat_valid <= 1'b0;
+    i_snp_dat_valid <= 1'b0;
+    i_snp_req_ready <= 1'b1;
+    i_dir_starve <= '0;
+    i_lb_wr_ready <= 1'b1;
+    i_lb_rd_ready <= 1'b1;
+    i_lb_rdata_valid <= 1'b0;
+    i_init_done <= 1'b0;
+
+    entry = $urandom_range(NUM_USED_ENTRIES - 1, 0);
+    req.op = freq_op_e'($urandom_range(5, 0));
+    req.entry = trk_id_t'(entry);
+    req.addr = addr_t'(random64());
+    req.reissue = 1'b0;
+    req.aop = atomic_op_e'($urandom_range(9, 0));
+    req.asize = atomic_size_e'($urandom_range(1, 0));
+    req.operand = random64();
+    req.compare = random64();
+    entry_req[entry] = req;
+    entry_state[entry] = ENTRY_QUEUED;
+    txreq_next_valid = 1'b1;
+    txreq_next = req;
+    i_trk_txreq_valid <= 1'b1;
+    i_trk_txreq <= req;
+
+    dbid = $urandom_range(255, 0);
+    ack_queue.push_back(NUM_TRACKERS + dbid);
+    i_trk_ack_valid <= 1'b1;
+    i_trk_ack_dbid  <= fab_txn_t'(dbid);
+
+    wdata.dbid = fab_txn_t'($urandom());
+    wdata.line = line_id_t'(take_pool_line());
+    wdata.data_valid = 1'b1;
+    wdata.free_line = 1'b1;
+    line_xfer[wdata.line] = -2;
+    i_trk_wdata_valid <= 1'b1;
+    i_trk_wdata <= wdata;
+
+    answer.txn = fab_txn_t'(next_snp_txn);
+    answer.state = GS_I;
+    answer.from_dir = 1'b1;
+    next_snp_txn++;
+    i_snp_rsp_valid <= 1'b1;
+    i_snp_rsp <= answer;
+
+    i_txreq_lcrd <= 1'b1;
+    i_txrsp_lcrd <= 1'b1;
+    i_txdat_lcrd <= 1'b1;
+    first_taken = 0;
+  endfunction
+
+  function automatic void first_access_taken(int unsigned which, bit taken, string what);
+    if (!taken) return;
+    if (cycle != enable_cycle) begin
+      fail($sformatf(
+           "first %s after reset taken in cycle %0d, the link is enabled in %0d",
+           what,
+           cycle,
+           enable_cycle
+           ));
+    end
+    first_taken |= 1 << which;
+  endfunction
+
+  function automatic void hold_first_access();
+    bit txreq_taken;
+    bit ack_taken;
+    bit wdata_taken;
+    bit dir_taken;
+    txreq_taken = i_trk_txreq_valid && o_trk_txreq_ready;
+    ack_taken   = i_trk_ack_valid && o_trk_ack_ready;
+    wdata_taken = i_trk_wdata_valid && o_trk_wdata_ready;
+    dir_taken   = i_snp_rsp_valid && o_snp_rsp_ready;
+    first_access_taken(FIRST_TXREQ, txreq_taken, "request");
+    first_access_taken(FIRST_ACK, ack_taken, "CompAck");
+    first_access_taken(FIRST_WDATA, wdata_taken, "write data");
+    first_access_taken(FIRST_DIR, dir_taken, "directory answer");
+    if (txreq_taken) begin
+      i_trk_txreq_valid <= 1'b0;
+      txreq_next_valid = 1'b0;
+    end
+    if (ack_taken) i_trk_ack_valid <= 1'b0;
+    if (wdata_taken) i_trk_wdata_valid <= 1'b0;
+    if (dir_taken) i_snp_rsp_valid <= 1'b0;
+    i_txreq_lcrd <= cycle < phase_start + 3;
+    i_txrsp_lcrd <= cycle < phase_start + 3;
+    i_txdat_lcrd <= cycle < phase_start + 3;
   endfunction
 
   initial begin
@@ -1264,6 +1587,16 @@ module rpf_fabric_port_tb;
     reset_models();
     phase = PHASE_RESET;
     cycle = 0;
+    reset_end = 8;
+    reset_edges = 0;
+    resets_done = 0;
+    traffic_started = 1'b0;
+    count_first_access = 0;
+    count_poison_flits = 0;
+    withhold_case = 0;
+    for (int channel = 0; channel < 3; channel++) count_flits[channel] = 0;
+    i_cfg = '0;
+    i_cfg.starve_limit = 8'd16;
     i_init_done = 1'b0;
     i_txreq_lcrd = 1'b0;
     i_txrsp_lcrd = 1'b0;
@@ -1300,8 +1633,17 @@ module rpf_fabric_port_tb;
     if (cycle > WATCHDOG) $fatal(1, "watchdog: the test did not finish");
 
     if (phase == PHASE_RESET) begin
-      if (cycle == 8) rst_n <= 1'b1;
-      if (cycle == 8) enter(PHASE_INIT);
+      check_in_reset();
+      reset_edges++;
+      if (cycle == reset_end) begin
+        rst_n <= 1'b1;
+        reset_models();
+        init_delay = traffic_started ? $urandom_range(20, 0) : 20;
+        enter(PHASE_INIT);
+        drive_first_access();
+      end else begin
+        drive_reset_noise();
+      end
     end else begin
       observe();
       accept_inputs();
@@ -1309,27 +1651,49 @@ module rpf_fabric_port_tb;
 
     case (phase)
       PHASE_INIT: begin
-        if (cycle == phase_start + 20) i_init_done <= 1'b1;
-        if (cycle == phase_start + 20 + SETTLE) begin
+        if (cycle == phase_start + init_delay) i_init_done <= 1'b1;
+        if (cycle > phase_start) hold_first_access();
+        if (cycle == phase_start + init_delay + SETTLE) begin
           check_rx_credits(RXSNP_CREDITS, "after initialisation");
           if (rx_lcrd_seen[0] != RXSNP_CREDITS) fail("wrong number of RXSNP credits after init");
+          if (first_taken != (1 << NUM_FIRST) - 1) begin
+            fail($sformatf("first accesses after reset taken: mask %0b", first_taken));
+          end
+          count_first_access++;
+          if (!traffic_started) begin
+            traffic_started = 1'b1;
+            traffic_end = cycle + traffic_cycles;
+            plan_resets();
+          end
           enter(PHASE_TRAFFIC);
         end
         drive_line_buffer();
       end
       PHASE_TRAFFIC: begin
-        // Vary TX credit rate and snoop back-pressure in windows
+        // Vary TX credit rate, snoop back-pressure and starvation in windows
         if ((cycle - phase_start) % 1000 == 0) begin
           lcrd_percent = $urandom_range(90, 10);
           snp_req_ready_percent = $urandom_range(100, 40);
           i_dir_starve <= chance(30) ? NUM_DIR_SLICES'(1 << $urandom_range(3, 0)) : '0;
+          i_cfg.starve_limit <= TRAFFIC_LIMITS[$urandom_range(6, 0)];
         end
+        junk_quiet = resets_done < NUM_RESETS && cycle + QUIET_JUNK >= reset_at[resets_done];
         drive_tracker(1'b1);
-        drive_home(1'b1, 1'b1);
+        drive_home(1'b1, !junk_quiet);
         drive_snoop_engine();
         drive_line_buffer();
         drive_tx_credits(1'b1);
-        if (cycle >= phase_start + traffic_cycles) enter(PHASE_DRAIN);
+        if (resets_done < NUM_RESETS && cycle == reset_at[resets_done]) begin
+          check_error_counts("before a reset in traffic");
+          rst_n <= 1'b0;
+          i_init_done <= 1'b0;
+          reset_end   = cycle + $urandom_range(6, 1);
+          reset_edges = 0;
+          resets_done++;
+          enter(PHASE_RESET);
+        end else if (cycle >= traffic_end) begin
+          enter(PHASE_DRAIN);
+        end
       end
       PHASE_DRAIN: begin
         lcrd_percent = 60;
@@ -1382,33 +1746,54 @@ module rpf_fabric_port_tb;
   end
 
   // RXSNP CREDIT WITHHOLDING
-  // Steps: a starving directory slice takes one credit, then a forwarded
-  // response and a CompAck stuck behind an empty TXRSP credit count take one
-  // each, and everything comes back when both clear.
+  // Snoops arrive one per cycle while each condition is raised in turn: a
+  // starving directory slice, then a forwarded response and a CompAck held
+  // by an empty TXRSP credit count. Last, a directory answer waits for a
+  // credit, which must not withhold anything.
+  localparam int unsigned CASE_STARVE = 0;
+  localparam int unsigned CASE_FWD = 1;
+  localparam int unsigned CASE_ACK = 2;
+  localparam int unsigned CASE_DIR = 3;
+  localparam int unsigned NUM_CASES = 4;
+  localparam int unsigned WARM_UP = 30;
+  localparam logic [7:0] CASE_LIMITS[5] = '{0, 1, 5, 16, 30};
+  localparam int unsigned HOLD = 40;
+
+  int unsigned withhold_case;
+  int          cond_start;
+  int          cond_end;
+  int unsigned trigger_cycle;
+  int unsigned snoops_late;
+  int unsigned snoops_in_hold;
+
+  function automatic void withhold_watch();
+    if (withhold_now && cond_start < 0) cond_start = cycle;
+    if (!withhold_now && cond_start >= 0 && cond_end < 0) cond_end = cycle;
+    if (i_rxsnp_valid && step == 2) snoops_in_hold++;
+    if (i_rxsnp_valid && cond_start >= 0 && cond_end < 0 && cycle > cond_start) begin
+      snoops_late++;
+      if (cycle > cond_start + RXSNP_CREDITS) begin
+        fail($sformatf("RXSNP flit %0d cycles after withholding started", cycle - 32'(cond_start)));
+      end
+    end
+  endfunction
+
   function automatic void drive_withhold();
     int unsigned elapsed;
     elapsed = cycle - step_start;
     snoop_responds = 1'b0;
     snp_req_ready_percent = 100;
+    snp_percent = 100;
     ack_percent = 100;
     drive_tracker(1'b0);
     i_txreq_lcrd <= 1'b0;
     i_txdat_lcrd <= 1'b0;
+    i_txrsp_lcrd <= 1'b0;
+    withhold_watch();
     case (step)
       0: begin
-        i_dir_starve <= 4'b0100;
-        i_txrsp_lcrd <= 1'b0;
-        drive_home(elapsed < 20, 1'b0);
-        if (elapsed == 20 + SETTLE) begin
-          check_rx_credits(RXSNP_CREDITS - 1, "starving slice");
-          step = 1;
-          step_start = cycle;
-        end
-      end
-      1: begin
-        // Spend the TXRSP credits the port still holds on directory answers
+        // Spend the TXRSP credits the port holds on directory answers
         drive_home(1'b0, 1'b0);
-        i_txrsp_lcrd <= 1'b0;
         if (lcrd_total[1] > flit_total[1] + 32'(dir_due)) begin
           if (snp_rsp_plan.size() == 0 && !i_snp_rsp_valid) begin
             snp_rsp_item_t item;
@@ -1419,47 +1804,85 @@ module rpf_fabric_port_tb;
             next_snp_txn++;
             snp_rsp_plan.push_back(item);
           end
-        end else if (!i_snp_rsp_valid && snp_rsp_plan.size() == 0) begin
-          // Three forwarded responses and three CompAcks: four fill the
-          // port's queue and one of each waits at its input.
-          for (int index = 0; index < 3; index++) begin
-            snp_rsp_item_t item;
-            item.time_due = cycle;
-            item.rsp.txn = fab_txn_t'(next_snp_txn);
-            item.rsp.state = GS_S;
-            item.rsp.from_dir = 1'b0;
-            next_snp_txn++;
-            snp_rsp_plan.push_back(item);
-            ack_queue.push_back(NUM_TRACKERS + 32'h50 + index);
-          end
+        end else if (!i_snp_rsp_valid && snp_rsp_plan.size() == 0 && elapsed > 4) begin
+          i_cfg.starve_limit <= (withhold_case == CASE_STARVE) ? 8'd16 : CASE_LIMITS[$urandom_range(
+              4, 0
+          )];
+          step = 1;
+          step_start = cycle;
+        end
+      end
+      1: begin
+        drive_home(1'b1, 1'b0);
+        if (elapsed == WARM_UP) begin
+          cond_start = -1;
+          cond_end = -1;
+          snoops_late = 0;
+          snoops_in_hold = 0;
+          trigger_cycle = cycle + 1;
+          case (withhold_case)
+            CASE_STARVE: i_dir_starve <= 4'b0100;
+            CASE_ACK: ack_queue.push_back(NUM_TRACKERS + 32'h50);
+            default: begin
+              snp_rsp_item_t item;
+              item.time_due = cycle;
+              item.rsp.txn = fab_txn_t'(next_snp_txn);
+              item.rsp.state = GS_S;
+              item.rsp.from_dir = withhold_case == CASE_DIR;
+              next_snp_txn++;
+              snp_rsp_plan.push_back(item);
+            end
+          endcase
           step = 2;
           step_start = cycle;
         end
       end
       2: begin
-        i_txrsp_lcrd <= 1'b0;
-        // Snoops start only once all six flits wait, because credits already
-        // at the home cannot be taken back.
-        drive_home(elapsed > 16 && elapsed < 36, 1'b0);
-        if (elapsed == 36 + SETTLE) begin
-          int unsigned waiting;
-          waiting = nondir_pool.size() + 32'(i_snp_rsp_valid && !i_snp_rsp.from_dir)
-              + 32'(i_trk_ack_valid);
-          if (waiting != 6) fail($sformatf("%0d TXRSP flits wait, the step needs six", waiting));
-          check_rx_credits(RXSNP_CREDITS - 1 - waiting, "TXRSP flits waiting and a starving slice");
+        drive_home(1'b1, 1'b0);
+        if (withhold_case == CASE_DIR ? elapsed == 2 * HOLD
+            : cond_start >= 0 && cycle == 32'(cond_start) + HOLD) begin
+          if (cond_end >= 0) fail("withholding ended while its condition held");
+          if (withhold_case == CASE_DIR) begin
+            if (cond_start >= 0) fail("a directory answer waiting for a credit withheld credits");
+            if (snoops_in_hold < HOLD) begin
+              fail($sformatf("only %0d snoops while a directory answer waited", snoops_in_hold));
+            end
+          end
+          if (withhold_case == CASE_STARVE) i_dir_starve <= '0;
+          else i_txrsp_lcrd <= 1'b1;
           step = 3;
           step_start = cycle;
+        end else if (cond_start < 0 && elapsed > 300) begin
+          fail($sformatf("withholding case %0d never started", withhold_case));
+          enter(PHASE_DONE);
         end
       end
       3: begin
-        i_dir_starve <= '0;
-        lcrd_percent = 100;
-        drive_tx_credits(1'b1);
-        drive_home(1'b0, 1'b0);
-        if (elapsed == SETTLE) begin
-          check_rx_credits(RXSNP_CREDITS, "after the waiting flits left");
-          if (nondir_pool.size() != 0) fail("held TXRSP flits did not leave");
-          enter(PHASE_DONE);
+        drive_home(elapsed < 15, 1'b0);
+        if (elapsed < 3) i_txrsp_lcrd <= 1'b1;
+        if (elapsed == 15 + SETTLE) begin
+          if (withhold_case != CASE_DIR && cond_end < 0) fail("withholding did not end");
+          if (snoops_late > RXSNP_CREDITS) begin
+            fail($sformatf("%0d snoops arrived after withholding started", snoops_late));
+          end
+          check_rx_credits(RXSNP_CREDITS, "after withholding");
+          if (nondir_pool.size() != 0 || i_snp_rsp_valid || i_trk_ack_valid) begin
+            fail("held TXRSP flits did not leave");
+          end
+          if (cond_start >= 0) begin
+            $display("withholding case %0d: limit %0d, from %0d cycles after the trigger, %s",
+                     withhold_case, i_cfg.starve_limit, cond_start - int'(trigger_cycle),
+                     $sformatf("%0d snoops after it started", snoops_late));
+          end else begin
+            $display("withholding case %0d: limit %0d, none, %0d snoops while the answer waited",
+                     withhold_case, i_cfg.starve_limit, snoops_in_hold);
+          end
+          withhold_case++;
+          if (withhold_case == NUM_CASES) enter(PHASE_DONE);
+          else begin
+            step = 0;
+            step_start = cycle;
+          end
         end
       end
       default: ;
@@ -1468,33 +1891,19 @@ module rpf_fabric_port_tb;
   endfunction
 
   function automatic void finish_test();
-    if (expect_hdr_errors != seen_hdr_errors) begin
-      fail($sformatf(
-           "header parity errors: %0d reported, %0d injected", seen_hdr_errors, expect_hdr_errors));
-    end
-    if (expect_word_errors != seen_word_errors) begin
-      fail($sformatf(
-           "data parity errors: %0d reported, %0d injected", seen_word_errors, expect_word_errors));
-    end
-    if (expect_id_errors != seen_id_errors) begin
-      fail($sformatf("unknown id errors: %0d reported, %0d sent", seen_id_errors, expect_id_errors
-           ));
-    end
-    if (seen_parity_events != expect_hdr_errors + expect_word_errors)
-      fail("parity event count wrong");
-    if (seen_poison_events != expect_poison_words) begin
-      fail($sformatf(
-           "poison events %0d, poisoned words sent %0d", seen_poison_events, expect_poison_words));
-    end
+    check_error_counts("at the end");
     $display("flits: TXREQ %0d TXRSP %0d TXDAT %0d", count_flits[0], count_flits[1],
              count_flits[2]);
     $display("retry acks %0d, reissues %0d, grants banked %0d, banked grants spent %0d",
              count_retry, count_reissue, count_grant_banked, count_banked_spent);
-    $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned words %0d",
-             count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, seen_poison_events);
+    $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned flits %0d",
+             count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, count_poison_flits);
+    $display("resets in traffic %0d, first accesses after reset %0d", resets_done,
+             count_first_access);
     if (count_retry == 0 || count_reissue == 0 || count_grant_banked == 0 || count_banked_spent == 0
         || count_dir_fast == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
-        || seen_id_errors == 0) begin
+        || seen_id_errors == 0 || count_poison_flits == 0 || resets_done != NUM_RESETS
+        || count_first_access != NUM_RESETS + 1 || withhold_case != NUM_CASES) begin
       fail("a case the test must reach was never exercised");
     end
     if (failures != 0) $fatal(1, "fabric port test FAILED with %0d failures", failures);

@@ -115,16 +115,133 @@ module rpf_line_buffer_tb;
     return -1;
   endfunction
 
+  // RESETS IN TRAFFIC
+  localparam int unsigned NUM_RESETS = 4;
+
+  int unsigned reset_at                                                      [NUM_RESETS];
+  int unsigned reset_len                                                     [NUM_RESETS];
+  int unsigned resets_done;
+  int unsigned reset_end;
+  int unsigned since_reset;  // cycles with i_rst_n high since the last reset
+  bit          in_reset_r;  // an edge has sampled i_rst_n low
+  int          probe_line;
+  int unsigned count_first_access;
+
+  function automatic void plan_resets();
+    int unsigned slot;
+    slot = (test_cycles - 1000) / NUM_RESETS;
+    for (int index = 0; index < NUM_RESETS; index++) begin
+      reset_at[index]  = 500 + index * slot + $urandom_range(slot - 100, 0);
+      reset_len[index] = $urandom_range(6, 1);
+    end
+  endfunction
+
+  function automatic void reset_model();
+    for (int line = 0; line < NUM_LINES; line++) begin
+      owner[line] = -1;
+      written[line][0] = 1'b0;
+      written[line][1] = 1'b0;
+    end
+    for (int class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin
+      held[class_idx] = 0;
+      steady_ready[class_idx] = 0;
+    end
+    for (int port = 0; port < LB_PORTS; port++) begin
+      read_due[port] = 1'b0;
+      wr_lost[port]  = 0;
+      rd_lost[port]  = 0;
+    end
+  endfunction
+
+  // Nothing may be offered, accepted or returned once an edge has sampled
+  // the reset, and the ports refuse from the first cycle it is low.
+  function automatic void check_in_reset();
+    if (o_wr_ready != '0 || o_rd_ready != '0) fail("a port is ready during reset");
+    if (!in_reset_r) return;
+    if (o_alloc_ready != '0) fail("a line is offered during reset");
+    if (o_rdata_valid != '0) fail("read data valid during reset");
+    if (32'(o_free_count) != NUM_LINES)
+      fail($sformatf("free count %0d during reset", o_free_count));
+  endfunction
+
+  // Random requests on every input while reset is low
+  function automatic void drive_reset_noise();
+    for (int port = 0; port < LB_FREE_PORTS; port++) begin
+      i_free_valid[port] <= chance(50);
+      i_free_line[port]  <= line_id_t'($urandom_range(NUM_LINES - 1, 0));
+    end
+    for (int port = 0; port < LB_PORTS; port++) begin
+      i_wr_valid[port]  <= chance(70);
+      i_wr[port].line   <= line_id_t'($urandom_range(NUM_LINES - 1, 0));
+      i_wr[port].beat   <= 1'($urandom());
+      i_wr[port].data   <= random_beat();
+      i_wr[port].poison <= beat_poison_t'($urandom());
+      i_rd_valid[port]  <= chance(70);
+      i_rd[port].line   <= line_id_t'($urandom_range(NUM_LINES - 1, 0));
+      i_rd[port].beat   <= 1'($urandom());
+    end
+  endfunction
+
+  // The first cycle after reset writes both beats of one line, one on each
+  // port, and the next cycle reads them back.
+  function automatic void drive_first_access();
+    probe_line = $urandom_range(NUM_LINES - 1, 0);
+    i_free_valid <= '0;
+    for (int port = 0; port < LB_PORTS; port++) begin
+      lb_wr_t wr;
+      wr.line   = line_id_t'(probe_line);
+      wr.beat   = port[0];
+      wr.data   = random_beat();
+      wr.poison = beat_poison_t'($urandom());
+      i_wr_valid[port] <= 1'b1;
+      i_wr[port] <= wr;
+      i_rd_valid[port] <= 1'b0;
+    end
+  endfunction
+
+  function automatic void drive_probe_read();
+    for (int port = 0; port < LB_PORTS; port++) begin
+      if (!written[probe_line][port]) fail("first write after reset was not taken");
+      i_rd_valid[port] <= 1'b1;
+      i_rd[port].line  <= line_id_t'(probe_line);
+      i_rd[port].beat  <= port[0];
+    end
+    count_first_access++;
+  endfunction
+
   // ONE CYCLE
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
-      if (cycle == 6) rst_n <= 1'b1;
+      check_in_reset();
+      in_reset_r <= 1'b1;
+      if (cycle == reset_end) begin
+        rst_n <= 1'b1;
+        since_reset = 0;
+        drive_first_access();
+      end else begin
+        drive_reset_noise();
+      end
     end else begin
+      in_reset_r <= 1'b0;
+      since_reset++;
       check_outputs();
+      if (since_reset == 2 && o_alloc_ready != '1)
+        fail("a class is not offered a line in the second cycle after reset");
       apply_handshakes();
-      drive_inputs();
-      if (cycle >= test_cycles) finish_test();
+      if (since_reset == 1) begin
+        drive_probe_read();
+      end else begin
+        drive_inputs();
+      end
+      if (resets_done < NUM_RESETS && cycle == reset_at[resets_done]) begin
+        rst_n <= 1'b0;
+        reset_end = cycle + reset_len[resets_done];
+        resets_done++;
+        reset_model();
+      end else if (cycle >= test_cycles) begin
+        finish_test();
+      end
     end
   end
 
@@ -135,6 +252,10 @@ module rpf_line_buffer_tb;
       if (owner[o_alloc_line[class_idx]] >= 0) begin
         fail($sformatf(
              "class %0d offered line %0d that is in use", class_idx, o_alloc_line[class_idx]));
+      end
+      if (!offer_in_pool(class_idx, 32'(o_alloc_line[class_idx]))) begin
+        fail($sformatf(
+             "class %0d offered line %0d outside its pools", class_idx, o_alloc_line[class_idx]));
       end
       for (int other = class_idx + 1; other < NUM_CLASSES; other++) begin
         if (o_alloc_ready[other] && o_alloc_line[other] == o_alloc_line[class_idx]) begin
@@ -172,6 +293,19 @@ module rpf_line_buffer_tb;
     // Banks: one write and one read per bank a cycle, and ports alternate
     check_banks(i_wr_valid, o_wr_ready, {i_wr[1].beat, i_wr[0].beat}, wr_lost, "write");
     check_banks(i_rd_valid, o_rd_ready, {i_rd[1].beat, i_rd[0].beat}, rd_lost, "read");
+  endfunction
+
+  // Fill and writeback use the shared lines, and each reserve serves one class
+  function automatic bit offer_in_pool(int class_idx, int unsigned line);
+    bit in_snoop;
+    bit in_recall;
+    in_snoop  = line < LB_SNOOP_RESERVE;
+    in_recall = line >= LB_SNOOP_RESERVE && line < RESERVES;
+    case (class_idx)
+      int'(LCLASS_SNOOP): return !in_recall;
+      int'(LCLASS_RECALL): return !in_snoop;
+      default: return !in_snoop && !in_recall;
+    endcase
   endfunction
 
   function automatic void check_steady(int class_idx, bit entitled, string what);
@@ -303,8 +437,14 @@ module rpf_line_buffer_tb;
 
   // Allocation is decided on the settled offers of the cycle, because
   // i_alloc may only be raised where o_alloc_ready is already high.
+  // While reset is low the requests are random and ignored, and in the
+  // second cycle after it every class takes its first offer.
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      i_alloc = NUM_CLASSES'($urandom());
+    end else if (since_reset == 1) begin
+      i_alloc = o_alloc_ready;
+    end else begin
       for (int class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin
         i_alloc[class_idx] = o_alloc_ready[class_idx] && held[class_idx] < limit[class_idx]
             && chance(alloc_percent[class_idx]);
@@ -322,6 +462,16 @@ module rpf_line_buffer_tb;
     end
     if (count_conflicts == 0 || count_reads == 0 || count_shared_snoop == 0)
       fail("a case the test must reach was never exercised");
+    if (resets_done != NUM_RESETS || count_first_access != NUM_RESETS + 1)
+      fail($sformatf(
+           "%0d resets in traffic and %0d first accesses, expected %0d and %0d",
+           resets_done,
+           count_first_access,
+           NUM_RESETS,
+           NUM_RESETS + 1
+           ));
+    $display("resets in traffic %0d, first accesses after reset %0d", resets_done,
+             count_first_access);
     if (failures != 0) $fatal(1, "line buffer test FAILED with %0d failures", failures);
     $display("line buffer test PASSED");
     $finish;
@@ -333,16 +483,15 @@ module rpf_line_buffer_tb;
     void'($urandom(seed));
     $display("line buffer test: seed %0d, %0d cycles", seed, test_cycles);
     cycle = 0;
-    for (int line = 0; line < NUM_LINES; line++) begin
-      owner[line] = -1;
-      written[line][0] = 1'b0;
-      written[line][1] = 1'b0;
-    end
+    reset_model();
+    plan_resets();
+    resets_done = 0;
+    reset_end = 6;
+    in_reset_r = 1'b0;
+    count_first_access = 0;
     for (int class_idx = 0; class_idx < NUM_CLASSES; class_idx++) begin
-      held[class_idx] = 0;
       limit[class_idx] = NUM_LINES;
       alloc_percent[class_idx] = 50;
-      steady_ready[class_idx] = 0;
     end
     free_percent = 20;
     i_alloc = '0;

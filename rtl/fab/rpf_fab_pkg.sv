@@ -14,9 +14,7 @@ package rpf_fab_pkg;
   localparam int unsigned RXSNP_COUNT_W = $clog2(RXSNP_CREDITS + 1);
   localparam int unsigned RXRSP_COUNT_W = $clog2(RXRSP_CREDITS + 1);
   localparam int unsigned RXDAT_COUNT_W = $clog2(RXDAT_CREDITS + 1);
-  localparam int unsigned TXRSP_COUNT_W = $clog2(TXRSP_QUEUE_DEPTH + 1);
   localparam int unsigned BANK_COUNT_W = TRK_ID_W + 1;
-  localparam int unsigned POISON_BACKLOG_W = 8;
 
   // Order tags wrap, so they must count past every write transfer and
   // forwarded response that can be in flight at once.
@@ -24,6 +22,9 @@ package rpf_fab_pkg;
   typedef logic [ORDER_W-1:0] order_t;
 
   typedef logic [BANK_COUNT_W-1:0] bank_count_t;
+
+  // Waiting time of a TXRSP flit, as wide as the starvation limit in cfg_t
+  typedef logic [7:0] starve_t;
 
   // ERROR SOURCES
   localparam int unsigned ESRC_SNP_HDR = 0;

@@ -4,33 +4,33 @@ module rpf_fab_rx
   import rpf_core_pkg::*;
   import rpf_fab_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_enable,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_enable,
     // FABRIC RXSNP AND RXRSP
-    input  logic                           i_rxsnp_valid,
-    input  fsnp_t                          i_rxsnp,
-    output logic                           o_rxsnp_lcrd,
-    input  logic                           i_rxrsp_valid,
-    input  frxrsp_t                        i_rxrsp,
-    output logic                           o_rxrsp_lcrd,
-    input  logic       [RXSNP_COUNT_W-1:0] i_snp_withhold,
+    input  logic       i_rxsnp_valid,
+    input  fsnp_t      i_rxsnp,
+    output logic       o_rxsnp_lcrd,
+    input  logic       i_rxrsp_valid,
+    input  frxrsp_t    i_rxrsp,
+    output logic       o_rxrsp_lcrd,
+    input  logic       i_snp_withhold,
     // SNOOP ENGINE
-    output logic                           o_snp_req_valid,
-    input  logic                           i_snp_req_ready,
-    output snp_req_t                       o_snp_req,
+    output logic       o_snp_req_valid,
+    input  logic       i_snp_req_ready,
+    output snp_req_t   o_snp_req,
     // TRACKER AND RETRY BANK
-    output logic                           o_trk_rxrsp_valid,
-    output trk_rxrsp_t                     o_trk_rxrsp,
-    output logic                           o_retry_valid,
-    output pcrd_type_e                     o_retry_type,
-    output trk_id_t                        o_retry_entry,
-    output logic                           o_grant_valid,
-    output pcrd_type_e                     o_grant_type,
+    output logic       o_trk_rxrsp_valid,
+    output trk_rxrsp_t o_trk_rxrsp,
+    output logic       o_retry_valid,
+    output pcrd_type_e o_retry_type,
+    output trk_id_t    o_retry_entry,
+    output logic       o_grant_valid,
+    output pcrd_type_e o_grant_type,
     // ERRORS
-    output err_event_t                     o_snp_hdr_err,
-    output err_event_t                     o_rsp_hdr_err,
-    output err_event_t                     o_rsp_id_err
+    output err_event_t o_snp_hdr_err,
+    output err_event_t o_rsp_hdr_err,
+    output err_event_t o_rsp_id_err
 );
 
   // RXSNP PARITY CHECK
@@ -136,7 +136,7 @@ module rpf_fab_rx
       .i_rst_n     (i_rst_n),
       .i_enable    (i_enable),
       .i_return    ({1'b0, rsp_head_valid} + {1'b0, rsp_drop}),
-      .i_withhold  ('0),
+      .i_withhold  (1'b0),
       .i_flit_valid(i_rxrsp_valid),
       .o_lcrd      (o_rxrsp_lcrd)
   );

@@ -3,13 +3,13 @@ module rpf_fab_rx_credit #(
     parameter int unsigned CREDITS = 8,
     parameter int unsigned COUNT_W = $clog2(CREDITS + 1)
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_enable,
-    input  logic [        1:0] i_return,      // buffer entries freed this cycle
-    input  logic [COUNT_W-1:0] i_withhold,
-    input  logic               i_flit_valid,
-    output logic               o_lcrd
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_enable,
+    input  logic [1:0] i_return,      // buffer entries freed this cycle
+    input  logic       i_withhold,
+    input  logic       i_flit_valid,
+    output logic       o_lcrd
 );
 
   // CREDITS NOT AT THE HOME
@@ -18,7 +18,7 @@ module rpf_fab_rx_credit #(
   logic               give;
   logic               lcrd_r;
 
-  assign give     = i_enable && (held_r > i_withhold);
+  assign give     = i_enable && (held_r != '0) && !i_withhold;
   assign held_nxt = held_r - COUNT_W'(give) + COUNT_W'(i_return);
 
   always_ff @(posedge i_clk) begin

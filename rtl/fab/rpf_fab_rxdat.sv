@@ -79,7 +79,7 @@ module rpf_fab_rxdat
       .i_rst_n     (i_rst_n),
       .i_enable    (i_enable),
       .i_return    ({1'b0, pop} + {1'b0, drop}),
-      .i_withhold  ('0),
+      .i_withhold  (1'b0),
       .i_flit_valid(i_rxdat_valid),
       .o_lcrd      (o_rxdat_lcrd)
   );
@@ -187,34 +187,19 @@ module rpf_fab_rxdat
   assign o_trk_rxdat = rxdat_r;
 
   // POISON EVENTS
-  // One pulse per poisoned word from the home. A beat brings up to four,
-  // so the count waits in a saturating backlog.
-  logic [POISON_BACKLOG_W-1:0] backlog_r;
-  logic [POISON_BACKLOG_W-1:0] backlog_add;
-  logic [  POISON_BACKLOG_W:0] backlog_sum;
-
-  always_comb begin
-    backlog_add = '0;
-    if (push) begin
-      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
-        backlog_add = backlog_add + POISON_BACKLOG_W'(i_rxdat.poison[word]);
-      end
-    end
-    backlog_sum = {1'b0, backlog_r} + {1'b0, backlog_add};
-    backlog_sum = backlog_sum - (POISON_BACKLOG_W + 1)'(o_evt_poison);
-  end
+  // One pulse for each flit that brings poison from the home. Words poisoned
+  // here after a data parity error do not count.
+  logic evt_poison_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      backlog_r <= '0;
-    end else if (backlog_sum[POISON_BACKLOG_W]) begin
-      backlog_r <= '1;
+      evt_poison_r <= 1'b0;
     end else begin
-      backlog_r <= backlog_sum[POISON_BACKLOG_W-1:0];
+      evt_poison_r <= push && (i_rxdat.poison != '0);
     end
   end
 
-  assign o_evt_poison = backlog_r != '0;
+  assign o_evt_poison = evt_poison_r;
 
   // ERRORS
   always_comb begin

@@ -6,6 +6,7 @@ module rpf_fab_txdat
 (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_enable,
     // FABRIC TXDAT
     output logic       o_txdat_valid,
     output fdat_t      o_txdat,
@@ -38,13 +39,15 @@ module rpf_fab_txdat
   logic         push_snp;
   logic         push_write;
   logic         push_ready;
+  logic         push_open;
   logic         write_first_r;
   txdat_entry_t push_entry;
 
   assign push_snp = i_snp_dat_valid && (!i_trk_wdata_valid || !write_first_r);
   assign push_write = i_trk_wdata_valid && (!i_snp_dat_valid || write_first_r);
-  assign o_snp_dat_ready = push_ready && push_snp;
-  assign o_trk_wdata_ready = push_ready && push_write;
+  assign push_open = i_enable && push_ready;
+  assign o_snp_dat_ready = push_open && push_snp;
+  assign o_trk_wdata_ready = push_open && push_write;
   assign o_write_accept = o_trk_wdata_ready && i_trk_wdata_valid;
 
   always_comb begin
@@ -73,7 +76,7 @@ module rpf_fab_txdat
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_first_r <= 1'b0;
-    end else if ((push_snp || push_write) && push_ready) begin
+    end else if ((push_snp || push_write) && push_open) begin
       write_first_r <= push_snp;
     end
   end
@@ -89,7 +92,7 @@ module rpf_fab_txdat
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(push_snp || push_write),
+      .i_push_valid(i_enable && (push_snp || push_write)),
       .o_push_ready(push_ready),
       .i_push_data (push_entry),
       .o_pop_valid (head_valid),

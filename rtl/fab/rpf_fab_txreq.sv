@@ -6,6 +6,7 @@ module rpf_fab_txreq
 (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
+    input  logic                            i_enable,
     // FABRIC TXREQ
     output logic                            o_txreq_valid,
     output freq_t                           o_txreq,
@@ -23,8 +24,8 @@ module rpf_fab_txreq
   logic credit_avail;
   logic send;
 
-  assign o_trk_txreq_ready = credit_avail;
-  assign send = i_trk_txreq_valid && credit_avail;
+  assign o_trk_txreq_ready = i_enable && credit_avail;
+  assign send = i_trk_txreq_valid && o_trk_txreq_ready;
 
   rpf_fab_tx_credit u_credit (
       .i_clk  (i_clk),

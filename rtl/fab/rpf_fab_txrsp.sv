@@ -4,28 +4,41 @@ module rpf_fab_txrsp
   import rpf_core_pkg::*;
   import rpf_fab_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
+    input  logic       i_clk,
+    input  logic       i_rst_n,
+    input  logic       i_enable,
     // FABRIC TXRSP
-    output logic                           o_txrsp_valid,
-    output ftxrsp_t                        o_txrsp,
-    input  logic                           i_txrsp_lcrd,
+    output logic       o_txrsp_valid,
+    output ftxrsp_t    o_txrsp,
+    input  logic       i_txrsp_lcrd,
     // SNOOP ENGINE AND TRACKER
-    input  logic                           i_snp_rsp_valid,
-    output logic                           o_snp_rsp_ready,
-    input  snp_txrsp_t                     i_snp_rsp,
-    input  logic                           i_trk_ack_valid,
-    output logic                           o_trk_ack_ready,
-    input  fab_txn_t                       i_trk_ack_dbid,
+    input  logic       i_snp_rsp_valid,
+    output logic       o_snp_rsp_ready,
+    input  snp_txrsp_t i_snp_rsp,
+    input  logic       i_trk_ack_valid,
+    output logic       o_trk_ack_ready,
+    input  fab_txn_t   i_trk_ack_dbid,
     // ORDER AGAINST WRITE DATA
-    input  logic                           i_write_accept,
-    input  order_t                         i_write_accept_count,
-    input  order_t                         i_write_sent_count,
-    output order_t                         o_fwd_accept_count,
-    output order_t                         o_fwd_sent_count,
-    // RXSNP CREDITS TO WITHHOLD
-    output logic       [RXSNP_COUNT_W-1:0] o_waiting
+    input  logic       i_write_accept,
+    input  order_t     i_write_accept_count,
+    input  order_t     i_write_sent_count,
+    output order_t     o_fwd_accept_count,
+    output order_t     o_fwd_sent_count,
+    // STARVATION
+    input  starve_t    i_starve_limit,
+    output logic       o_starved
 );
+
+  localparam int unsigned SLOT_W = $clog2(TXRSP_QUEUE_DEPTH);
+  localparam logic [SLOT_W-1:0] LAST_SLOT = SLOT_W'(TXRSP_QUEUE_DEPTH - 1);
+
+  function automatic starve_t age_step(starve_t age);
+    return (age == '1) ? age : age + starve_t'(1);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_step(logic [SLOT_W-1:0] slot);
+    return (slot == LAST_SLOT) ? '0 : slot + SLOT_W'(1);
+  endfunction
 
   logic credit_avail;
   logic dir_valid;
@@ -35,20 +48,32 @@ module rpf_fab_txrsp
   assign fwd_valid = i_snp_rsp_valid && !i_snp_rsp.from_dir;
 
   // QUEUE OF FORWARDED RESPONSES AND COMPACKS
-  logic                             push_fwd;
-  logic                             push_ack;
-  logic                             push_valid;
-  logic                             push_ready;
-  txrsp_entry_t                     push_entry;
-  logic                             ack_first_r;
-  logic                             head_valid;
-  logic                             pop;
-  txrsp_entry_t                     head;
-  logic         [TXRSP_COUNT_W-1:0] count;
+  // Every slot keeps the waiting time of its flit, counted from the cycle the
+  // flit was first offered, so that any flit can start withholding.
+  logic                                 push_fwd;
+  logic                                 push_ack;
+  logic                                 push_ready;
+  logic                                 push;
+  logic                                 pop;
+  logic                                 ack_first_r;
+  txrsp_entry_t                         push_entry;
+  starve_t                              push_age;
+  logic         [TXRSP_QUEUE_DEPTH-1:0] slot_valid_r;
+  txrsp_entry_t [TXRSP_QUEUE_DEPTH-1:0] slot_r;
+  starve_t      [TXRSP_QUEUE_DEPTH-1:0] age_r;
+  logic         [           SLOT_W-1:0] head_r;
+  logic         [           SLOT_W-1:0] tail_r;
+  logic                                 head_valid;
+  txrsp_entry_t                         head;
+  starve_t                              fwd_age_r;
+  starve_t                              ack_age_r;
 
   assign push_fwd   = fwd_valid && (!i_trk_ack_valid || !ack_first_r);
   assign push_ack   = i_trk_ack_valid && (!fwd_valid || ack_first_r);
-  assign push_valid = push_fwd || push_ack;
+  assign push_ready = !slot_valid_r[tail_r];
+  assign push       = i_enable && push_ready && (push_fwd || push_ack);
+  assign head_valid = slot_valid_r[head_r];
+  assign head       = slot_r[head_r];
 
   // A forwarded response leaves after every write transfer accepted before
   // it, including one accepted in the same cycle.
@@ -57,30 +82,67 @@ module rpf_fab_txrsp
     push_entry.txn = push_fwd ? i_snp_rsp.txn : i_trk_ack_dbid;
     push_entry.state = push_fwd ? i_snp_rsp.state : GS_I;
     push_entry.order = i_write_accept_count + order_t'(i_write_accept);
+    push_age = age_step(push_fwd ? fwd_age_r : ack_age_r);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_first_r <= 1'b0;
-    end else if (push_valid && push_ready) begin
-      ack_first_r <= push_fwd;
+      ack_first_r  <= 1'b0;
+      slot_valid_r <= '0;
+      head_r       <= '0;
+      tail_r       <= '0;
+    end else begin
+      if (push) begin
+        ack_first_r <= push_fwd;
+        tail_r <= slot_step(tail_r);
+      end
+      if (pop) head_r <= slot_step(head_r);
+      for (int unsigned slot = 0; slot < TXRSP_QUEUE_DEPTH; slot++) begin
+        if (push && (tail_r == SLOT_W'(slot))) begin
+          slot_valid_r[slot] <= 1'b1;
+        end else if (pop && (head_r == SLOT_W'(slot))) begin
+          slot_valid_r[slot] <= 1'b0;
+        end
+      end
     end
   end
 
-  rpf_fifo #(
-      .WIDTH($bits(txrsp_entry_t)),
-      .DEPTH(TXRSP_QUEUE_DEPTH)
-  ) u_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(push_valid),
-      .o_push_ready(push_ready),
-      .i_push_data (push_entry),
-      .o_pop_valid (head_valid),
-      .i_pop_ready (pop),
-      .o_pop_data  (head),
-      .o_count     (count)
-  );
+  always_ff @(posedge i_clk) begin
+    for (int unsigned slot = 0; slot < TXRSP_QUEUE_DEPTH; slot++) begin
+      if (push && (tail_r == SLOT_W'(slot))) begin
+        slot_r[slot] <= push_entry;
+        age_r[slot]  <= push_age;
+      end else begin
+        age_r[slot] <= age_step(age_r[slot]);
+      end
+    end
+  end
+
+  // WAITING TIMES
+  // A flit counts as waiting through the cycle it leaves the queue, because
+  // it reaches the pins one cycle later. Offers made before the link is
+  // enabled start waiting when it is.
+  starve_t                         limit;
+  logic    [TXRSP_QUEUE_DEPTH-1:0] slot_starved;
+
+  assign limit = (i_starve_limit == '0) ? starve_t'(1) : i_starve_limit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fwd_age_r <= '0;
+      ack_age_r <= '0;
+    end else begin
+      fwd_age_r <= (i_enable && fwd_valid && !o_snp_rsp_ready) ? age_step(fwd_age_r) : '0;
+      ack_age_r <= (i_enable && i_trk_ack_valid && !o_trk_ack_ready) ? age_step(ack_age_r) : '0;
+    end
+  end
+
+  for (genvar slot = 0; slot < TXRSP_QUEUE_DEPTH; slot++) begin : g_slot_starved
+    assign slot_starved[slot] = slot_valid_r[slot] && (age_r[slot] >= limit);
+  end
+
+  assign o_starved = (slot_starved != '0) || (fwd_valid && (fwd_age_r >= limit))
+      || (i_trk_ack_valid && (ack_age_r >= limit));
 
   // ARBITRATION
   // Directory answers go straight to the pins and never queue.
@@ -88,11 +150,11 @@ module rpf_fab_txrsp
   logic head_eligible;
 
   assign head_eligible = head.is_ack || (head.order == i_write_sent_count);
-  assign send_dir = dir_valid && credit_avail;
+  assign send_dir = i_enable && dir_valid && credit_avail;
   assign pop = !dir_valid && head_valid && head_eligible && credit_avail;
 
-  assign o_snp_rsp_ready = i_snp_rsp.from_dir ? credit_avail : (push_ready && push_fwd);
-  assign o_trk_ack_ready = push_ready && push_ack;
+  assign o_snp_rsp_ready = i_snp_rsp.from_dir ? send_dir : (push && push_fwd);
+  assign o_trk_ack_ready = push && push_ack;
 
   rpf_fab_tx_credit u_credit (
       .i_clk  (i_clk),
@@ -134,18 +196,13 @@ module rpf_fab_txrsp
       fwd_accept_count_r <= '0;
       fwd_sent_count_r   <= '0;
     end else begin
-      fwd_accept_count_r <= fwd_accept_count_r + order_t'(push_fwd && push_ready);
+      fwd_accept_count_r <= fwd_accept_count_r + order_t'(push && push_fwd);
       fwd_sent_count_r   <= fwd_sent_count_r + order_t'(pop && !head.is_ack);
     end
   end
 
   assign o_fwd_accept_count = fwd_accept_count_r;
-  assign o_fwd_sent_count = fwd_sent_count_r;
-
-  // WAITING FLITS
-  assign o_waiting = RXSNP_COUNT_W'(count)
-      + RXSNP_COUNT_W'(fwd_valid && !o_snp_rsp_ready)
-      + RXSNP_COUNT_W'(i_trk_ack_valid && !o_trk_ack_ready);
+  assign o_fwd_sent_count   = fwd_sent_count_r;
 
   // ASSERTIONS
   a_snp_rsp_stable :
@@ -162,6 +219,13 @@ module rpf_fab_txrsp
 
   a_one_flit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_dir && pop));
+
+  a_queue_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (head_r == tail_r) |-> (slot_valid_r == '0 || slot_valid_r == '1));
+
+  a_pop_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> head_valid);
 
   a_order_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

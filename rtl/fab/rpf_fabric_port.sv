@@ -7,6 +7,10 @@ module rpf_fabric_port
     input  logic                            i_clk,
     input  logic                            i_rst_n,
     input  logic                            i_init_done,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the starvation limit concerns the fabric port.
+    input  cfg_t                            i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     // FABRIC TX
     output logic                            o_txreq_valid,
     output freq_t                           o_txreq,
@@ -76,7 +80,8 @@ module rpf_fabric_port
 );
 
   // LINK ENABLE
-  // No RX credit leaves before the directory slices are initialised.
+  // No RX credit leaves, and no request is taken, before the directory
+  // slices are initialised. TX credits are counted from reset on.
   logic enable_r;
 
   always_ff @(posedge i_clk) begin
@@ -88,16 +93,12 @@ module rpf_fabric_port
   end
 
   // RXSNP CREDITS WITHHELD
-  logic [RXSNP_COUNT_W-1:0] txrsp_waiting;
-  logic [RXSNP_COUNT_W-1:0] withhold_r;
+  // Every return is held while a directory slice starves or a TXRSP flit has
+  // waited too long. The credit register after it keeps this off the pins.
+  logic txrsp_starved;
+  logic snp_withhold;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      withhold_r <= '0;
-    end else begin
-      withhold_r <= txrsp_waiting + RXSNP_COUNT_W'(|i_dir_starve);
-    end
-  end
+  assign snp_withhold = (i_dir_starve != '0) || txrsp_starved;
 
   // RECEIVE
   logic                             retry_valid;
@@ -117,7 +118,7 @@ module rpf_fabric_port
       .i_rxrsp_valid    (i_rxrsp_valid),
       .i_rxrsp          (i_rxrsp),
       .o_rxrsp_lcrd     (o_rxrsp_lcrd),
-      .i_snp_withhold   (withhold_r),
+      .i_snp_withhold   (snp_withhold),
       .o_snp_req_valid  (o_snp_req_valid),
       .i_snp_req_ready  (i_snp_req_ready),
       .o_snp_req        (o_snp_req),
@@ -184,6 +185,7 @@ module rpf_fabric_port
   rpf_fab_txreq u_txreq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_enable         (enable_r),
       .o_txreq_valid    (o_txreq_valid),
       .o_txreq          (o_txreq),
       .i_txreq_lcrd     (i_txreq_lcrd),
@@ -198,6 +200,7 @@ module rpf_fabric_port
   rpf_fab_txrsp u_txrsp (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_enable            (enable_r),
       .o_txrsp_valid       (o_txrsp_valid),
       .o_txrsp             (o_txrsp),
       .i_txrsp_lcrd        (i_txrsp_lcrd),
@@ -212,12 +215,14 @@ module rpf_fabric_port
       .i_write_sent_count  (write_sent_count),
       .o_fwd_accept_count  (fwd_accept_count),
       .o_fwd_sent_count    (fwd_sent_count),
-      .o_waiting           (txrsp_waiting)
+      .i_starve_limit      (i_cfg.starve_limit),
+      .o_starved           (txrsp_starved)
   );
 
   rpf_fab_txdat u_txdat (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
+      .i_enable            (enable_r),
       .o_txdat_valid       (o_txdat_valid),
       .o_txdat             (o_txdat),
       .i_txdat_lcrd        (i_txdat_lcrd),
@@ -251,7 +256,12 @@ module rpf_fabric_port
   );
 
   // ASSERTIONS
-  a_withhold_leaves_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(withhold_r) < RXSNP_CREDITS);
+  a_no_rx_credit_withheld :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_withhold |=> !o_rxsnp_lcrd);
+
+  a_nothing_taken_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !enable_r |-> !(o_trk_txreq_ready || o_trk_ack_ready || o_trk_wdata_ready
+      || o_snp_rsp_ready || o_snp_dat_ready));
 
 endmodule

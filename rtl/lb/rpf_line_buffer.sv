@@ -28,33 +28,38 @@ module rpf_line_buffer
   localparam int unsigned RAM_ADDR_W = $clog2(NUM_LINES);
 
   // LINE OFFERS
-  // Every class holds one free line on offer. A class that takes its line
-  // gets the next one in the same cycle, and the picks are chained so that
-  // no two classes are offered the same line.
+  // Every class keeps up to two free lines picked ahead: the one on offer
+  // and a spare that replaces it at the edge where it is taken. The picks
+  // look only at registers, so i_alloc steers the refill but never feeds a
+  // search. They are chained so that no two classes hold the same line.
   line_vec_t                        avail_r;
   logic      [NUM_LINE_CLASSES-1:0] offer_valid_r;
   line_id_t  [NUM_LINE_CLASSES-1:0] offer_line_r;
-  logic      [NUM_LINE_CLASSES-1:0] need;
+  logic      [NUM_LINE_CLASSES-1:0] spare_valid_r;
+  line_id_t  [NUM_LINE_CLASSES-1:0] spare_line_r;
+  logic      [NUM_LINE_CLASSES-1:0] want;
+  logic      [NUM_LINE_CLASSES-1:0] got;
   line_vec_t [NUM_LINE_CLASSES-1:0] pick;
+  line_vec_t                        picked;
   line_vec_t                        shared_left;
   line_vec_t                        snoop_left;
   line_vec_t                        recall_left;
   line_vec_t                        freed;
 
-  assign need = ~offer_valid_r | i_alloc;
+  assign want = ~spare_valid_r;
   assign snoop_left = avail_r & SNOOP_POOL;
   assign recall_left = avail_r & RECALL_POOL;
 
   always_comb begin
     shared_left = avail_r & SHARED_POOL;
 
-    pick[LCLASS_FILL] = need[LCLASS_FILL] ? lowest_one(shared_left) : '0;
+    pick[LCLASS_FILL] = want[LCLASS_FILL] ? lowest_one(shared_left) : '0;
     shared_left = shared_left & ~pick[LCLASS_FILL];
 
-    pick[LCLASS_WB] = need[LCLASS_WB] ? highest_one(shared_left) : '0;
+    pick[LCLASS_WB] = want[LCLASS_WB] ? highest_one(shared_left) : '0;
     shared_left = shared_left & ~pick[LCLASS_WB];
 
-    if (!need[LCLASS_SNOOP]) begin
+    if (!want[LCLASS_SNOOP]) begin
       pick[LCLASS_SNOOP] = '0;
     end else if (snoop_left != '0) begin
       pick[LCLASS_SNOOP] = lowest_one(snoop_left);
@@ -63,12 +68,20 @@ module rpf_line_buffer
     end
     shared_left = shared_left & ~pick[LCLASS_SNOOP];
 
-    if (!need[LCLASS_RECALL]) begin
+    if (!want[LCLASS_RECALL]) begin
       pick[LCLASS_RECALL] = '0;
     end else if (recall_left != '0) begin
       pick[LCLASS_RECALL] = lowest_one(recall_left);
     end else begin
       pick[LCLASS_RECALL] = highest_one(shared_left);
+    end
+  end
+
+  always_comb begin
+    picked = '0;
+    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
+      got[class_idx] = pick[class_idx] != '0;
+      picked = picked | pick[class_idx];
     end
   end
 
@@ -79,21 +92,54 @@ module rpf_line_buffer
     end
   end
 
+  // Every pick is kept, because a class only picks while its spare is empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avail_r <= '1;
-      offer_valid_r <= '0;
     end else begin
-      avail_r <= (avail_r & ~(pick[0] | pick[1] | pick[2] | pick[3])) | freed;
-      for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
-        if (need[class_idx]) offer_valid_r[class_idx] <= pick[class_idx] != '0;
-      end
+      avail_r <= (avail_r & ~picked) | freed;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
-      if (need[class_idx]) offer_line_r[class_idx] <= line_of(pick[class_idx]);
+  for (genvar class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin : g_offer
+    logic     offer_valid_nxt;
+    logic     spare_valid_nxt;
+    line_id_t offer_line_nxt;
+    line_id_t spare_line_nxt;
+    line_id_t pick_line;
+
+    assign pick_line = line_of(pick[class_idx]);
+
+    always_comb begin
+      offer_valid_nxt = offer_valid_r[class_idx];
+      offer_line_nxt  = offer_line_r[class_idx];
+      spare_valid_nxt = spare_valid_r[class_idx];
+      spare_line_nxt  = spare_line_r[class_idx];
+      if (i_alloc[class_idx] && spare_valid_r[class_idx]) begin
+        offer_line_nxt  = spare_line_r[class_idx];
+        spare_valid_nxt = 1'b0;
+      end else if (i_alloc[class_idx] || !offer_valid_r[class_idx]) begin
+        offer_valid_nxt = got[class_idx];
+        offer_line_nxt  = pick_line;
+      end else if (got[class_idx]) begin
+        spare_valid_nxt = 1'b1;
+        spare_line_nxt  = pick_line;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        offer_valid_r[class_idx] <= 1'b0;
+        spare_valid_r[class_idx] <= 1'b0;
+      end else begin
+        offer_valid_r[class_idx] <= offer_valid_nxt;
+        spare_valid_r[class_idx] <= spare_valid_nxt;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      offer_line_r[class_idx] <= offer_line_nxt;
+      spare_line_r[class_idx] <= spare_line_nxt;
     end
   end
 
@@ -129,7 +175,8 @@ module rpf_line_buffer
   // BANKS
   // Bank b holds beat b of every line. Each bank takes one write and one
   // read a cycle, and when both ports want the same bank the port that lost
-  // the last such conflict wins.
+  // the last such conflict wins. Requests are masked while i_rst_n is low,
+  // so no port is ready during reset and the first cycle after it is served.
   logic [NUM_BANKS-1:0] wr_first_r;
   logic [NUM_BANKS-1:0] rd_first_r;
   logic [NUM_BANKS-1:0][LB_PORTS-1:0] wr_grant;
@@ -149,8 +196,8 @@ module rpf_line_buffer
     beat_poison_t [NUM_LINES-1:0] poison_r;
 
     for (genvar port = 0; port < LB_PORTS; port++) begin : g_want
-      assign wr_want[port] = i_wr_valid[port] && (i_wr[port].beat == bank[0]);
-      assign rd_want[port] = i_rd_valid[port] && (i_rd[port].beat == bank[0]);
+      assign wr_want[port] = i_rst_n && i_wr_valid[port] && (i_wr[port].beat == bank[0]);
+      assign rd_want[port] = i_rst_n && i_rd_valid[port] && (i_rd[port].beat == bank[0]);
     end
 
     assign wr_port = (wr_want == 2'b11) ? wr_first_r[bank] : wr_want[1];
@@ -248,6 +295,11 @@ module rpf_line_buffer
 
     a_pick_one_hot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[class_idx]));
+
+    a_spare_behind_offer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        spare_valid_r[class_idx] |-> offer_valid_r[class_idx]
+        && spare_line_r[class_idx] != offer_line_r[class_idx]);
   end
 
   for (genvar port = 0; port < LB_FREE_PORTS; port++) begin : g_free_assert
@@ -280,6 +332,7 @@ module rpf_line_buffer
     for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
       if (i_alloc[class_idx]) allocated = allocated | one_hot_of(offer_line_r[class_idx]);
       if (offer_valid_r[class_idx]) offered = offered | one_hot_of(offer_line_r[class_idx]);
+      if (spare_valid_r[class_idx]) offered = offered | one_hot_of(spare_line_r[class_idx]);
     end
     free_twice = 1'b0;
     for (int unsigned port = 0; port < LB_FREE_PORTS; port++) begin
