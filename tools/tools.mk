@@ -45,3 +45,4 @@ tool-versions:
 	@laypnr -version
 	@poppy --version
 	@eqcheck --version
+include tools/synth.mk

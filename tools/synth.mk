@@ -1,0 +1,69 @@
+# Synthesis with gatesyn at the slow corner of ASAP7, outside CI
+
+SYNTH_DIR := build/synth
+CLEAN_DIRS += $(SYNTH_DIR)
+
+# LIBRARIES
+# Slow corner (SS, 0.63 V, 100 C) of the RVT cells, as the flow's WC corner, and the macros last.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SYNTH_CELL_LIBS := $(addprefix $(SYNTH_LIB_DIR)/asap7sc7p5t_, \
+  AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+  SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACRO_LIBS := $(addprefix $(SYNTH_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_THREADS ?= $(shell nproc)
+SYNTH_RESET := i_rst_n
+
+SYNTH_TOP := rpf_top
+SYNTH_TOP_SDC := syn/rpf_top.sdc
+SYNTH_UNIT_SDC := syn/rpf_unit.sdc
+SYNTH_UNITS ?= rpf_fabric_port rpf_line_buffer rpf_dir_slice rpf_req_tracker rpf_snoop_engine \
+  rpf_recall_engine rpf_slice_xbar rpf_regs
+
+# A run with a raised memory limit is exploration and keeps its own folder.
+SYNTH_MEMORY_MAX_BITS ?=
+SYNTH_UNIT_OUT = $(SYNTH_DIR)/units/$(UNIT)$(if $(SYNTH_MEMORY_MAX_BITS),-mem$(SYNTH_MEMORY_MAX_BITS))
+
+export SYNTH_CELL_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_THREADS SYNTH_RESET SYNTH_MEMORY_MAX_BITS
+
+# UNIT SOURCES
+# The shared packages and pieces of the synthesis list, then the unit's own folder: its file list
+# where it has one, else its packages ahead of its modules. The top folder reads every unit.
+SYNTH_SHARED := $(filter rtl/pkg/% rtl/common/%,$(RTL_FILES))
+synth_list = $(addprefix $(dir $(1)),$(shell sed -e 's://.*::' -e '/^[[:space:]]*$$/d' $(1)))
+synth_folder = $(if $(wildcard $(1)/*.f),$(foreach list,$(wildcard $(1)/*.f),$(call synth_list,$(list))), \
+  $(filter %_pkg.sv,$(wildcard $(1)/*.sv)) $(filter-out %_pkg.sv,$(wildcard $(1)/*.sv)))
+SYNTH_UNIT_FOLDERS := $(filter-out rtl/pkg rtl/common rtl/sim rtl/top,$(patsubst %/,%,$(sort $(dir $(wildcard rtl/*/*.sv)))))
+synth_unit_folder = $(patsubst %/,%,$(dir $(firstword $(wildcard rtl/*/$(1).sv))))
+synth_unit_files = $(SYNTH_SHARED) $(if $(filter rtl/top,$(call synth_unit_folder,$(1))), \
+  $(foreach folder,$(SYNTH_UNIT_FOLDERS),$(call synth_folder,$(folder)))) \
+  $(call synth_folder,$(call synth_unit_folder,$(1)))
+
+# RUN AND SUMMARY
+# One run: top, SDC, output folder, sources. The summary fails on a missing report or figure.
+define synth_run
+	@rm -rf $(3) && mkdir -p $(3)
+	@echo "synth $(1) with $(2) into $(3)"
+	@gatesyn tools/synth.tcl $(1) $(2) $(3) $(4) > $(3)/synth.log 2>&1 \
+	  || { tail -n 30 $(3)/synth.log; echo "synth: synthesis of $(1) failed, log in $(3)/synth.log"; exit 1; }
+	@python3 tools/synth_summary.py $(1) $(3) | tee $(3)/summary.txt; exit $${PIPESTATUS[0]}
+endef
+
+.PHONY: synth synth-unit synth-units
+
+synth: tools-present
+	@test -z "$(SYNTH_MEMORY_MAX_BITS)" || { echo "synth: SYNTH_MEMORY_MAX_BITS is for synth-unit only"; exit 1; }
+	$(call synth_run,$(SYNTH_TOP),$(SYNTH_TOP_SDC),$(SYNTH_DIR)/$(SYNTH_TOP),$(RTL_FILES))
+
+synth-unit: tools-present
+	@test -n "$(UNIT)" || { echo "synth-unit: name the unit, as in UNIT=rpf_dir_slice"; exit 1; }
+	@test -n "$(call synth_unit_folder,$(UNIT))" || { echo "synth-unit: no rtl/*/$(UNIT).sv"; exit 1; }
+	$(call synth_run,$(UNIT),$(SYNTH_UNIT_SDC),$(SYNTH_UNIT_OUT),$(call synth_unit_files,$(UNIT)))
+
+# Every unit in its own make, so one failure does not hide the others
+synth-units:
+	@failed=""; for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed"; exit 1; fi
