@@ -687,6 +687,19 @@ Fences and writes
 
 A write and a release on different ports are ordered by their ingress handshakes, never by admission. A write accepted in the same cycle as the release, or earlier, is covered even when it is still queued behind other requests at its port. A write accepted later is not covered. A writeback whose data a recall took is performed when the recall's writeback completes.
 
+Rules settled by the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The protocol models (see the protocol model notes) found the cases below. Each rule binds the agent, and each case is a directed test of the top level.
+
+- A claimed writeback of a recall joins its granule's chain behind every entry that has passed its check and ahead of every entry that has not. It never goes to the home while a read of the same granule still owes CompAck.
+- A snoop outcome never raises a granule's state. Dirty data returned to a snoop always goes to the home in SnpRespData, and a writeback that had claimed the same data then sends its WriteData marked invalid.
+- A snoop outcome that leaves the owning slice with I marks an upgrade of that granule lost, even when the upgrade was admitted after the snoop's lookup. A CompFailed always turns the upgrade into a ReadUnique.
+- A CleanUnique whose check finds the granule I at the slice goes as ReadUnique, whatever took the copy.
+- A ReadShared or ReadUnique whose check finds a recall message for its granule still unanswered waits for the recall's outcome, and goes to the home only after any dirty data of that outcome has been written back.
+- A CompFailed and the Comp of a far atomic need no CompAck.
+- An operation that has waited past ``CONFIG.STARVE_LIMIT`` at a directory slice's arbiter goes ahead of every other non-snoop source, oldest first.
+
 Free orders
 ~~~~~~~~~~~
 

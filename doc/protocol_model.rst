@@ -1,8 +1,10 @@
 Protocol models
 ===============
 
-The coherence protocol of Raasay-PF is checked with Rumur before the tracker,
-snoop engine and directory slice control are written. The messages model
+The coherence protocol of Raasay-PF is checked with Rumur. The models were
+written alongside the first RTL of the tracker, snoop engine and directory
+slice, not ahead of it, and their findings were then folded into the
+interface specification. The messages model
 holds the agent, two L2 slices, the home and a CPU cache, with the agent
 reduced to the rules the architecture states for each unit. The pipeline model
 holds one directory slice, cycle by cycle, with its tables, and a small
