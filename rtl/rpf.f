@@ -36,4 +36,6 @@ snp/rpf_snoop_engine.sv
 rcl/rpf_rcl_pkg.sv
 rcl/rpf_rcl_lines.sv
 rcl/rpf_rcl_issue.sv
+rcl/rpf_rcl_slots.sv
+rcl/rpf_rcl_cam.sv
 rcl/rpf_recall_engine.sv

@@ -7,9 +7,12 @@ RECALL_ENGINE_SOURCES := \
 	rtl/pkg/rpf_core_pkg.sv \
 	rtl/common/rpf_pick_first.sv \
 	rtl/common/rpf_rr_arb.sv \
+	rtl/common/rpf_fifo.sv \
 	rtl/rcl/rpf_rcl_pkg.sv \
 	rtl/rcl/rpf_rcl_lines.sv \
 	rtl/rcl/rpf_rcl_issue.sv \
+	rtl/rcl/rpf_rcl_slots.sv \
+	rtl/rcl/rpf_rcl_cam.sv \
 	rtl/rcl/rpf_recall_engine.sv \
 	dv/recall_engine/tb_recall_engine.sv
 

@@ -16,8 +16,7 @@ module rpf_rcl_lines
     input logic i_answer_valid,
     input rcl_id_t i_answer_entry,
     input gidx_t i_answer_gidx,
-    input logic i_answer_keep,  // dirty data kept, else line freed
-    output logic o_answer_has_line,
+    input logic i_answer_dirty,  // dirty data kept, else line freed
     // outcome ops
     input rcl_id_t [NUM_DIR_SLICES-1:0] i_outcome_entry,
     input gidx_t [NUM_DIR_SLICES-1:0] i_outcome_gidx,
@@ -27,9 +26,12 @@ module rpf_rcl_lines
     input gidx_t [NUM_DIR_SLICES-1:0] i_cmd_gidx,
     input granule_t [NUM_DIR_SLICES-1:0] i_cmd_granule,
     input logic [NUM_DIR_SLICES-1:0] i_claim_valid,
-    input logic [NUM_DIR_SLICES-1:0] i_drop_valid,
     input logic [NUM_DIR_SLICES-1:0] i_taken_valid,
     input logic [NUM_DIR_SLICES-1:0] i_release_valid,
+    // data no longer wanted, from registers
+    input logic [NUM_DIR_SLICES:0] i_drop_valid,
+    input rcl_id_t [NUM_DIR_SLICES:0] i_drop_entry,
+    input gidx_t [NUM_DIR_SLICES:0] i_drop_gidx,
     // directory lookups at P2
     input granule_t [NUM_DIR_SLICES-1:0] i_cam_granule,
     output logic [NUM_DIR_SLICES-1:0] o_cam_claimed,
@@ -68,14 +70,15 @@ module rpf_rcl_lines
   // LOOKUPS BY OWNER
   logic     [L-1:0] answer_vec;
   logic     [L-1:0] lookup_vec;
-  logic     [L-1:0] data_vec    [D];
-  logic     [L-1:0] outcome_vec [D];
+  logic     [L-1:0] data_vec    [  D];
+  logic     [L-1:0] drop_vec    [D+1];
+  logic     [L-1:0] outcome_vec [  D];
   line_id_t         lookup_line;
-  line_id_t         outcome_line[D];
+  line_id_t         outcome_line[  D];
 
   always_comb begin
     for (int unsigned l = 0; l < L; l++) begin
-      answer_vec[l] = owned(LINE_ID_W'(l), i_answer_entry, i_answer_gidx) &&
+      answer_vec[l] = i_answer_valid && owned(LINE_ID_W'(l), i_answer_entry, i_answer_gidx) &&
           (state_r[l] == LN_WAIT);
       lookup_vec[l] = msg_is_recall(i_line_lookup_id) &&
           owned(LINE_ID_W'(l), i_line_lookup_id[GIDX_W+:RCL_ID_W], i_line_lookup_id[GIDX_W-1:0]) &&
@@ -86,10 +89,12 @@ module rpf_rcl_lines
         outcome_vec[d][l] = owned(LINE_ID_W'(l), i_outcome_entry[d], i_outcome_gidx[d]) &&
             (state_r[l] == LN_DATA);
       end
+      for (int unsigned k = 0; k <= D; k++) begin
+        drop_vec[k][l] = i_drop_valid[k] && owned(LINE_ID_W'(l), i_drop_entry[k], i_drop_gidx[k]) &&
+            (state_r[l] == LN_DATA);
+      end
     end
   end
-
-  assign o_answer_has_line = |answer_vec;
 
   rpf_pick_first #(
       .N(L)
@@ -120,29 +125,36 @@ module rpf_rcl_lines
   end
 
   // CLAIM LOOKUP BY GRANULE
-  logic [L-1:0] cam_match     [D];
-  logic [L-1:0] cam_claim     [D];
-  logic [L-1:0] cam_leave     [D];
-  logic [D-1:0] cam_claim_any;
+  // At most one line holds a claim on a granule, so the line number is an OR of the matches.
+  logic [L-1:0] is_claim;
+  logic [L-1:0] is_leaving;
+  logic [L-1:0] cam_match  [D];
+  logic [L-1:0] cam_claim  [D];
+  logic [L-1:0] cam_leave  [D];
+
+  always_comb begin
+    for (int unsigned l = 0; l < L; l++) begin
+      is_claim[l]   = (state_r[l] == LN_CLAIM);
+      is_leaving[l] = (state_r[l] == LN_ARM) || (state_r[l] == LN_OFFER);
+    end
+  end
 
   for (genvar d = 0; d < D; d++) begin : g_cam
     always_comb begin
+      line_id_t line;
+      line = '0;
       for (int unsigned l = 0; l < L; l++) begin
         cam_match[d][l] = (granule_r[l] == i_cam_granule[d]);
-        cam_claim[d][l] = cam_match[d][l] && (state_r[l] == LN_CLAIM);
-        cam_leave[d][l] = cam_match[d][l] && ((state_r[l] == LN_ARM) || (state_r[l] == LN_OFFER));
+        cam_claim[d][l] = cam_match[d][l] && is_claim[l];
+        cam_leave[d][l] = cam_match[d][l] && is_leaving[l];
+        if (cam_claim[d][l]) begin
+          line = line | LINE_ID_W'(l);
+        end
       end
+      o_cam_line[d] = line;
     end
 
-    rpf_pick_first #(
-        .N(L)
-    ) u_pick_claim (
-        .i_vec  (cam_claim[d]),
-        .o_idx  (o_cam_line[d]),
-        .o_valid(cam_claim_any[d])
-    );
-
-    assign o_cam_claimed[d] = cam_claim_any[d];
+    assign o_cam_claimed[d] = |cam_claim[d];
     assign o_cam_leaving[d] = |cam_leave[d];
   end
 
@@ -221,7 +233,21 @@ module rpf_rcl_lines
   );
 
   assign arm = (ho_r == HO_IDLE) && arm_any;
-  assign offer = (ho_r == HO_ARM) && !taken_hit[ho_line_r];
+  // The armed line is read through a one-hot match, which stays inside the table.
+  logic     [L-1:0] ho_vec;
+  granule_t         ho_granule;
+
+  always_comb begin
+    ho_granule = '0;
+    for (int unsigned l = 0; l < L; l++) begin
+      ho_vec[l] = (ho_line_r == LINE_ID_W'(l));
+      if (ho_vec[l]) begin
+        ho_granule = ho_granule | granule_r[l];
+      end
+    end
+  end
+
+  assign offer   = (ho_r == HO_ARM) && !(|(taken_hit & ho_vec));
   assign wb_done = (ho_r == HO_OFFER) && i_wb_ready;
 
   always_comb begin
@@ -239,7 +265,7 @@ module rpf_rcl_lines
       ho_line_r <= arm_line;
     end
     if (offer) begin
-      wb_r.granule <= granule_r[ho_line_r];
+      wb_r.granule <= ho_granule;
       wb_r.line <= ho_line_r;
     end
   end
@@ -283,15 +309,17 @@ module rpf_rcl_lines
       state_nxt[l] = state_r[l];
       live_nxt[l]  = live_r[l];
 
-      if (i_answer_valid && answer_vec[l]) begin
-        state_nxt[l] = i_answer_keep ? LN_DATA : LN_FREE;
+      if (answer_vec[l]) begin
+        state_nxt[l] = i_answer_dirty ? LN_DATA : LN_FREE;
+      end
+      for (int unsigned k = 0; k <= D; k++) begin
+        if (drop_vec[k][l]) begin
+          state_nxt[l] = LN_FREE;
+        end
       end
       for (int unsigned d = 0; d < D; d++) begin
         if (i_claim_valid[d] && data_vec[d][l]) begin
           state_nxt[l] = LN_CLAIM;
-        end
-        if (i_drop_valid[d] && data_vec[d][l]) begin
-          state_nxt[l] = LN_FREE;
         end
         if (i_release_valid[d] && live_r[l] && (state_r[l] != LN_NONE) &&
             (entry_r[l] == i_cmd_entry[d])) begin
@@ -360,6 +388,15 @@ module rpf_rcl_lines
   end
 
   // ASSERTIONS
+  logic [L-1:0] drop_all;
+
+  always_comb begin
+    drop_all = '0;
+    for (int unsigned k = 0; k <= D; k++) begin
+      drop_all = drop_all | drop_vec[k];
+    end
+  end
+
   function automatic logic [L-1:0] cam_state_vec(line_state_e state);
     logic [L-1:0] vec;
     for (int unsigned l = 0; l < L; l++) begin
@@ -394,6 +431,11 @@ module rpf_rcl_lines
     a_cam_single :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_claim[d]));
 
+    // A drop frees data that no claim can still take.
+    a_drop_not_claimed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claim_valid[d] |-> (data_vec[d] & drop_all) == '0);
+
     // The TAKEN names the granule this port looked up in the cycle before.
     a_taken_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -404,6 +446,11 @@ module rpf_rcl_lines
     a_release_claims_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid[d] |-> !o_entry_holds[i_cmd_entry[d]]);
+  end
+
+  for (genvar k = 0; k <= D; k++) begin : g_assert_drop
+    a_drop_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drop_vec[k]));
   end
 
   a_lookup_found :

@@ -69,7 +69,7 @@ module rpf_recall_engine
   localparam int unsigned G = GRANULES_PER_REGION;
   localparam int unsigned D = NUM_DIR_SLICES;
   localparam int unsigned OP_TAG_W = 8;
-  localparam int unsigned COUNT_W = $clog2(E + 1);
+  localparam int unsigned UP_DEPTH = 2;
 
   // ENTRIES
   logic [E-1:0] valid_r;
@@ -83,91 +83,48 @@ module rpf_recall_engine
   gran_state_e gs_nxt[E][G];
   gstate_e gst_r[E][G];  // granule state the entry holds
   gstate_e gst_nxt[E][G];
+  logic [G-1:0] lined_r[E];  // a line was reserved with the message
+  logic [G-1:0] lined_nxt[E];
 
-  // ALLOCATION
-  // Each slice that allocates in the cycle takes the next free entry in slice order.
-  logic [E-1:0] alloc_mask[D+1];
-  rcl_id_t alloc_entry[D];
-  logic [D-1:0] alloc_found;
-
-  assign alloc_mask[0] = ~valid_r;
-
-  for (genvar d = 0; d < D; d++) begin : g_alloc
-    rpf_pick_first #(
-        .N(E)
-    ) u_pick_free (
-        .i_vec  (alloc_mask[d]),
-        .o_idx  (alloc_entry[d]),
-        .o_valid(alloc_found[d])
-    );
-
-    assign alloc_mask[d+1] = alloc_mask[d] & ~(i_alloc_valid[d] ? (E'(1) << alloc_entry[d]) : '0);
-  end
-
-  // SLOT RESERVE
-  // A slice with no entry may always take a free one. A slice with entries needs more free
-  // entries than the slices without any, and below a margin of one per slice only one such
-  // slice may allocate in a cycle, chosen in turn. This keeps one free entry for every empty
-  // slice even when several slices allocate together.
-  logic       [COUNT_W-1:0] free_count;
-  logic       [      D-1:0] empty;
-  logic       [        1:0] turn_r;
-  logic       [      D-1:0] slot_avail_r;
-  logic       [      D-1:0] slot_avail_nxt;
-  dslice_id_t               dslice_nxt     [E];
+  // ALLOCATION AND SLOTS
+  logic [D-1:0][E-1:0] alloc_onehot;
+  logic [E-1:0] alloc_here;
+  logic [E-1:0] alloc_ue;
+  logic [2*G-1:0] alloc_gstates[E];
+  logic [D-1:0] release_valid;
+  dslice_id_t [E-1:0] dslice_vec;
 
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
-      dslice_nxt[e] = dslice_r[e];
-    end
-    for (int unsigned d = 0; d < D; d++) begin
-      if (i_alloc_valid[d]) begin
-        dslice_nxt[alloc_entry[d]] = DSLICE_W'(d);
-      end
+      dslice_vec[e] = dslice_r[e];
     end
   end
+
+  rpf_rcl_slots u_slots (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (valid_r),
+      .i_dslice       (dslice_vec),
+      .i_alloc_valid  (i_alloc_valid),
+      .i_release_valid(release_valid),
+      .o_alloc_onehot (alloc_onehot),
+      .o_slot_avail   (o_slot_avail)
+  );
 
   always_comb begin
-    logic [COUNT_W-1:0] reserved_others;
-    free_count = '0;
     for (int unsigned e = 0; e < E; e++) begin
-      free_count = free_count + COUNT_W'(!valid_nxt[e]);
-    end
-    for (int unsigned d = 0; d < D; d++) begin
-      empty[d] = 1'b1;
-      for (int unsigned e = 0; e < E; e++) begin
-        if (valid_nxt[e] && (dslice_nxt[e] == DSLICE_W'(d))) begin
-          empty[d] = 1'b0;
+      alloc_here[e] = 1'b0;
+      alloc_ue[e] = 1'b0;
+      alloc_gstates[e] = '0;
+      for (int unsigned d = 0; d < D; d++) begin
+        if (alloc_onehot[d][e]) begin
+          alloc_here[e] = 1'b1;
+          alloc_ue[e] = alloc_ue[e] | i_alloc[d].ue;
+          alloc_gstates[e] = alloc_gstates[e] | i_alloc[d].gstates;
         end
       end
     end
-    for (int unsigned d = 0; d < D; d++) begin
-      reserved_others = '0;
-      for (int unsigned other = 0; other < D; other++) begin
-        if (other != d) begin
-          reserved_others = reserved_others + COUNT_W'(empty[other]);
-        end
-      end
-      if (empty[d]) begin
-        slot_avail_nxt[d] = (free_count != '0);
-      end else begin
-        slot_avail_nxt[d] = (free_count > reserved_others + COUNT_W'(D - 1)) ||
-            ((free_count > reserved_others) && (turn_r + 2'd1 == 2'(d)));
-      end
-    end
   end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      turn_r <= '0;
-      slot_avail_r <= '1;
-    end else begin
-      turn_r <= turn_r + 2'd1;
-      slot_avail_r <= slot_avail_nxt;
-    end
-  end
-
-  assign o_slot_avail = slot_avail_r;
 
   // MESSAGE ISSUE
   logic     [E-1:0][G-1:0] pend;
@@ -213,27 +170,42 @@ module rpf_recall_engine
   );
 
   // OUTCOME ISSUE
-  logic     [D-1:0] up_valid_r;
-  dir_op_t  [D-1:0] up_r;
-  logic     [E-1:0] answered_entry[D];
-  rcl_id_t          up_entry      [D];
-  logic     [D-1:0] up_any;
-  logic     [G-1:0] answered_vec  [D];
-  gidx_t            up_gidx       [D];
-  logic     [D-1:0] up_load;
-  rcl_id_t  [D-1:0] up_entry_vec;
-  gidx_t    [D-1:0] up_gidx_vec;
-  line_id_t [D-1:0] up_line;
+  // An answered granule is chosen a cycle ahead into a candidate register, from registers
+  // alone, and the choice skips the current candidate. The candidate loads into a queue two
+  // deep per slice, so loading never waits on the slice's ready.
+  logic     [E-1:0][G-1:0] answered;
+  logic     [E-1:0][G-1:0] choosable;
+  logic     [E-1:0]        answered_entry[D];
+  rcl_id_t                 pick_entry    [D];
+  logic     [D-1:0]        pick_any;
+  logic     [G-1:0]        pick_vec      [D];
+  gidx_t                   pick_gidx     [D];
+  logic     [D-1:0]        cand_valid_r;
+  rcl_id_t  [D-1:0]        cand_entry_r;
+  gidx_t    [D-1:0]        cand_gidx_r;
+  logic     [D-1:0]        up_room;
+  logic     [D-1:0]        up_load;
+  line_id_t [D-1:0]        up_line;
+  dir_op_t  [D-1:0]        up_op;
+
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      for (int unsigned g = 0; g < G; g++) begin
+        answered[e][g] = (gs_r[e][g] == GR_CLEAN) || (gs_r[e][g] == GR_DIRTY);
+      end
+    end
+    choosable = answered;
+    for (int unsigned d = 0; d < D; d++) begin
+      if (cand_valid_r[d]) begin
+        choosable[cand_entry_r[d]][cand_gidx_r[d]] = 1'b0;
+      end
+    end
+  end
 
   for (genvar d = 0; d < D; d++) begin : g_outcome
     always_comb begin
       for (int unsigned e = 0; e < E; e++) begin
-        answered_entry[d][e] = 1'b0;
-        for (int unsigned g = 0; g < G; g++) begin
-          if ((gs_r[e][g] == GR_CLEAN) || (gs_r[e][g] == GR_DIRTY)) begin
-            answered_entry[d][e] = valid_r[e] && (dslice_r[e] == DSLICE_W'(d));
-          end
-        end
+        answered_entry[d][e] = valid_r[e] && (|choosable[e]) && (dslice_r[e] == DSLICE_W'(d));
       end
     end
 
@@ -243,61 +215,75 @@ module rpf_recall_engine
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_req        (answered_entry[d]),
-        .i_advance    (up_load[d]),
+        .i_advance    (pick_any[d]),
         /* verilator lint_off PINCONNECTEMPTY */
         // The index is enough.
         .o_grant      (),
         /* verilator lint_on PINCONNECTEMPTY */
-        .o_grant_idx  (up_entry[d]),
-        .o_grant_valid(up_any[d])
+        .o_grant_idx  (pick_entry[d]),
+        .o_grant_valid(pick_any[d])
     );
 
-    always_comb begin
-      for (int unsigned g = 0; g < G; g++) begin
-        answered_vec[d][g] = (gs_r[up_entry[d]][g] == GR_CLEAN) ||
-            (gs_r[up_entry[d]][g] == GR_DIRTY);
-      end
-    end
+    assign pick_vec[d] = choosable[pick_entry[d]];
 
     rpf_pick_first #(
         .N(G)
     ) u_pick_outcome (
-        .i_vec  (answered_vec[d]),
-        .o_idx  (up_gidx[d]),
+        .i_vec  (pick_vec[d]),
+        .o_idx  (pick_gidx[d]),
         /* verilator lint_off PINCONNECTEMPTY */
         // The entry was chosen for having an answered granule.
         .o_valid()
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
-    assign up_load[d] = up_any[d] && (!up_valid_r[d] || i_dir_upd_ready[d]);
-    assign up_entry_vec[d] = up_entry[d];
-    assign up_gidx_vec[d] = up_gidx[d];
+    // A candidate that a command ended meanwhile is dropped.
+    assign up_load[d] = cand_valid_r[d] && answered[cand_entry_r[d]][cand_gidx_r[d]] && up_room[d];
 
     // The slice keeps nothing after a recall, so the outcome always records I.
-    always_ff @(posedge i_clk) begin
-      if (up_load[d]) begin
-        up_r[d] <= '0;
-        up_r[d].opc <= DOP_RCL_OUTCOME;
-        up_r[d].granule <= granule_join(region_r[up_entry[d]], up_gidx[d]);
-        up_r[d].tag <= OP_TAG_W'(up_entry[d]);
-        up_r[d].state <= GS_I;
-        up_r[d].dirty <= (gs_r[up_entry[d]][up_gidx[d]] == GR_DIRTY);
-        up_r[d].line <= up_line[d];
-      end
+    always_comb begin
+      up_op[d] = '0;
+      up_op[d].opc = DOP_RCL_OUTCOME;
+      up_op[d].granule = granule_join(region_r[cand_entry_r[d]], cand_gidx_r[d]);
+      up_op[d].tag = OP_TAG_W'(cand_entry_r[d]);
+      up_op[d].state = GS_I;
+      up_op[d].dirty = (gs_r[cand_entry_r[d]][cand_gidx_r[d]] == GR_DIRTY);
+      up_op[d].line = up_line[d];
+    end
+
+    rpf_fifo #(
+        .WIDTH($bits(dir_op_t)),
+        .DEPTH(UP_DEPTH)
+    ) u_up_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(up_load[d]),
+        .o_push_ready(up_room[d]),
+        .i_push_data (up_op[d]),
+        .o_pop_valid (o_dir_upd_valid[d]),
+        .i_pop_ready (i_dir_upd_ready[d]),
+        .o_pop_data  (o_dir_upd[d]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // Room is all the loader needs.
+        .o_count     ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < D; d++) begin
+      cand_entry_r[d] <= pick_entry[d];
+      cand_gidx_r[d]  <= pick_gidx[d];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      up_valid_r <= '0;
+      cand_valid_r <= '0;
     end else begin
-      up_valid_r <= (up_valid_r & ~i_dir_upd_ready) | up_load;
+      cand_valid_r <= pick_any;
     end
   end
-
-  assign o_dir_upd_valid = up_valid_r;
-  assign o_dir_upd = up_r;
 
   // RELEASE ISSUE
   logic    [E-1:0] entry_holds;
@@ -308,6 +294,7 @@ module rpf_recall_engine
   rcl_id_t         rel_entry   [D];
   logic    [D-1:0] rel_any;
   logic    [D-1:0] rel_load;
+  logic    [E-1:0] rel_here;
 
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
@@ -348,6 +335,15 @@ module rpf_recall_engine
     end
   end
 
+  always_comb begin
+    rel_here = '0;
+    for (int unsigned d = 0; d < D; d++) begin
+      if (rel_load[d]) begin
+        rel_here = rel_here | (E'(1) << rel_entry[d]);
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rel_valid_r <= '0;
@@ -361,19 +357,26 @@ module rpf_recall_engine
 
   // COMMANDS
   // A command that comes with the result of our outcome op in the same slice belongs to that
-  // op. Any other one was decided by another op on the granule.
-  rcl_id_t          cmd_entry       [D];
-  gidx_t            cmd_gidx        [D];
+  // op. Any other one was decided by another op on the granule. Only the entry's own slice
+  // names an entry, so the slices' decoded commands are merged by OR.
+  rcl_id_t          cmd_entry        [D];
+  gidx_t            cmd_gidx         [D];
   logic     [D-1:0] cmd_ok;
   logic     [D-1:0] cmd_own;
+  logic     [D-1:0] cmd_kill;
   logic     [D-1:0] cmd_gone;
+  logic     [D-1:0] cmd_set_unique;
   logic     [D-1:0] claim_valid;
-  logic     [D-1:0] drop_valid;
   logic     [D-1:0] taken_valid;
-  logic     [D-1:0] release_valid;
   rcl_id_t  [D-1:0] cmd_entry_vec;
   gidx_t    [D-1:0] cmd_gidx_vec;
   granule_t [D-1:0] cmd_granule_vec;
+  logic     [G-1:0] cmd_cells        [E];
+  logic     [E-1:0] entry_kill;
+  logic     [E-1:0] entry_own;
+  logic     [E-1:0] entry_gone;
+  logic     [E-1:0] entry_set_unique;
+  logic     [E-1:0] entry_release;
 
   always_comb begin
     for (int unsigned d = 0; d < D; d++) begin
@@ -382,130 +385,213 @@ module rpf_recall_engine
       cmd_entry_vec[d] = cmd_entry[d];
       cmd_gidx_vec[d] = cmd_gidx[d];
       cmd_granule_vec[d] = i_cmd[d].granule;
-      cmd_ok[d] = i_cmd_valid[d] && valid_r[cmd_entry[d]] &&
-          (dslice_r[cmd_entry[d]] == DSLICE_W'(d)) &&
-          (region_r[cmd_entry[d]] == region_of_granule(i_cmd[d].granule));
+      cmd_ok[d] = i_cmd_valid[d] && (i_cmd[d].cmd != RCMD_TAKEN);
       cmd_own[d] = i_dir_res_valid[d] && (i_dir_res[d].opc == DOP_RCL_OUTCOME);
+      cmd_kill[d] = (i_cmd[d].cmd == RCMD_GONE_CLEAN) || (i_cmd[d].cmd == RCMD_CLAIM_BY_WB) ||
+          (i_cmd[d].cmd == RCMD_CLAIM) || (i_cmd[d].cmd == RCMD_DISCARD);
       cmd_gone[d] = !cmd_own[d] &&
           ((i_cmd[d].cmd == RCMD_GONE_CLEAN) || (i_cmd[d].cmd == RCMD_CLAIM_BY_WB));
+      cmd_set_unique[d] = (i_cmd[d].cmd == RCMD_SET_UNIQUE);
+      claim_valid[d] = cmd_ok[d] && cmd_own[d] && (i_cmd[d].cmd == RCMD_CLAIM);
       taken_valid[d] = i_cmd_valid[d] && (i_cmd[d].cmd == RCMD_TAKEN);
       release_valid[d] = cmd_ok[d] && (i_cmd[d].cmd == RCMD_RELEASE);
     end
-  end
-
-  // SLICE ANSWERS
-  rcl_id_t ans_entry;
-  gidx_t   ans_gidx;
-  logic    ans_id_ok;
-  logic    ans_ok;
-  logic    ans_has_line;
-  logic    ans_keep;
-
-  assign ans_entry = i_msg_rsp.id[GIDX_W+:RCL_ID_W];
-  assign ans_gidx = i_msg_rsp.id[GIDX_W-1:0];
-  assign ans_id_ok = msg_is_recall(
-      i_msg_rsp.id
-  ) && valid_r[ans_entry] &&
-      ((gs_r[ans_entry][ans_gidx] == GR_SLICE) || (gs_r[ans_entry][ans_gidx] == GR_LATE));
-  assign ans_ok = i_msg_rsp_valid && ans_id_ok;
-
-  // GRANULE NEXT STATE
-  // Loads of this cycle apply first, then commands, then the slice answer.
-  always_comb begin
-    gs_nxt = gs_r;
-    gst_nxt = gst_r;
-    claim_valid = '0;
-    drop_valid = '0;
-    ans_keep = 1'b0;
-
-    if (send_valid) begin
-      gs_nxt[send_entry][send_gidx] = GR_SLICE;
-    end
-    for (int unsigned d = 0; d < D; d++) begin
-      if (up_load[d]) begin
-        gs_nxt[up_entry[d]][up_gidx[d]] = GR_UPDATE;
+    for (int unsigned e = 0; e < E; e++) begin
+      cmd_cells[e] = '0;
+      entry_kill[e] = 1'b0;
+      entry_own[e] = 1'b0;
+      entry_gone[e] = 1'b0;
+      entry_set_unique[e] = 1'b0;
+      entry_release[e] = 1'b0;
+      for (int unsigned d = 0; d < D; d++) begin
+        if (cmd_ok[d] && (cmd_entry[d] == RCL_ID_W'(e))) begin
+          cmd_cells[e] = cmd_cells[e] | (G'(1) << cmd_gidx[d]);
+          entry_kill[e] = entry_kill[e] | cmd_kill[d];
+          entry_own[e] = entry_own[e] | cmd_own[d];
+          entry_gone[e] = entry_gone[e] | cmd_gone[d];
+          entry_set_unique[e] = entry_set_unique[e] | cmd_set_unique[d];
+          entry_release[e] = entry_release[e] | release_valid[d];
+        end
       end
     end
+  end
 
-    for (int unsigned d = 0; d < D; d++) begin
-      if (cmd_ok[d]) begin
-        case (i_cmd[d].cmd)
-          RCMD_SET_UNIQUE: gst_nxt[cmd_entry[d]][cmd_gidx[d]] = GS_U;
-          RCMD_GONE_CLEAN, RCMD_CLAIM_BY_WB, RCMD_CLAIM, RCMD_DISCARD: begin
-            gst_nxt[cmd_entry[d]][cmd_gidx[d]] = GS_I;
-            if (cmd_own[d]) begin
-              gs_nxt[cmd_entry[d]][cmd_gidx[d]] = GR_IDLE;
-              claim_valid[d] = (i_cmd[d].cmd == RCMD_CLAIM);
-              drop_valid[d] = (i_cmd[d].cmd != RCMD_CLAIM);
-            end else if (cmd_gone[d]) begin
-              case (gs_nxt[cmd_entry[d]][cmd_gidx[d]])
-                GR_PEND, GR_CLEAN: gs_nxt[cmd_entry[d]][cmd_gidx[d]] = GR_IDLE;
-                GR_SLICE: gs_nxt[cmd_entry[d]][cmd_gidx[d]] = GR_LATE;
-                GR_DIRTY: begin
-                  gs_nxt[cmd_entry[d]][cmd_gidx[d]] = GR_IDLE;
-                  drop_valid[d] = 1'b1;
-                end
+  // ONE-HOT EVENTS
+  // Each event of the cycle is decoded to its entry and then to its granule, so that no
+  // granule's next state reads another granule's.
+  logic    [E-1:0] send_here;
+  logic    [G-1:0] send_cells;
+  logic    [G-1:0] up_cells   [E];
+  rcl_id_t         ans_entry;
+  gidx_t           ans_gidx;
+  logic            ans_valid;
+  logic    [E-1:0] ans_here;
+  logic    [G-1:0] ans_cells;
+
+  assign send_cells = G'(1) << send_gidx;
+  assign ans_entry  = i_msg_rsp.id[GIDX_W+:RCL_ID_W];
+  assign ans_gidx   = i_msg_rsp.id[GIDX_W-1:0];
+  assign ans_valid  = i_msg_rsp_valid && msg_is_recall(i_msg_rsp.id);
+  assign ans_cells  = G'(1) << ans_gidx;
+
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      send_here[e] = send_valid && (send_entry == RCL_ID_W'(e));
+      up_cells[e]  = '0;
+      for (int unsigned d = 0; d < D; d++) begin
+        if (up_load[d] && (cand_entry_r[d] == RCL_ID_W'(e))) begin
+          up_cells[e] = up_cells[e] | (G'(1) << cand_gidx_r[d]);
+        end
+      end
+      ans_here[e] = ans_valid && valid_r[e] && (ans_entry == RCL_ID_W'(e));
+    end
+  end
+
+  // GRANULE NEXT STATE
+  // Per granule: a send or an outcome load of this cycle, then a command, then a slice answer,
+  // then an allocation that replaces the whole entry.
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      for (int unsigned g = 0; g < G; g++) begin
+        gran_state_e state;
+        gstate_e held;
+        logic lined;
+        state = gs_r[e][g];
+        held  = gst_r[e][g];
+        lined = lined_r[e][g];
+
+        if (send_here[e] && send_cells[g]) begin
+          state = GR_SLICE;
+          lined = o_lb_alloc;
+        end
+        if (up_cells[e][g]) begin
+          state = GR_UPDATE;
+        end
+
+        if (cmd_cells[e][g]) begin
+          if (entry_set_unique[e]) begin
+            held = GS_U;
+          end
+          if (entry_kill[e]) begin
+            held = GS_I;
+            if (entry_own[e]) begin
+              state = GR_IDLE;
+            end else if (entry_gone[e]) begin
+              case (state)
+                GR_PEND, GR_CLEAN, GR_DIRTY: state = GR_IDLE;
+                GR_SLICE: state = GR_LATE;
                 default: ;
               endcase
             end
           end
-          default: ;
-        endcase
-      end
-    end
-
-    if (ans_ok) begin
-      if (gs_nxt[ans_entry][ans_gidx] == GR_SLICE) begin
-        ans_keep = i_msg_rsp.dirty && ans_has_line;
-        gs_nxt[ans_entry][ans_gidx] = ans_keep ? GR_DIRTY : GR_CLEAN;
-      end else begin
-        gs_nxt[ans_entry][ans_gidx] = GR_IDLE;
-      end
-    end
-
-    for (int unsigned d = 0; d < D; d++) begin
-      if (i_alloc_valid[d]) begin
-        for (int unsigned g = 0; g < G; g++) begin
-          gs_nxt[alloc_entry[d]][g] =
-              (i_alloc[d].ue || (i_alloc[d].gstates[2*g+:2] != 2'b00)) ? GR_PEND : GR_IDLE;
-          if (i_alloc[d].ue || (i_alloc[d].gstates[2*g+:2] == 2'b11)) begin
-            gst_nxt[alloc_entry[d]][g] = GS_U;
-          end else begin
-            gst_nxt[alloc_entry[d]][g] = gstate_e'(i_alloc[d].gstates[2*g+:2]);
-          end
         end
+
+        if (ans_here[e] && ans_cells[g] &&
+            ((gs_r[e][g] == GR_SLICE) || (gs_r[e][g] == GR_LATE))) begin
+          if (state == GR_SLICE) begin
+            state = (i_msg_rsp.dirty && lined) ? GR_DIRTY : GR_CLEAN;
+          end else begin
+            state = GR_IDLE;
+          end
+          lined = 1'b0;
+        end
+
+        if (alloc_here[e]) begin
+          state = (alloc_ue[e] || (alloc_gstates[e][2*g+:2] != 2'b00)) ? GR_PEND : GR_IDLE;
+          if (alloc_ue[e] || (alloc_gstates[e][2*g+:2] == 2'b11)) begin
+            held = GS_U;
+          end else begin
+            held = gstate_e'(alloc_gstates[e][2*g+:2]);
+          end
+          lined = 1'b0;
+        end
+
+        gs_nxt[e][g] = state;
+        gst_nxt[e][g] = held;
+        lined_nxt[e][g] = lined;
       end
+    end
+  end
+
+  // LINE DROPS
+  // A line whose data is no longer wanted is freed one cycle after the event that decides it.
+  // No other event can reach such a line in between, and the lookups never show it.
+  logic        [D:0] drop_nxt;
+  logic        [D:0] drop_r;
+  rcl_id_t     [D:0] drop_entry_r;
+  gidx_t       [D:0] drop_gidx_r;
+  gran_state_e       ans_state;
+  logic              ans_id_ok;
+  logic              ans_ok;
+  logic              ans_made_late;
+
+  assign ans_state = gs_r[ans_entry][ans_gidx];
+  assign ans_id_ok = msg_is_recall(
+      i_msg_rsp.id
+  ) && valid_r[ans_entry] && ((ans_state == GR_SLICE) || (ans_state == GR_LATE));
+  assign ans_ok = i_msg_rsp_valid && ans_id_ok;
+
+  always_comb begin
+    ans_made_late = 1'b0;
+    for (int unsigned d = 0; d < D; d++) begin
+      logic up_same;
+      up_same = up_load[d] && (cand_entry_r[d] == cmd_entry[d]) && (cand_gidx_r[d] == cmd_gidx[d]);
+      drop_nxt[d] = cmd_ok[d] && cmd_kill[d] && (cmd_own[d] ? (i_cmd[d].cmd != RCMD_CLAIM) :
+          (cmd_gone[d] && (gs_r[cmd_entry[d]][cmd_gidx[d]] == GR_DIRTY) && !up_same));
+      if (cmd_ok[d] && cmd_kill[d] && cmd_gone[d] && (cmd_entry[d] == ans_entry) &&
+          (cmd_gidx[d] == ans_gidx)) begin
+        ans_made_late = 1'b1;
+      end
+    end
+    drop_nxt[D] = ans_ok && i_msg_rsp.dirty && lined_r[ans_entry][ans_gidx] &&
+        ((ans_state == GR_LATE) || ans_made_late);
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < D; d++) begin
+      drop_entry_r[d] <= cmd_entry[d];
+      drop_gidx_r[d]  <= cmd_gidx[d];
+    end
+    drop_entry_r[D] <= ans_entry;
+    drop_gidx_r[D]  <= ans_gidx;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= '0;
+    end else begin
+      drop_r <= drop_nxt;
     end
   end
 
   // ENTRY NEXT STATE
   always_comb begin
     valid_nxt = valid_r;
-    releasing_nxt = releasing_r;
-    for (int unsigned d = 0; d < D; d++) begin
-      if (rel_load[d]) begin
-        releasing_nxt[rel_entry[d]] = 1'b1;
+    releasing_nxt = releasing_r | rel_here;
+    for (int unsigned e = 0; e < E; e++) begin
+      if (entry_release[e]) begin
+        valid_nxt[e] = 1'b0;
+        releasing_nxt[e] = 1'b0;
       end
-      if (release_valid[d]) begin
-        valid_nxt[cmd_entry[d]] = 1'b0;
-        releasing_nxt[cmd_entry[d]] = 1'b0;
-      end
-      if (i_alloc_valid[d]) begin
-        valid_nxt[alloc_entry[d]] = 1'b1;
-        releasing_nxt[alloc_entry[d]] = 1'b0;
+      if (alloc_here[e]) begin
+        valid_nxt[e] = 1'b1;
+        releasing_nxt[e] = 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int unsigned d = 0; d < D; d++) begin
-      if (i_alloc_valid[d]) begin
-        region_r[alloc_entry[d]] <= i_alloc[d].region;
-        dslice_r[alloc_entry[d]] <= DSLICE_W'(d);
-        ue_r[alloc_entry[d]] <= i_alloc[d].ue;
+    for (int unsigned e = 0; e < E; e++) begin
+      for (int unsigned d = 0; d < D; d++) begin
+        if (alloc_onehot[d][e]) begin
+          region_r[e] <= i_alloc[d].region;
+          dslice_r[e] <= DSLICE_W'(d);
+          ue_r[e] <= i_alloc[d].ue;
+        end
       end
     end
-    gst_r <= gst_nxt;
+    gst_r   <= gst_nxt;
+    lined_r <= lined_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -544,21 +630,22 @@ module rpf_recall_engine
       .i_reserve_entry   (send_entry),
       .i_reserve_gidx    (send_gidx),
       .i_reserve_granule (send_granule),
-      .i_answer_valid    (ans_ok),
+      .i_answer_valid    (ans_valid),
       .i_answer_entry    (ans_entry),
       .i_answer_gidx     (ans_gidx),
-      .i_answer_keep     (ans_keep),
-      .o_answer_has_line (ans_has_line),
-      .i_outcome_entry   (up_entry_vec),
-      .i_outcome_gidx    (up_gidx_vec),
+      .i_answer_dirty    (i_msg_rsp.dirty),
+      .i_outcome_entry   (cand_entry_r),
+      .i_outcome_gidx    (cand_gidx_r),
       .o_outcome_line    (up_line),
       .i_cmd_entry       (cmd_entry_vec),
       .i_cmd_gidx        (cmd_gidx_vec),
       .i_cmd_granule     (cmd_granule_vec),
       .i_claim_valid     (claim_valid),
-      .i_drop_valid      (drop_valid),
       .i_taken_valid     (taken_valid),
       .i_release_valid   (release_valid),
+      .i_drop_valid      (drop_r),
+      .i_drop_entry      (drop_entry_r),
+      .i_drop_gidx       (drop_gidx_r),
       .i_cam_granule     (cam_granule),
       .o_cam_claimed     (cam_claimed),
       .o_cam_leaving     (cam_leaving),
@@ -574,44 +661,33 @@ module rpf_recall_engine
   );
 
   // DIRECTORY LOOKUPS
-  // A claim on its way to the tracker shows as a granule still held unanswered, so no op can
-  // take it in the cycle it leaves and every op meanwhile waits.
-  logic    [E-1:0] hit_vec  [D];
-  rcl_id_t         hit_entry[D];
-  logic    [D-1:0] hit_any;
+  logic    [E-1:0][G-1:0] sent_cells;
+  gstate_e [E-1:0][G-1:0] held_cells;
 
-  for (genvar d = 0; d < D; d++) begin : g_cam
-    always_comb begin
-      for (int unsigned e = 0; e < E; e++) begin
-        hit_vec[d][e] = valid_r[e] && (region_r[e] == i_cam_region[d]);
-      end
-    end
-
-    rpf_pick_first #(
-        .N(E)
-    ) u_pick_hit (
-        .i_vec  (hit_vec[d]),
-        .o_idx  (hit_entry[d]),
-        .o_valid(hit_any[d])
-    );
-
-    always_comb begin
-      o_cam[d].hit = hit_any[d] || cam_leaving[d];
-      o_cam[d].entry = hit_entry[d];
-      o_cam[d].gstate = GS_I;
-      o_cam[d].msg_sent = 1'b0;
-      o_cam[d].ue = hit_any[d] && ue_r[hit_entry[d]];
-      o_cam[d].claimed = cam_claimed[d];
-      o_cam[d].claim_line = cam_line[d];
-      if (cam_leaving[d]) begin
-        o_cam[d].gstate = GS_U;
-      end else if (hit_any[d]) begin
-        o_cam[d].gstate = gst_r[hit_entry[d]][i_cam_gidx[d]];
-        o_cam[d].msg_sent = (gs_r[hit_entry[d]][i_cam_gidx[d]] == GR_SLICE) ||
-            (gs_r[hit_entry[d]][i_cam_gidx[d]] == GR_LATE);
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      for (int unsigned g = 0; g < G; g++) begin
+        sent_cells[e][g] = (gs_r[e][g] == GR_SLICE) || (gs_r[e][g] == GR_LATE);
+        held_cells[e][g] = gst_r[e][g];
       end
     end
   end
+
+  rpf_rcl_cam u_cam (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (valid_r),
+      .i_ue        (ue_r),
+      .i_region    (region_vec),
+      .i_held      (held_cells),
+      .i_sent      (sent_cells),
+      .i_claimed   (cam_claimed),
+      .i_leaving   (cam_leaving),
+      .i_claim_line(cam_line),
+      .i_cam_region(i_cam_region),
+      .i_cam_gidx  (i_cam_gidx),
+      .o_cam       (o_cam)
+  );
 
   // ERRORS
   err_event_t err_r;
@@ -619,8 +695,8 @@ module rpf_recall_engine
   logic       ans_dirty_no_line;
 
   assign ans_bad_state = (i_msg_rsp.state != GS_I);
-  assign ans_dirty_no_line = i_msg_rsp.dirty && !ans_has_line &&
-      (gs_r[ans_entry][ans_gidx] == GR_SLICE);
+  assign ans_dirty_no_line = i_msg_rsp.dirty && !lined_r[ans_entry][ans_gidx] &&
+      (ans_state == GR_SLICE);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -644,11 +720,18 @@ module rpf_recall_engine
   assign o_err = err_r;
 
   // ASSERTIONS
-  for (genvar d = 0; d < D; d++) begin : g_assert
-    a_alloc_avail :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid[d] |-> o_slot_avail[d] && alloc_found[d]);
+  a_alloc_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      alloc_here
+  ) == $countones(
+      i_alloc_valid
+  ));
 
+  a_send_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_valid |-> gs_r[send_entry][send_gidx] == GR_PEND);
+
+  for (genvar d = 0; d < D; d++) begin : g_assert
     a_alloc_routed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid[d] |-> dslice_of_region(
         i_alloc[d].region
@@ -669,12 +752,16 @@ module rpf_recall_engine
     // Every outcome result carries the command that decides it.
     a_outcome_has_command :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_own[d] |-> i_cmd_valid[d] && cmd_ok[d] &&
-      (gs_r[cmd_entry[d]][cmd_gidx[d]] == GR_UPDATE));
+      cmd_own[d] |-> cmd_ok[d] && (gs_r[cmd_entry[d]][cmd_gidx[d]] == GR_UPDATE));
 
+    // Commands are applied without a check of their own, so the directory must name a live
+    // entry of this slice and its region.
     a_command_known :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid[d] && (i_cmd[d].cmd != RCMD_TAKEN) |-> cmd_ok[d]);
+      cmd_ok[d] |-> valid_r[cmd_entry[d]] && (dslice_r[cmd_entry[d]] == DSLICE_W'(d)) &&
+      (region_r[cmd_entry[d]] == region_of_granule(
+        i_cmd[d].granule
+    )));
 
     // An upgrade completes into the recall entry only while its message is held.
     a_set_unique_held :
@@ -687,8 +774,9 @@ module rpf_recall_engine
       release_valid[d] |-> releasing_r[cmd_entry[d]] && all_idle[cmd_entry[d]] &&
       !entry_holds[cmd_entry[d]]);
 
-    a_region_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vec[d]));
+    a_outcome_routed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      up_load[d] |-> dslice_r[cand_entry_r[d]] == DSLICE_W'(d));
   end
 
 endmodule

@@ -190,33 +190,51 @@ module rpf_snoop_engine
   assign o_dir_lookup = lk_r;
 
   // DIRECTORY RESULTS
-  // Every op of a tracker goes to the slice of its granule, so its result is found there.
+  // Every op of a tracker goes to the slice of its granule, so its result is found there. The
+  // returned tag is decoded one-hot, and nothing is indexed by it.
   logic     [T-1:0] res_hit;
-  dir_res_t         res_of  [T];
-  snp_id_t          res_tag [D];
+  dir_res_t         res_of    [T];
+  snp_id_t          res_tag   [D];
+  logic     [T-1:0] res_named [D];
+  logic     [T-1:0] in_lookup;
+  logic     [T-1:0] awaited;
 
   always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      in_lookup[t] = (state_r[t] == SNP_LOOKUP);
+      awaited[t]   = in_lookup[t] || (state_r[t] == SNP_UPDATE);
+    end
     for (int unsigned d = 0; d < D; d++) begin
-      res_tag[d] = i_dir_res[d].tag[SNP_ID_W-1:0];
+      res_tag[d]   = i_dir_res[d].tag[SNP_ID_W-1:0];
+      res_named[d] = '0;
+      if (i_dir_res_valid[d] && (i_dir_res[d].tag[OP_TAG_W-1:SNP_ID_W] == '0)) begin
+        res_named[d] = T'(1) << res_tag[d];
+      end
     end
     for (int unsigned t = 0; t < T; t++) begin
-      res_of[t] = i_dir_res[dslice_r[t]];
-      res_hit[t] = i_dir_res_valid[dslice_r[t]] && (res_of[t].tag == OP_TAG_W'(t)) &&
-          ((state_r[t] == SNP_LOOKUP) || (state_r[t] == SNP_UPDATE));
+      res_of[t]  = i_dir_res[dslice_r[t]];
+      res_hit[t] = res_named[dslice_r[t]][t] && awaited[t];
     end
   end
 
   // Directory answers that may go straight to the home in the cycle after P3
   logic       [D-1:0] dir_answer;
+  fab_txn_t           answer_txn    [D];
   dslice_id_t         direct_dslice;
   logic               direct_any;
-  snp_id_t            direct_idx;
+  logic       [T-1:0] direct_vec;
+  fab_txn_t           direct_txn;
 
   always_comb begin
     for (int unsigned d = 0; d < D; d++) begin
-      dir_answer[d] = i_dir_res_valid[d] && (i_dir_res[d].opc == DOP_SNP_LOOKUP) &&
-          (i_dir_res[d].res == DRES_ANSWER_DIR) && (state_r[res_tag[d]] == SNP_LOOKUP) &&
-          !timed_out_r[res_tag[d]];
+      dir_answer[d] = (i_dir_res[d].opc == DOP_SNP_LOOKUP) &&
+          (i_dir_res[d].res == DRES_ANSWER_DIR) && (|(res_named[d] & in_lookup & ~timed_out_r));
+      answer_txn[d] = '0;
+      for (int unsigned t = 0; t < T; t++) begin
+        if (res_named[d][t]) begin
+          answer_txn[d] = answer_txn[d] | txn_r[t];
+        end
+      end
     end
   end
 
@@ -228,7 +246,8 @@ module rpf_snoop_engine
       .o_valid(direct_any)
   );
 
-  assign direct_idx = res_tag[direct_dslice];
+  assign direct_vec = res_named[direct_dslice];
+  assign direct_txn = answer_txn[direct_dslice];
 
   // TXRSP
   // Directory answers go first. A forwarded answer takes the register when none waits, or
@@ -296,15 +315,28 @@ module rpf_snoop_engine
     end
   end
 
+  // The queued candidates are read from registers ahead of the choice.
+  snp_txrsp_t rsp_fwd_flit;
+  snp_txrsp_t rsp_dir_flit;
+
+  always_comb begin
+    rsp_fwd_flit.txn = txn_r[rsp_fwd_idx];
+    rsp_fwd_flit.state = kept_r[rsp_fwd_idx];
+    rsp_fwd_flit.from_dir = rsp_dir_r[rsp_fwd_idx];
+    rsp_dir_flit.txn = txn_r[rsp_dir_idx];
+    rsp_dir_flit.state = kept_r[rsp_dir_idx];
+    rsp_dir_flit.from_dir = rsp_dir_r[rsp_dir_idx];
+  end
+
   always_ff @(posedge i_clk) begin
     if (sel_direct) begin
-      txrsp_r.txn <= txn_r[direct_idx];
+      txrsp_r.txn <= direct_txn;
       txrsp_r.state <= GS_I;
       txrsp_r.from_dir <= 1'b1;
-    end else if (rsp_load_pend) begin
-      txrsp_r.txn <= txn_r[rsp_load_idx];
-      txrsp_r.state <= kept_r[rsp_load_idx];
-      txrsp_r.from_dir <= rsp_dir_r[rsp_load_idx];
+    end else if (sel_fwd) begin
+      txrsp_r <= rsp_fwd_flit;
+    end else if (sel_pend_dir) begin
+      txrsp_r <= rsp_dir_flit;
     end
   end
 
@@ -596,7 +628,6 @@ module rpf_snoop_engine
 
       // Acceptance
       if (accept && (alloc_idx == SNP_ID_W'(t))) begin
-        state_nxt[t] = lk_load_new[req_dslice] ? SNP_LOOKUP : SNP_QUEUED;
         timer_nxt[t] = '0;
         has_line_nxt[t] = 1'b0;
         dirty_nxt[t] = 1'b0;
@@ -627,7 +658,7 @@ module rpf_snoop_engine
           DRES_ANSWER_DIR: begin
             state_nxt[t] = SNP_DRAIN;
             answered_nxt[t] = 1'b1;
-            if (!timed_out_r[t] && !(sel_direct && (direct_idx == SNP_ID_W'(t)))) begin
+            if (!timed_out_r[t] && !(sel_direct && direct_vec[t])) begin
               rsp_pend_nxt[t] = 1'b1;
               rsp_dir_nxt[t] = 1'b1;
               kept_nxt[t] = GS_I;
@@ -721,6 +752,12 @@ module rpf_snoop_engine
       if ((state_nxt[t] == SNP_DRAIN) && !rsp_pend_nxt[t] && !dat_pend_nxt[t] &&
           !free_pend_nxt[t]) begin
         state_nxt[t] = SNP_FREE;
+      end
+
+      // Only a free tracker is accepted and no other event reaches it, so its new state is set
+      // last, off the chain above.
+      if (accept && (alloc_idx == SNP_ID_W'(t))) begin
+        state_nxt[t] = lk_free[req_dslice] ? SNP_LOOKUP : SNP_QUEUED;
       end
     end
   end
@@ -915,7 +952,8 @@ module rpf_snoop_engine
     // Every result on our valid belongs to a tracker with an op in that slice.
     a_result_owned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_dir_res_valid[d] |-> res_hit[res_tag[d]] && (dslice_r[res_tag[d]] == DSLICE_W'(d)));
+      i_dir_res_valid[d] |-> (i_dir_res[d].tag[OP_TAG_W-1:SNP_ID_W] == '0) &&
+      res_hit[res_tag[d]] && (dslice_r[res_tag[d]] == DSLICE_W'(d)));
 
     a_result_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -925,6 +963,10 @@ module rpf_snoop_engine
 
   a_alloc_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lb_alloc |-> i_lb_alloc_ready);
+
+  a_accept_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    accept |-> state_r[alloc_idx] == SNP_FREE);
 
   a_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
