@@ -31,6 +31,12 @@ dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
 dir/rpf_dir_slice.sv
+trk/rpf_trk_pkg.sv
+trk/rpf_trk_issue.sv
+trk/rpf_trk_cam.sv
+trk/rpf_trk_admit.sv
+trk/rpf_trk_entry.sv
+trk/rpf_req_tracker.sv
 snp/rpf_snp_pkg.sv
 snp/rpf_snoop_engine.sv
 rcl/rpf_rcl_pkg.sv

@@ -44,6 +44,7 @@ module tb_recall_engine;
   line_id_t               line_lookup_line;
   logic                   msg_rsp_valid;
   slice_snp_rsp_t         msg_rsp;
+  logic trk_cam_valid;  // the tracker model answers every lookup
   granule_t               trk_cam_granule;
   trk_cam_t               trk_cam;
   logic                   trk_lost_valid;
@@ -88,6 +89,7 @@ module tb_recall_engine;
       .o_line_lookup_line(line_lookup_line),
       .i_msg_rsp_valid   (msg_rsp_valid),
       .i_msg_rsp         (msg_rsp),
+      .o_trk_cam_valid   (trk_cam_valid),
       .o_trk_cam_granule (trk_cam_granule),
       .i_trk_cam         (trk_cam),
       .o_trk_lost_valid  (trk_lost_valid),

@@ -234,7 +234,7 @@ package rpf_core_pkg;
     logic upgrade_unsent;  // CleanUnique checked but not at the home (Retry held)
     logic upgrade_at_home;
     trk_id_t upgrade_entry;
-    logic rsp_unaccepted;  // a slice response not yet accepted by the slice
+    logic rsp_unaccepted;  // a slice response not accepted yet, or its CompAck not sent
   } trk_cam_t;
 
   typedef struct packed {

@@ -10,6 +10,7 @@ module rpf_rcl_issue
     input  logic       [NUM_RECALL-1:0][GRANULES_PER_REGION-1:0] i_maybe_dirty,
     input  region_t    [NUM_RECALL-1:0]                          i_region,
     // hold checks
+    output logic                                                 o_trk_cam_valid,
     output granule_t                                             o_trk_cam_granule,
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the fields that hold a recall message are read.
@@ -133,6 +134,7 @@ module rpf_rcl_issue
   end
 
   // S1
+  assign o_trk_cam_valid = s1_valid_r;
   assign o_trk_cam_granule = s1_granule_r;
   assign o_snp_cam_granule = s1_granule_r;
 

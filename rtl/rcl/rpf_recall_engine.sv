@@ -44,6 +44,7 @@ module rpf_recall_engine
     input  slice_snp_rsp_t                      i_msg_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
     // tracker and snoop engine
+    output logic                                o_trk_cam_valid,
     output granule_t                            o_trk_cam_granule,
     input  trk_cam_t                            i_trk_cam,
     output logic                                o_trk_lost_valid,
@@ -151,6 +152,7 @@ module rpf_recall_engine
       .i_pend           (pend),
       .i_maybe_dirty    (maybe_dirty),
       .i_region         (region_vec),
+      .o_trk_cam_valid  (o_trk_cam_valid),
       .o_trk_cam_granule(o_trk_cam_granule),
       .i_trk_cam        (i_trk_cam),
       .o_snp_cam_granule(o_snp_cam_granule),

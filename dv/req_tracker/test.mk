@@ -1,0 +1,27 @@
+TESTS += test-req-tracker
+
+REQ_TRACKER_BUILD := build/req_tracker
+REQ_TRACKER_SEEDS := 1 2
+REQ_TRACKER_RTL := \
+	rtl/pkg/rpf_pkg.sv \
+	rtl/pkg/rpf_core_pkg.sv \
+	rtl/common/rpf_pick_first.sv \
+	rtl/common/rpf_rr_arb.sv \
+	rtl/trk/rpf_trk_pkg.sv \
+	rtl/trk/rpf_trk_issue.sv \
+	rtl/trk/rpf_trk_cam.sv \
+	rtl/trk/rpf_trk_admit.sv \
+	rtl/trk/rpf_trk_entry.sv \
+	rtl/trk/rpf_req_tracker.sv
+REQ_TRACKER_SOURCES := $(REQ_TRACKER_RTL) dv/req_tracker/tb_req_tracker.sv
+
+$(REQ_TRACKER_BUILD)/Vtb_req_tracker: $(REQ_TRACKER_SOURCES) dv/req_tracker/waivers.vlt dv/req_tracker/test.mk
+	verilator --binary -j 0 --timing --assert -Wall --unroll-count 4 dv/req_tracker/waivers.vlt \
+		--top-module tb_req_tracker --Mdir $(REQ_TRACKER_BUILD) -o Vtb_req_tracker \
+		$(REQ_TRACKER_SOURCES)
+
+.PHONY: test-req-tracker
+test-req-tracker: $(REQ_TRACKER_BUILD)/Vtb_req_tracker
+	@set -e; for seed in $(REQ_TRACKER_SEEDS); do \
+		$(REQ_TRACKER_BUILD)/Vtb_req_tracker +seed=$$seed; \
+	done

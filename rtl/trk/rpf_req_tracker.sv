@@ -1,0 +1,754 @@
+// Request tracker with per-granule chains between the slice crossbar, the directory and the home
+module rpf_req_tracker
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_trk_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    // Only the Evict and timeout fields of the configuration concern the tracker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ADMISSION
+    input  logic     i_adm_valid,
+    output logic     o_adm_ready_read,
+    output logic     o_adm_ready_wb,
+    input  trk_adm_t i_adm,
+
+    // SLICE RESPONSES
+    output logic     o_rsp_valid,
+    input  logic     i_rsp_ready,
+    output trk_rsp_t o_rsp,
+    input  logic     i_rsp_done_valid,
+    input  trk_id_t  i_rsp_done_entry,
+
+    // LINE BUFFER
+    input  logic     i_lb_alloc_ready,
+    input  line_id_t i_lb_alloc_line,
+    output logic     o_lb_alloc,
+    output logic     o_lb_free_valid,
+    output line_id_t o_lb_free_line,
+
+    // FABRIC PORT
+    output logic       o_txreq_valid,
+    input  logic       i_txreq_ready,
+    output trk_txreq_t o_txreq,
+    input  logic       i_reissue_valid,
+    input  trk_id_t    i_reissue_entry,
+    output logic       o_ack_valid,
+    input  logic       i_ack_ready,
+    output fab_txn_t   o_ack_dbid,
+    output logic       o_wdata_valid,
+    input  logic       i_wdata_ready,
+    output fab_wdata_t o_wdata,
+    input  logic       i_rxrsp_valid,
+    // Far atomic results and credit types are for other units, and fill poison stays in the line.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  trk_rxrsp_t i_rxrsp,
+    input  logic       i_rxdat_valid,
+    input  trk_rxdat_t i_rxdat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  trk_id_t    i_lookup_entry,
+    output line_id_t   o_lookup_line,
+    output logic       o_lookup_ok,
+
+    // DIRECTORY SLICES
+    output logic     [NUM_DIR_SLICES-1:0] o_dir_check_valid,
+    input  logic     [NUM_DIR_SLICES-1:0] i_dir_check_ready,
+    output dir_op_t  [NUM_DIR_SLICES-1:0] o_dir_check,
+    output logic     [NUM_DIR_SLICES-1:0] o_dir_update_valid,
+    input  logic     [NUM_DIR_SLICES-1:0] i_dir_update_ready,
+    output dir_op_t  [NUM_DIR_SLICES-1:0] o_dir_update,
+    input  logic     [NUM_DIR_SLICES-1:0] i_dir_res_valid,
+    input  dir_res_t [NUM_DIR_SLICES-1:0] i_dir_res,
+    input  logic     [NUM_DIR_SLICES-1:0] i_dir_cmd_valid,
+    input  trk_cmd_t [NUM_DIR_SLICES-1:0] i_dir_cmd,
+    input  granule_t [NUM_DIR_SLICES-1:0] i_cam_granule,
+    output trk_cam_t [NUM_DIR_SLICES-1:0] o_cam,
+
+    // RECALL ENGINE
+    input  logic     i_rcl_cam_valid,
+    input  granule_t i_rcl_cam_granule,
+    output trk_cam_t o_rcl_cam,
+    input  logic     i_rcl_lost_valid,
+    input  trk_id_t  i_rcl_lost_entry,
+    input  logic     i_rcl_wb_valid,
+    output logic     o_rcl_wb_ready,
+    input  rcl_wb_t  i_rcl_wb,
+
+    // ERRORS AND EVENTS
+    output err_event_t o_err,
+    output logic       o_evt_read,
+    output logic       o_evt_writeback
+);
+
+  localparam int unsigned N = NUM_TRACKERS;
+  localparam int unsigned D = NUM_DIR_SLICES;
+
+  // ENTRY STATE
+  trk_entry_t         entry           [N];
+  trk_want_t          want            [N];
+  trk_view_t          view            [N];
+  logic       [N-1:0] free_vec;
+  logic       [N-1:0] busy;
+  logic       [N-1:0] read_class;
+  granule_t           entry_granule   [N];
+  line_id_t           entry_line      [N];
+  logic       [N-1:0] wb_claimed;
+  logic       [N-1:0] upgrade_unsent;
+  logic       [N-1:0] upgrade_at_home;
+  logic       [N-1:0] rsp_unaccepted;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      busy[index] = entry[index].busy;
+      read_class[index] = view[index].read_class;
+      entry_granule[index] = entry[index].granule;
+      entry_line[index] = entry[index].line;
+      wb_claimed[index] = view[index].wb_claimed;
+      upgrade_unsent[index] = view[index].upgrade_unsent;
+      upgrade_at_home[index] = view[index].upgrade_at_home;
+      rsp_unaccepted[index] = view[index].rsp_unaccepted;
+    end
+  end
+
+  // TICK
+  logic [TICK_W-1:0] prescale_r;
+  logic              tick;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prescale_r <= '0;
+    end else begin
+      prescale_r <= prescale_r + 1'b1;
+    end
+  end
+
+  assign tick = &prescale_r;
+
+  // ADMISSION
+  logic       [N-1:0] alloc_adm;
+  logic       [N-1:0] alloc_rcl;
+  trk_alloc_t         adm_info;
+  trk_alloc_t         rcl_info;
+  trk_id_t            adm_slot;
+  trk_id_t            rcl_slot;
+  logic       [N-1:0] insert_ahead;
+  logic       [N-1:0] clear_tail;
+  logic       [N-1:0] tx_block;
+  logic       [D-1:0] adm_check_offer;
+  dir_op_t            adm_check;
+  logic       [D-1:0] check_direct;
+
+  rpf_trk_admit #(
+      .N(N),
+      .D(D)
+  ) u_admit (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_adm_valid     (i_adm_valid),
+      .o_adm_ready_read(o_adm_ready_read),
+      .o_adm_ready_wb  (o_adm_ready_wb),
+      .i_adm           (i_adm),
+      .i_lb_alloc_ready(i_lb_alloc_ready),
+      .i_lb_alloc_line (i_lb_alloc_line),
+      .o_lb_alloc      (o_lb_alloc),
+      .i_rcl_wb_valid  (i_rcl_wb_valid),
+      .o_rcl_wb_ready  (o_rcl_wb_ready),
+      .i_rcl_wb        (i_rcl_wb),
+      .i_entry         (entry),
+      .i_reads         (read_class),
+      .i_free          (free_vec),
+      .o_check_offer   (adm_check_offer),
+      .o_check         (adm_check),
+      .i_check_taken   (check_direct),
+      .o_alloc_adm     (alloc_adm),
+      .o_alloc_rcl     (alloc_rcl),
+      .o_adm_info      (adm_info),
+      .o_rcl_info      (rcl_info),
+      .o_adm_slot      (adm_slot),
+      .o_rcl_slot      (rcl_slot),
+      .o_insert_ahead  (insert_ahead),
+      .o_clear_tail    (clear_tail),
+      .o_rcl_block     (tx_block),
+      .o_evt_read      (o_evt_read),
+      .o_evt_writeback (o_evt_writeback)
+  );
+
+  // CHAIN LINKS
+  logic [N-1:0] prev_freed;
+  logic [N-1:0] prev_replaced;
+  logic [N-1:0] upgrade_block;
+  logic [N-1:0] upgrade_seen;
+  logic [N-1:0] upgrade_seen_r;
+  logic [N-1:0] rcl_cam_match;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      prev_freed[index] = free_vec[entry[index].prev];
+      prev_replaced[index] = insert_ahead[entry[index].prev];
+    end
+  end
+
+  // An upgrade that the recall port has just seen unsent waits two cycles for the recall engine
+  // to mark it lost, because a CleanUnique must not leave once the recall has taken its copy.
+  assign upgrade_seen  = i_rcl_cam_valid ? rcl_cam_match & upgrade_unsent : '0;
+  assign upgrade_block = upgrade_seen | upgrade_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upgrade_seen_r <= '0;
+    end else begin
+      upgrade_seen_r <= upgrade_seen;
+    end
+  end
+
+  // FABRIC RESPONSES
+  trk_id_t rxrsp_entry;
+  logic    rxrsp_expected;
+  logic    rxrsp_take;
+  logic    rxdat_take;
+  logic    unknown_rsp;
+  logic    unknown_dat;
+
+  assign rxrsp_entry = i_rxrsp.entry;
+  assign rxdat_take  = i_rxdat_valid && view[i_rxdat.entry].expect_rxdat;
+
+  always_comb begin
+    unique case (i_rxrsp.op)
+      FRXRSP_COMP: rxrsp_expected = view[rxrsp_entry].expect_comp;
+      FRXRSP_COMP_FAILED: rxrsp_expected = view[rxrsp_entry].expect_comp_failed;
+      FRXRSP_DBID_RESP: rxrsp_expected = view[rxrsp_entry].expect_dbid;
+      FRXRSP_RETRY_ACK: rxrsp_expected = view[rxrsp_entry].expect_retry;
+      default: rxrsp_expected = 1'b0;
+    endcase
+  end
+
+  assign rxrsp_take = i_rxrsp_valid && rxrsp_expected
+      && !(rxdat_take && (i_rxdat.entry == i_rxrsp.entry));
+  assign unknown_rsp = i_rxrsp_valid && !rxrsp_take;
+  assign unknown_dat = i_rxdat_valid && !rxdat_take;
+
+  // DIRECTORY RESULTS AND COMMANDS
+  logic     [N-1:0] res_hit;
+  dir_res_e         res_code     [N];
+  gstate_e          res_state    [N];
+  logic     [N-1:0] lost_hit;
+  logic     [N-1:0] wb_taken_hit;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      res_hit[index] = 1'b0;
+      res_code[index] = DRES_DONE;
+      res_state[index] = GS_I;
+      lost_hit[index] = i_rcl_lost_valid && (i_rcl_lost_entry == trk_id_t'(index));
+      wb_taken_hit[index] = 1'b0;
+      for (int unsigned slice = 0; slice < D; slice++) begin
+        if (i_dir_res_valid[slice] && (i_dir_res[slice].tag == tag_of_entry(
+                trk_id_t'(index)
+            )) && (i_dir_res[slice].opc inside {DOP_CHECK, DOP_COMPLETE})) begin
+          res_hit[index]   = 1'b1;
+          res_code[index]  = i_dir_res[slice].res;
+          res_state[index] = i_dir_res[slice].state;
+        end
+        if (i_dir_cmd_valid[slice] && (i_dir_cmd[slice].entry == trk_id_t'(index))) begin
+          if (i_dir_cmd[slice].cmd == TCMD_MARK_LOST) begin
+            lost_hit[index] = 1'b1;
+          end else begin
+            wb_taken_hit[index] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // OUTPUT CHANNELS
+  logic       [N-1:0] check_load;
+  logic       [N-1:0] update_load;
+  logic       [N-1:0] tx_load;
+  logic       [N-1:0] tx_accept;
+  logic       [N-1:0] rsp_load;
+  logic       [N-1:0] rsp_accept;
+  logic       [N-1:0] ack_load;
+  logic       [N-1:0] ack_accept;
+  logic       [N-1:0] wdata_load;
+  logic       [N-1:0] wdata_accept;
+  logic       [N-1:0] line_free_load;
+  logic       [N-1:0] err_load;
+
+  dir_op_t            check_payload  [N];
+  dir_op_t            update_payload [N];
+  trk_txreq_t         tx_payload     [N];
+  trk_rsp_t           rsp_payload    [N];
+  fab_txn_t           ack_payload    [N];
+  fab_wdata_t         wdata_payload  [N];
+  line_id_t           free_payload   [N];
+  logic       [N-1:0] tx_want;
+  logic       [N-1:0] rsp_want;
+  logic       [N-1:0] ack_want;
+  logic       [N-1:0] wdata_want;
+  logic       [N-1:0] line_free_want;
+  logic       [N-1:0] err_want;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      check_payload[index] = '{
+          opc: DOP_CHECK,
+          granule: entry[index].granule,
+          tag: tag_of_entry(trk_id_t'(index)),
+          req: view[index].dir_req,
+          snp_op: FSNP_SHARED,
+          state: GS_I,
+          dirty: 1'b0,
+          line: '0
+      };
+      update_payload[index] = check_payload[index];
+      update_payload[index].opc = DOP_COMPLETE;
+      update_payload[index].state = entry[index].granted;
+
+      tx_payload[index] = '0;
+      tx_payload[index].op = view[index].tx_op;
+      tx_payload[index].entry = trk_id_t'(index);
+      tx_payload[index].addr = {entry[index].granule, GRANULE_OFFSET'(0)};
+      tx_payload[index].reissue = entry[index].reissue;
+
+      rsp_payload[index] = '{
+          port: entry[index].port,
+          entry: trk_id_t'(index),
+          op: view[index].rsp_op,
+          txn: entry[index].txn,
+          state: view[index].rsp_state,
+          has_data: view[index].rsp_has_data,
+          poison_all: view[index].rsp_poison_all,
+          free_line: view[index].rsp_free_line,
+          line: entry[index].line
+      };
+
+      ack_payload[index] = entry[index].dbid;
+      wdata_payload[index] = '{
+          dbid: entry[index].dbid,
+          line: entry[index].line,
+          data_valid: view[index].wdata_valid,
+          free_line: view[index].wdata_valid
+      };
+      free_payload[index] = entry[index].line;
+
+      tx_want[index] = want[index].tx;
+      rsp_want[index] = want[index].rsp;
+      ack_want[index] = want[index].ack;
+      wdata_want[index] = want[index].wdata;
+      line_free_want[index] = want[index].line_free;
+      err_want[index] = want[index].err;
+    end
+  end
+
+  // Checks and updates go out per directory slice, so one slice backing up holds no other.
+  logic [N-1:0] check_want   [D];
+  logic [N-1:0] update_want  [D];
+  logic [N-1:0] check_load_d [D];
+  logic [N-1:0] update_load_d[D];
+  logic [N-1:0] check_acc_d  [D];
+  logic [N-1:0] update_acc_d [D];
+
+  // Only checks and CompAcks take a bypass, the other outputs tie it off.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [D+3:0] bypass_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar slice = 0; slice < D; slice++) begin : g_dir
+    always_comb begin
+      for (int unsigned index = 0; index < N; index++) begin
+        check_want[slice][index] = want[index].check
+            && (entry[index].dslice == dslice_id_t'(slice));
+        update_want[slice][index] = want[index].update
+            && (entry[index].dslice == dslice_id_t'(slice));
+      end
+    end
+
+    rpf_trk_issue #(
+        .N(N),
+        .PAYLOAD_T(dir_op_t)
+    ) u_check (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_want          (check_want[slice]),
+        .i_payload       (check_payload),
+        .i_bypass_valid  (adm_check_offer[slice]),
+        .i_bypass_idx    (adm_slot),
+        .i_bypass_payload(adm_check),
+        .i_ready         (i_dir_check_ready[slice]),
+        .o_valid         (o_dir_check_valid[slice]),
+        .o_payload       (o_dir_check[slice]),
+        .o_load          (check_load_d[slice]),
+        .o_bypass_taken  (check_direct[slice]),
+        .o_accept        (check_acc_d[slice])
+    );
+
+    rpf_trk_issue #(
+        .N(N),
+        .PAYLOAD_T(dir_op_t)
+    ) u_update (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_want          (update_want[slice]),
+        .i_payload       (update_payload),
+        .i_bypass_valid  (1'b0),
+        .i_bypass_idx    ('0),
+        .i_bypass_payload('0),
+        .i_ready         (i_dir_update_ready[slice]),
+        .o_valid         (o_dir_update_valid[slice]),
+        .o_payload       (o_dir_update[slice]),
+        .o_load          (update_load_d[slice]),
+        .o_bypass_taken  (bypass_unused[slice]),
+        .o_accept        (update_acc_d[slice])
+    );
+  end
+
+  always_comb begin
+    check_load  = '0;
+    update_load = '0;
+    for (int unsigned slice = 0; slice < D; slice++) begin
+      check_load  = check_load | check_load_d[slice];
+      update_load = update_load | update_load_d[slice];
+    end
+  end
+
+  rpf_trk_issue #(
+      .N(N),
+      .PAYLOAD_T(trk_txreq_t)
+  ) u_txreq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_want          (tx_want),
+      .i_payload       (tx_payload),
+      .i_bypass_valid  (1'b0),
+      .i_bypass_idx    ('0),
+      .i_bypass_payload('0),
+      .i_ready         (i_txreq_ready),
+      .o_valid         (o_txreq_valid),
+      .o_payload       (o_txreq),
+      .o_load          (tx_load),
+      .o_bypass_taken  (bypass_unused[D]),
+      .o_accept        (tx_accept)
+  );
+
+  rpf_trk_issue #(
+      .N(N),
+      .PAYLOAD_T(trk_rsp_t)
+  ) u_rsp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_want          (rsp_want),
+      .i_payload       (rsp_payload),
+      .i_bypass_valid  (1'b0),
+      .i_bypass_idx    ('0),
+      .i_bypass_payload('0),
+      .i_ready         (i_rsp_ready),
+      .o_valid         (o_rsp_valid),
+      .o_payload       (o_rsp),
+      .o_load          (rsp_load),
+      .o_bypass_taken  (bypass_unused[D+1]),
+      .o_accept        (rsp_accept)
+  );
+
+  // CompAck goes straight out when the slice's acceptance arrives and no other CompAck waits.
+  logic ack_offer;
+  logic ack_direct_taken;
+
+  assign ack_offer = i_rsp_done_valid && (entry[i_rsp_done_entry].phase == PH_RESPOND);
+
+  rpf_trk_issue #(
+      .N(N),
+      .PAYLOAD_T(fab_txn_t)
+  ) u_ack (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_want          (ack_want),
+      .i_payload       (ack_payload),
+      .i_bypass_valid  (ack_offer),
+      .i_bypass_idx    (i_rsp_done_entry),
+      .i_bypass_payload(entry[i_rsp_done_entry].dbid),
+      .i_ready         (i_ack_ready),
+      .o_valid         (o_ack_valid),
+      .o_payload       (o_ack_dbid),
+      .o_load          (ack_load),
+      .o_bypass_taken  (ack_direct_taken),
+      .o_accept        (ack_accept)
+  );
+
+  rpf_trk_issue #(
+      .N(N),
+      .PAYLOAD_T(fab_wdata_t)
+  ) u_wdata (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_want          (wdata_want),
+      .i_payload       (wdata_payload),
+      .i_bypass_valid  (1'b0),
+      .i_bypass_idx    ('0),
+      .i_bypass_payload('0),
+      .i_ready         (i_wdata_ready),
+      .o_valid         (o_wdata_valid),
+      .o_payload       (o_wdata),
+      .o_load          (wdata_load),
+      .o_bypass_taken  (bypass_unused[D+2]),
+      .o_accept        (wdata_accept)
+  );
+
+  // The free port has no ready, so its register takes a line every cycle it has one.
+  logic [N-1:0] line_free_accept;
+
+  rpf_trk_issue #(
+      .N(N),
+      .PAYLOAD_T(line_id_t)
+  ) u_line_free (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_want          (line_free_want),
+      .i_payload       (free_payload),
+      .i_bypass_valid  (1'b0),
+      .i_bypass_idx    ('0),
+      .i_bypass_payload('0),
+      .i_ready         (1'b1),
+      .o_valid         (o_lb_free_valid),
+      .o_payload       (o_lb_free_line),
+      .o_load          (line_free_load),
+      .o_bypass_taken  (bypass_unused[D+3]),
+      .o_accept        (line_free_accept)
+  );
+
+  // ERRORS
+  // Each unexpected-response source keeps its oldest unreported event and drops later ones until
+  // it is reported. Timeouts wait in their entries.
+  logic       unknown_rsp_r;
+  trk_id_t    unknown_rsp_entry_r;
+  logic       unknown_dat_r;
+  trk_id_t    unknown_dat_entry_r;
+  trk_id_t    err_idx;
+  logic       err_pick_valid;
+  logic       report_rsp;
+  logic       report_dat;
+  logic       report_timeout;
+  err_event_t err_nxt;
+  err_event_t err_r;
+
+  rpf_pick_first #(
+      .N(N)
+  ) u_err_pick (
+      .i_vec  (err_want),
+      .o_idx  (err_idx),
+      .o_valid(err_pick_valid)
+  );
+
+  assign report_rsp = unknown_rsp_r;
+  assign report_dat = unknown_dat_r && !unknown_rsp_r;
+  assign report_timeout = err_pick_valid && !unknown_rsp_r && !unknown_dat_r;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      err_load[index] = report_timeout && (err_idx == trk_id_t'(index));
+    end
+  end
+
+  always_comb begin
+    err_nxt = '0;
+    if (report_rsp || report_dat) begin
+      err_nxt.valid = 1'b1;
+      err_nxt.err = ERR_UNKNOWN_ID;
+      err_nxt.unit = UNIT_FABRIC;
+      err_nxt.syndrome = 8'(report_rsp ? unknown_rsp_entry_r : unknown_dat_entry_r);
+    end else if (report_timeout) begin
+      err_nxt.valid = 1'b1;
+      err_nxt.err = ERR_TRK_TIMEOUT;
+      err_nxt.unit = UNIT_TRACKER;
+      err_nxt.addr = {entry[err_idx].granule, GRANULE_OFFSET'(0)};
+      err_nxt.syndrome = 8'(err_idx);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unknown_rsp_r <= 1'b0;
+      unknown_dat_r <= 1'b0;
+      err_r <= '0;
+    end else begin
+      unknown_rsp_r <= (unknown_rsp_r && !report_rsp) || unknown_rsp;
+      unknown_dat_r <= (unknown_dat_r && !report_dat) || unknown_dat;
+      err_r <= err_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (unknown_rsp && (!unknown_rsp_r || report_rsp)) begin
+      unknown_rsp_entry_r <= i_rxrsp.entry;
+    end
+    if (unknown_dat && (!unknown_dat_r || report_dat)) begin
+      unknown_dat_entry_r <= i_rxdat.entry;
+    end
+  end
+
+  assign o_err = err_r;
+
+  // ENTRIES
+  for (genvar index = 0; index < N; index++) begin : g_entry
+    rpf_trk_entry u_entry (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_evict_to_home (i_cfg.evict_to_home),
+        .i_timeout       (i_cfg.trk_timeout),
+        .i_tick          (tick),
+        .i_alloc         (alloc_adm[index] || alloc_rcl[index]),
+        .i_alloc_info    (alloc_adm[index] ? adm_info : rcl_info),
+        .i_insert_ahead  (insert_ahead[index]),
+        .i_insert_id     (rcl_slot),
+        .i_prev_freed    (prev_freed[index]),
+        .i_prev_replaced (prev_replaced[index]),
+        .i_clear_tail    (clear_tail[index]),
+        .i_check_load    (check_load[index]),
+        .i_update_load   (update_load[index]),
+        .i_tx_load       (tx_load[index]),
+        .i_tx_accept     (tx_accept[index]),
+        .i_rsp_load      (rsp_load[index]),
+        .i_rsp_accept    (rsp_accept[index]),
+        .i_rsp_done      (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(index))),
+        .i_ack_direct    (ack_direct_taken),
+        .i_ack_load      (ack_load[index]),
+        .i_ack_accept    (ack_accept[index]),
+        .i_wdata_load    (wdata_load[index]),
+        .i_wdata_accept  (wdata_accept[index]),
+        .i_line_free_load(line_free_load[index]),
+        .i_err_load      (err_load[index]),
+        .i_res_valid     (res_hit[index]),
+        .i_res           (res_code[index]),
+        .i_res_state     (res_state[index]),
+        .i_lost          (lost_hit[index]),
+        .i_wb_taken      (wb_taken_hit[index]),
+        .i_tx_block      (tx_block[index]),
+        .i_upgrade_block (upgrade_block[index]),
+        .i_rxrsp_valid   (rxrsp_take && (i_rxrsp.entry == trk_id_t'(index))),
+        .i_rxrsp_op      (i_rxrsp.op),
+        .i_rxrsp_dbid    (i_rxrsp.dbid),
+        .i_rxdat_valid   (rxdat_take && (i_rxdat.entry == trk_id_t'(index))),
+        .i_rxdat_dbid    (i_rxdat.dbid),
+        .i_rxdat_state   (i_rxdat.state),
+        .i_reissue       (i_reissue_valid && (i_reissue_entry == trk_id_t'(index))),
+        .o_entry         (entry[index]),
+        .o_want          (want[index]),
+        .o_view          (view[index]),
+        .o_free          (free_vec[index])
+    );
+  end
+
+  // LOOKUP PORTS
+  assign o_lookup_line = entry[i_lookup_entry].line;
+  assign o_lookup_ok   = view[i_lookup_entry].expect_rxdat;
+
+  for (genvar slice = 0; slice < D; slice++) begin : g_cam
+    // Only the recall port's matches feed the upgrade guard.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [N-1:0] cam_match;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    rpf_trk_cam #(
+        .N(N)
+    ) u_cam (
+        .i_granule        (i_cam_granule[slice]),
+        .i_busy           (busy),
+        .i_entry_granule  (entry_granule),
+        .i_entry_line     (entry_line),
+        .i_wb_claimed     (wb_claimed),
+        .i_upgrade_unsent (upgrade_unsent),
+        .i_upgrade_at_home(upgrade_at_home),
+        .i_rsp_unaccepted (rsp_unaccepted),
+        .o_match          (cam_match),
+        .o_cam            (o_cam[slice])
+    );
+  end
+
+  rpf_trk_cam #(
+      .N(N)
+  ) u_rcl_cam (
+      .i_granule        (i_rcl_cam_granule),
+      .i_busy           (busy),
+      .i_entry_granule  (entry_granule),
+      .i_entry_line     (entry_line),
+      .i_wb_claimed     (wb_claimed),
+      .i_upgrade_unsent (upgrade_unsent),
+      .i_upgrade_at_home(upgrade_at_home),
+      .i_rsp_unaccepted (rsp_unaccepted),
+      .o_match          (rcl_cam_match),
+      .o_cam            (o_rcl_cam)
+  );
+
+  // ASSERTIONS
+  a_rcl_lost_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rcl_lost_valid |-> !(entry[i_rcl_lost_entry].phase inside {PH_TXQ, PH_HOME}
+                           && !entry[i_rcl_lost_entry].as_ru && !entry[i_rcl_lost_entry].lost));
+
+  logic [N-1:0] in_check;
+  logic [N-1:0] in_update;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      in_check[index]  = entry[index].phase == PH_CHECK;
+      in_update[index] = entry[index].phase == PH_UPDATING;
+    end
+  end
+
+  for (genvar slice = 0; slice < D; slice++) begin : g_dir_assert
+    a_dir_ops_issued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((check_acc_d[slice] & ~in_check) == '0) && ((update_acc_d[slice] & ~in_update) == '0));
+  end
+
+  a_line_free_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_free_accept));
+
+  a_err_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(err_load));
+
+  // CHAIN INTEGRITY
+  // Every granule in use has one head, each link stays inside its granule, the tail flag marks
+  // the entry without a successor, and all but one entry of a granule have a successor, which
+  // rules out a cycle beside the chain.
+`ifndef SYNTHESIS
+  logic [N-1:0] has_next;
+  logic [N-1:0] chain_ok;
+  int unsigned members;
+  int unsigned heads;
+  int unsigned linked;
+
+  always_comb begin
+    has_next = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      if (busy[index] && entry[index].has_prev) begin
+        has_next[entry[index].prev] = 1'b1;
+      end
+    end
+    for (int unsigned index = 0; index < N; index++) begin
+      members = 0;
+      heads   = 0;
+      linked  = 0;
+      for (int unsigned other = 0; other < N; other++) begin
+        if (busy[other] && (entry[other].granule == entry[index].granule)) begin
+          members++;
+          heads += int'(!entry[other].has_prev);
+          linked += int'(has_next[other]);
+        end
+      end
+      chain_ok[index] = !busy[index]
+          || ((heads == 1) && (linked + 1 == members) && (entry[index].is_tail == !has_next[index])
+              && (!entry[index].has_prev
+                  || (busy[entry[index].prev] && (entry[index].prev != trk_id_t'(index))
+                      && (entry[entry[index].prev].granule == entry[index].granule))));
+    end
+  end
+
+  a_chain_integrity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &chain_ok);
+`endif
+
+endmodule

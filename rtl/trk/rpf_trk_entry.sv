@@ -1,0 +1,559 @@
+// One request tracker entry with its chain link, home transaction and slice response
+module rpf_trk_entry
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_trk_pkg::*;
+(
+    input logic               i_clk,
+    input logic               i_rst_n,
+    input logic               i_evict_to_home,
+    input logic [TIMER_W-1:0] i_timeout,
+    input logic               i_tick,
+
+    // ALLOCATION AND CHAIN
+    input logic       i_alloc,
+    input trk_alloc_t i_alloc_info,
+    input logic       i_insert_ahead,
+    input trk_id_t    i_insert_id,
+    input logic       i_prev_freed,
+    input logic       i_prev_replaced,
+    input logic       i_clear_tail,
+
+    // OUTPUT REGISTERS
+    input logic i_check_load,
+    input logic i_update_load,
+    input logic i_tx_load,
+    input logic i_tx_accept,
+    input logic i_rsp_load,
+    input logic i_rsp_accept,
+    input logic i_rsp_done,
+    input logic i_ack_direct,
+    input logic i_ack_load,
+    input logic i_ack_accept,
+    input logic i_wdata_load,
+    input logic i_wdata_accept,
+    input logic i_line_free_load,
+    input logic i_err_load,
+
+    // DIRECTORY
+    input logic     i_res_valid,
+    input dir_res_e i_res,
+    input gstate_e  i_res_state,
+    input logic     i_lost,
+    input logic     i_wb_taken,
+    input logic     i_tx_block,
+    input logic     i_upgrade_block,
+
+    // FABRIC
+    input logic       i_rxrsp_valid,
+    input frxrsp_op_e i_rxrsp_op,
+    input fab_txn_t   i_rxrsp_dbid,
+    input logic       i_rxdat_valid,
+    input fab_txn_t   i_rxdat_dbid,
+    input gstate_e    i_rxdat_state,
+    input logic       i_reissue,
+
+    output trk_entry_t o_entry,
+    output trk_want_t  o_want,
+    output trk_view_t  o_view,
+    output logic       o_free
+);
+
+  trk_entry_t entry_r;
+  trk_entry_t entry_upd;
+  trk_entry_t entry_nxt;
+
+  // CURRENT TRANSACTION
+  logic read_kind;
+  logic upgrade;
+  logic write_op;
+  logic evict_op;
+  logic read_op;
+  logic head;
+  logic lost_now;
+  logic bumped_now;
+
+  assign read_kind = kind_is_read_class(entry_r.kind);
+  assign upgrade = !entry_r.giveback && (entry_r.kind == KIND_CLEAN_UNIQUE) && !entry_r.as_ru;
+  assign write_op = entry_r.giveback ? !entry_r.gb_evict
+                                     : (entry_r.kind == KIND_WRITEBACK)
+                                     || (entry_r.kind == KIND_CLAIMED_WB);
+  assign evict_op = entry_r.giveback ? entry_r.gb_evict : (entry_r.kind == KIND_EVICT);
+  assign read_op = !entry_r.giveback && read_kind && !upgrade;
+  assign head = !entry_r.has_prev;
+  assign lost_now = entry_r.lost || i_lost;
+  assign bumped_now = entry_r.bumped || i_insert_ahead;
+
+  // TIMER
+  logic waiting;
+  logic answered;
+  logic fire;
+
+  assign waiting = entry_r.busy && !entry_r.timed_out && (i_timeout != '0)
+      && ((entry_r.phase == PH_HOME) || (entry_r.phase == PH_WCOMP)
+          || (((entry_r.phase == PH_WDATA) || (entry_r.phase == PH_WDATA_Q)) && !entry_r.comp_in));
+  assign answered = i_rxrsp_valid || i_rxdat_valid;
+  assign fire = waiting && !answered && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
+
+  // NEXT STATE
+  always_comb begin
+    entry_upd = entry_r;
+
+    if (waiting && !answered) begin
+      entry_upd.waited = entry_r.waited + 1'b1;
+    end
+    if (fire) begin
+      entry_upd.timed_out = 1'b1;
+      entry_upd.err_pend  = 1'b1;
+      if (read_kind && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
+        entry_upd.rsp = RSP_WANT;
+      end
+    end
+
+    // slice response
+    if (i_rsp_load) begin
+      entry_upd.rsp = RSP_QUEUED;
+    end
+    if (i_rsp_accept) begin
+      entry_upd.rsp = RSP_OUT;
+    end
+    if (i_rsp_done) begin
+      entry_upd.rsp = RSP_DONE;
+    end
+
+    // side effects
+    if (i_line_free_load) begin
+      entry_upd.line_free = 1'b0;
+    end
+    if (i_err_load) begin
+      entry_upd.err_pend = 1'b0;
+    end
+    if (i_lost) begin
+      entry_upd.lost = 1'b1;
+    end
+    if (i_wb_taken) begin
+      entry_upd.wb_taken = 1'b1;
+    end
+
+    // phase
+    unique case (entry_r.phase)
+      PH_CHAIN: begin
+        if (i_check_load) begin
+          entry_upd.phase  = PH_CHECK;
+          entry_upd.bumped = i_insert_ahead;
+        end
+      end
+
+      PH_HOLD: begin
+        if (i_tick || i_insert_ahead) begin
+          entry_upd.phase = PH_CHAIN;
+        end
+      end
+
+      PH_CHECK: begin
+        if (i_insert_ahead) begin
+          entry_upd.bumped = 1'b1;
+        end
+        // A read or upgrade checked before a claimed writeback went ahead of it checks again
+        // once that writeback is done, because its result did not see the claim.
+        if (i_res_valid && read_kind && bumped_now) begin
+          if (i_res == DRES_CONVERT) begin
+            entry_upd.lost = 1'b1;
+          end
+          entry_upd.phase = PH_CHAIN;
+        end else if (i_res_valid) begin
+          unique case (i_res)
+            DRES_DONE: begin
+              entry_upd.phase = PH_SEND;
+              if (entry_r.kind == KIND_WRITEBACK) begin
+                entry_upd.rsp = RSP_WANT;
+              end
+            end
+            DRES_CONVERT: begin
+              entry_upd.lost  = 1'b1;
+              entry_upd.phase = PH_SEND;
+            end
+            DRES_WAIT: begin
+              entry_upd.phase = bumped_now ? PH_CHAIN : PH_HOLD;
+            end
+            DRES_WB_TAKEN: begin
+              entry_upd.rsp = RSP_WANT;
+              entry_upd.line_free = 1'b1;
+              entry_upd.phase = PH_DONE;
+            end
+            DRES_EVICT_DONE: begin
+              entry_upd.rsp   = RSP_WANT;
+              entry_upd.phase = (i_evict_to_home && (i_res_state != GS_I)) ? PH_SEND : PH_DONE;
+            end
+            default: begin
+              entry_upd.phase = PH_CHAIN;
+            end
+          endcase
+        end
+      end
+
+      PH_SEND: begin
+        if (i_tx_load) begin
+          entry_upd.phase = PH_TXQ;
+          if ((entry_r.kind == KIND_CLEAN_UNIQUE) && lost_now) begin
+            entry_upd.as_ru = 1'b1;
+          end
+        end else if (i_insert_ahead && read_kind && !entry_r.sent) begin
+          entry_upd.phase = PH_CHAIN;
+        end
+      end
+
+      PH_TXQ: begin
+        if (i_tx_accept) begin
+          entry_upd.phase = PH_HOME;
+          entry_upd.sent  = 1'b1;
+        end
+      end
+
+      PH_HOME: begin
+        if (answered) begin
+          entry_upd.reissue = 1'b0;
+        end
+        if (i_rxdat_valid) begin
+          entry_upd.granted = i_rxdat_state;
+          entry_upd.dbid = i_rxdat_dbid;
+          entry_upd.phase = entry_r.timed_out ? PH_ACK : PH_UPDATE;
+        end else if (i_rxrsp_valid) begin
+          unique case (i_rxrsp_op)
+            FRXRSP_RETRY_ACK: begin
+              entry_upd.phase = PH_RETRY;
+            end
+            FRXRSP_DBID_RESP: begin
+              entry_upd.dbid  = i_rxrsp_dbid;
+              entry_upd.phase = PH_WDATA;
+            end
+            FRXRSP_COMP_FAILED: begin
+              if (entry_r.timed_out) begin
+                entry_upd.line_free = 1'b1;
+                entry_upd.phase = PH_DONE;
+              end else begin
+                entry_upd.lost  = 1'b1;
+                entry_upd.phase = PH_SEND;
+              end
+            end
+            FRXRSP_COMP: begin
+              if (evict_op) begin
+                entry_upd.line_free = entry_r.giveback;
+                entry_upd.phase = PH_DONE;
+              end else begin
+                entry_upd.granted = GS_U;
+                entry_upd.dbid = i_rxrsp_dbid;
+                entry_upd.phase = entry_r.timed_out ? PH_ACK : PH_UPDATE;
+              end
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+
+      PH_RETRY: begin
+        if (i_reissue) begin
+          entry_upd.phase   = PH_SEND;
+          entry_upd.reissue = 1'b1;
+        end
+      end
+
+      PH_WDATA: begin
+        if (i_wdata_load) begin
+          entry_upd.phase = PH_WDATA_Q;
+        end
+        if (i_rxrsp_valid) begin
+          entry_upd.comp_in = 1'b1;
+        end
+      end
+
+      PH_WDATA_Q: begin
+        if (i_wdata_accept) begin
+          entry_upd.phase = (entry_r.comp_in || i_rxrsp_valid) ? PH_DONE : PH_WCOMP;
+        end else if (i_rxrsp_valid) begin
+          entry_upd.comp_in = 1'b1;
+        end
+      end
+
+      PH_WCOMP: begin
+        if (i_rxrsp_valid) begin
+          entry_upd.phase = PH_DONE;
+        end
+      end
+
+      PH_UPDATE: begin
+        if (i_update_load) begin
+          entry_upd.phase = PH_UPDATING;
+        end
+      end
+
+      PH_UPDATING: begin
+        if (i_res_valid && (i_res == DRES_DONE)) begin
+          entry_upd.rsp   = RSP_WANT;
+          entry_upd.phase = PH_RESPOND;
+          if (upgrade) begin
+            entry_upd.line_free = 1'b1;
+          end
+        end else if (i_res_valid) begin
+          entry_upd.phase = PH_UPDATE;
+        end
+      end
+
+      PH_RESPOND: begin
+        if (i_rsp_done) begin
+          entry_upd.phase = i_ack_direct ? PH_ACK_Q : PH_ACK;
+        end
+      end
+
+      PH_ACK: begin
+        if (i_ack_load) begin
+          entry_upd.phase = PH_ACK_Q;
+        end
+      end
+
+      PH_ACK_Q: begin
+        // After a timeout the slice never received the granule, so it goes back to the home.
+        if (i_ack_accept && entry_r.timed_out) begin
+          entry_upd.giveback = 1'b1;
+          entry_upd.gb_evict = (entry_r.granted != GS_U) || upgrade;
+          entry_upd.wb_taken = 1'b0;
+          entry_upd.phase = PH_SEND;
+        end else if (i_ack_accept) begin
+          entry_upd.phase = PH_DONE;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+  end
+
+  // An entry leaves at the edge of its last event once it is the head of its chain.
+  assign o_free = entry_r.busy && head && (entry_upd.phase == PH_DONE) && !entry_upd.line_free
+      && !entry_upd.err_pend && ((entry_upd.rsp == RSP_NONE) || (entry_upd.rsp == RSP_DONE));
+
+  // The chain link is kept out of the block above because the free of one entry moves the link
+  // of the next, and a shared block would close a loop through the entries.
+  always_comb begin
+    entry_nxt = entry_upd;
+    if (i_insert_ahead) begin
+      entry_nxt.has_prev = 1'b1;
+      entry_nxt.prev = i_insert_id;
+    end else if (entry_r.has_prev && i_prev_freed) begin
+      if (i_prev_replaced) begin
+        entry_nxt.prev = i_insert_id;
+      end else begin
+        entry_nxt.has_prev = 1'b0;
+      end
+    end
+    if (i_clear_tail) begin
+      entry_nxt.is_tail = 1'b0;
+    end
+    if (o_free) begin
+      entry_nxt.busy = 1'b0;
+    end
+
+    if (i_alloc) begin
+      entry_nxt = '0;
+      entry_nxt.busy = 1'b1;
+      entry_nxt.kind = i_alloc_info.kind;
+      entry_nxt.port = i_alloc_info.port;
+      entry_nxt.txn = i_alloc_info.txn;
+      entry_nxt.granule = i_alloc_info.granule;
+      entry_nxt.dslice = i_alloc_info.dslice;
+      entry_nxt.line = i_alloc_info.line;
+      entry_nxt.has_prev = i_alloc_info.has_prev;
+      entry_nxt.prev = i_alloc_info.prev;
+      entry_nxt.is_tail = i_alloc_info.is_tail;
+      if (i_alloc_info.kind == KIND_CLAIMED_WB) begin
+        entry_nxt.phase = PH_SEND;
+      end else if (i_alloc_info.check_issued) begin
+        entry_nxt.phase = PH_CHECK;
+      end else begin
+        entry_nxt.phase = PH_CHAIN;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_r <= '0;
+    end else begin
+      entry_r <= entry_nxt;
+    end
+  end
+
+  // ISSUE REQUESTS
+  logic would_upgrade;
+
+  assign would_upgrade = !entry_r.giveback && (entry_r.kind == KIND_CLEAN_UNIQUE)
+      && !entry_r.as_ru && !lost_now;
+
+  always_comb begin
+    o_want.check = entry_r.busy && (entry_r.phase == PH_CHAIN) && head;
+    o_want.update = entry_r.busy && (entry_r.phase == PH_UPDATE);
+    o_want.tx = entry_r.busy && (entry_r.phase == PH_SEND) && head && !i_tx_block
+        && !(would_upgrade && i_upgrade_block);
+    o_want.rsp = entry_r.busy && (entry_r.rsp == RSP_WANT);
+    o_want.ack = entry_r.busy && (entry_r.phase == PH_ACK)
+        && (entry_r.timed_out || (entry_r.rsp == RSP_DONE));
+    o_want.wdata = entry_r.busy && (entry_r.phase == PH_WDATA);
+    o_want.line_free = entry_r.busy && entry_r.line_free;
+    o_want.err = entry_r.busy && entry_r.err_pend;
+  end
+
+  // VIEW
+  always_comb begin
+    o_view = '0;
+
+    if (entry_r.giveback) begin
+      o_view.tx_op = entry_r.gb_evict ? FREQ_EVICT : FREQ_WRITEBACK;
+    end else begin
+      unique case (entry_r.kind)
+        KIND_READ_SHARED: o_view.tx_op = FREQ_READ_SHARED;
+        KIND_READ_UNIQUE: o_view.tx_op = FREQ_READ_UNIQUE;
+        KIND_CLEAN_UNIQUE: begin
+          o_view.tx_op = (entry_r.as_ru || lost_now) ? FREQ_READ_UNIQUE : FREQ_CLEAN_UNIQUE;
+        end
+        KIND_EVICT: o_view.tx_op = FREQ_EVICT;
+        default: o_view.tx_op = FREQ_WRITEBACK;
+      endcase
+    end
+
+    unique case (entry_r.kind)
+      KIND_READ_SHARED: o_view.dir_req = DREQ_READ_SHARED;
+      KIND_READ_UNIQUE: o_view.dir_req = DREQ_READ_UNIQUE;
+      KIND_CLEAN_UNIQUE: o_view.dir_req = entry_r.as_ru ? DREQ_READ_UNIQUE : DREQ_CLEAN_UNIQUE;
+      KIND_EVICT: o_view.dir_req = DREQ_EVICT;
+      default: o_view.dir_req = DREQ_WRITEBACK;
+    endcase
+
+    o_view.rsp_state = GS_I;
+    if (entry_r.kind == KIND_WRITEBACK) begin
+      o_view.rsp_op = SRSP_WB_COMP;
+    end else if (entry_r.kind == KIND_EVICT) begin
+      o_view.rsp_op = SRSP_COMP;
+    end else if (entry_r.timed_out) begin
+      o_view.rsp_op = SRSP_DATA;
+      o_view.rsp_poison_all = 1'b1;
+    end else if (upgrade) begin
+      o_view.rsp_op = SRSP_COMP;
+      o_view.rsp_state = GS_U;
+    end else begin
+      o_view.rsp_op = SRSP_DATA;
+      o_view.rsp_state = entry_r.granted;
+      o_view.rsp_has_data = 1'b1;
+      o_view.rsp_free_line = 1'b1;
+    end
+
+    o_view.wdata_valid = !entry_r.wb_taken;
+
+    o_view.expect_rxdat = entry_r.busy && read_op
+        && ((entry_r.phase == PH_TXQ) || (entry_r.phase == PH_HOME));
+    o_view.expect_comp = entry_r.busy
+        && (((entry_r.phase == PH_HOME) && (evict_op || upgrade))
+            || (write_op && !entry_r.comp_in
+                && (entry_r.phase inside {PH_WDATA, PH_WDATA_Q, PH_WCOMP})));
+    o_view.expect_comp_failed = entry_r.busy && (entry_r.phase == PH_HOME) && upgrade;
+    o_view.expect_dbid = entry_r.busy && (entry_r.phase == PH_HOME) && write_op;
+    o_view.expect_retry = entry_r.busy && (entry_r.phase == PH_HOME) && !entry_r.reissue;
+
+    o_view.wb_claimed = entry_r.busy && write_op && !entry_r.wb_taken
+        && (entry_r.phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY});
+    o_view.upgrade_unsent = entry_r.busy && upgrade && !entry_r.lost
+        && ((entry_r.phase == PH_SEND) || (entry_r.phase == PH_RETRY));
+    o_view.upgrade_at_home = entry_r.busy && upgrade
+        && ((((entry_r.phase == PH_TXQ) || (entry_r.phase == PH_HOME)) && !entry_r.lost)
+            || (entry_r.phase == PH_UPDATE) || (entry_r.phase == PH_UPDATING));
+    // CompAck still owed counts too, so a recall claim never reaches the home ahead of it
+    o_view.rsp_unaccepted = entry_r.busy && ((entry_r.rsp inside {RSP_WANT, RSP_QUEUED, RSP_OUT})
+        || (entry_r.phase inside {PH_ACK, PH_ACK_Q}));
+    o_view.read_class = entry_r.busy && read_kind;
+  end
+
+  assign o_entry = entry_r;
+
+  // ASSERTIONS
+  a_alloc_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !entry_r.busy);
+
+  a_loads_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_check_load || o_want.check) && (!i_update_load || o_want.update)
+    && (!i_tx_load || o_want.tx) && (!i_rsp_load || o_want.rsp)
+    && (!i_ack_load || o_want.ack) && (!i_wdata_load || o_want.wdata));
+
+  a_accepts_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_tx_accept || (entry_r.phase == PH_TXQ)) && (!i_rsp_accept || (entry_r.rsp == RSP_QUEUED))
+    && (!i_ack_accept || (entry_r.phase == PH_ACK_Q))
+    && (!i_wdata_accept || (entry_r.phase == PH_WDATA_Q)));
+
+  a_rsp_done_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_done |-> entry_r.busy && (entry_r.rsp == RSP_OUT));
+
+  a_reissue_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reissue |-> entry_r.busy && (entry_r.phase == PH_RETRY));
+
+  a_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid |-> entry_r.busy && (entry_r.phase inside {PH_CHECK, PH_UPDATING}));
+
+  a_check_result_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid && (entry_r.phase == PH_CHECK) |->
+      ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE})
+          && (i_res inside {DRES_DONE, DRES_WAIT}))
+      || ((entry_r.kind == KIND_CLEAN_UNIQUE) && (i_res inside {DRES_DONE, DRES_CONVERT}))
+      || ((entry_r.kind == KIND_WRITEBACK) && (i_res inside {DRES_DONE, DRES_WB_TAKEN, DRES_WAIT}))
+      || ((entry_r.kind == KIND_EVICT) && (i_res inside {DRES_EVICT_DONE, DRES_WAIT})));
+
+  a_update_result_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_res_valid && (entry_r.phase == PH_UPDATING) |-> i_res inside {DRES_DONE, DRES_REPLAY});
+
+  a_wb_taken_claimed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_taken |-> o_view.wb_claimed);
+
+  a_send_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_load |-> head);
+
+  a_claim_ahead_of_unsent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_insert_ahead |-> entry_r.busy && head && !i_tx_load && (entry_r.phase != PH_TXQ)
+                       && (!entry_r.sent || (entry_r.phase == PH_DONE)));
+
+  a_fabric_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!i_rxdat_valid || o_view.expect_rxdat) && !(i_rxdat_valid && i_rxrsp_valid));
+
+  // Grants that CompAck answers, counted for the one-ack rule
+`ifndef SYNTHESIS
+  logic ack_owed_r;
+  logic grant_in;
+
+  assign grant_in = (entry_r.phase == PH_HOME)
+      && (i_rxdat_valid || (i_rxrsp_valid && (i_rxrsp_op == FRXRSP_COMP) && upgrade));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_alloc) begin
+      ack_owed_r <= 1'b0;
+    end else if (grant_in) begin
+      ack_owed_r <= 1'b1;
+    end else if (i_ack_accept) begin
+      ack_owed_r <= 1'b0;
+    end
+  end
+
+  a_one_ack_per_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_accept |-> ack_owed_r);
+
+  a_no_grant_while_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_in |-> !ack_owed_r);
+`endif
+
+endmodule
