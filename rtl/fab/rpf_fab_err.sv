@@ -68,15 +68,22 @@ module rpf_fab_err
   end
 
   // REPORT
+  // The record is selected by the one-hot grant, so no index can run past the six sources.
   err_event_t err_r;
+  err_event_t granted;
+
+  always_comb begin
+    granted = '0;
+    for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
+      granted |= grant[source] ? oldest_r[source] : '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r <= '0;
-    end else if (grant_valid) begin
-      err_r <= oldest_r[grant_idx];
     end else begin
-      err_r <= '0;
+      err_r <= granted;
     end
   end
 
@@ -86,6 +93,10 @@ module rpf_fab_err
   // ASSERTIONS
   a_grant_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant));
+
+  a_grant_matches_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      grant == (grant_valid ? NUM_ERR_SOURCES'(1) << grant_idx : '0));
 
   a_nothing_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost == '0)

@@ -51,6 +51,10 @@ package rpf_fab_pkg;
     gstate_e state;
     logic beat;
     beat_poison_t poison;  // home poison and words with bad parity
+  } rxdat_hdr_t;
+
+  typedef struct packed {
+    rxdat_hdr_t hdr;
     beat_data_t data;
   } rxdat_entry_t;
 

@@ -41,34 +41,54 @@ module rpf_fab_rxdat
   assign word_bad = parity_fdat_words(i_rxdat.data) ^ i_rxdat.data_parity;
 
   always_comb begin
-    entry.txn = i_rxdat.txn;
-    entry.dbid = i_rxdat.dbid;
-    entry.state = i_rxdat.state;
-    entry.beat = i_rxdat.beat;
-    entry.poison = i_rxdat.poison | word_bad;
+    entry.hdr.txn = i_rxdat.txn;
+    entry.hdr.dbid = i_rxdat.dbid;
+    entry.hdr.state = i_rxdat.state;
+    entry.hdr.beat = i_rxdat.beat;
+    entry.hdr.poison = i_rxdat.poison | word_bad;
     entry.data = i_rxdat.data;
   end
 
   // RX BUFFER
+  // Data and headers sit in two FIFOs that push and pop together, because synthesis builds no flop
+  // array over 4,096 bits. The data FIFO is exactly that size.
   logic                             push_ready;
   logic                             head_valid;
+  logic                             hdr_push_ready;
+  logic                             hdr_head_valid;
   logic                             pop;
   rxdat_entry_t                     head;
   logic         [RXDAT_COUNT_W-1:0] count;
+  logic         [RXDAT_COUNT_W-1:0] hdr_count;
 
   rpf_fifo #(
-      .WIDTH($bits(rxdat_entry_t)),
+      .WIDTH(DATA_W),
       .DEPTH(RXDAT_CREDITS)
-  ) u_buffer (
+  ) u_data_buffer (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(push),
       .o_push_ready(push_ready),
-      .i_push_data (entry),
+      .i_push_data (entry.data),
       .o_pop_valid (head_valid),
       .i_pop_ready (pop),
-      .o_pop_data  (head),
+      .o_pop_data  (head.data),
       .o_count     (count)
+  );
+
+  rpf_fifo #(
+      .WIDTH($bits(rxdat_hdr_t)),
+      .DEPTH(RXDAT_CREDITS)
+  ) u_hdr_buffer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push),
+      .o_push_ready(hdr_push_ready),
+      .i_push_data (entry.hdr),
+      .o_pop_valid (hdr_head_valid),
+      .i_pop_ready (pop),
+      .o_pop_data  (head.hdr),
+      .o_count     (hdr_count)
   );
 
   rpf_fab_rx_credit #(
@@ -97,8 +117,8 @@ module rpf_fab_rxdat
   assign write_done = write_valid_r && i_lb_wr_ready;
   assign look_advance = look_valid_r && (!write_valid_r || write_done);
   assign pop = head_valid && (!look_valid_r || look_advance);
-  assign o_trk_lookup_entry = entry_of_txn(look_r.txn);
-  assign look_ok = i_trk_lookup_ok && txn_is_entry(look_r.txn);
+  assign o_trk_lookup_entry = entry_of_txn(look_r.hdr.txn);
+  assign look_ok = i_trk_lookup_ok && txn_is_entry(look_r.hdr.txn);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -135,8 +155,8 @@ module rpf_fab_rxdat
 
   always_comb begin
     o_lb_wr.line   = write_line_r;
-    o_lb_wr.beat   = write_r.beat;
-    o_lb_wr.poison = write_r.poison;
+    o_lb_wr.beat   = write_r.hdr.beat;
+    o_lb_wr.poison = write_r.hdr.poison;
     o_lb_wr.data   = write_r.data;
   end
 
@@ -150,7 +170,7 @@ module rpf_fab_rxdat
   logic    [NUM_TRACKERS-1:0] half_poison_r;
   logic                       fill_done;
 
-  assign write_entry = entry_of_txn(write_r.txn);
+  assign write_entry = entry_of_txn(write_r.hdr.txn);
   assign fill_done   = write_done && half_r[write_entry];
 
   always_ff @(posedge i_clk) begin
@@ -159,7 +179,7 @@ module rpf_fab_rxdat
       half_poison_r <= '0;
     end else if (write_done) begin
       half_r[write_entry] <= !half_r[write_entry];
-      half_poison_r[write_entry] <= |write_r.poison;
+      half_poison_r[write_entry] <= |write_r.hdr.poison;
     end
   end
 
@@ -177,9 +197,9 @@ module rpf_fab_rxdat
   always_ff @(posedge i_clk) begin
     if (fill_done) begin
       rxdat_r.entry <= write_entry;
-      rxdat_r.dbid <= write_r.dbid;
-      rxdat_r.state <= write_r.state;
-      rxdat_r.poisoned <= half_poison_r[write_entry] || (|write_r.poison);
+      rxdat_r.dbid <= write_r.hdr.dbid;
+      rxdat_r.state <= write_r.hdr.state;
+      rxdat_r.poisoned <= half_poison_r[write_entry] || (|write_r.hdr.poison);
     end
   end
 
@@ -213,7 +233,7 @@ module rpf_fab_rxdat
       o_word_err = fab_error(ERR_DATA_PARITY, '0, 8'(word_bad));
     end
     if (look_advance && !look_ok) begin
-      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, look_r.txn);
+      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, look_r.hdr.txn);
     end
   end
 
@@ -223,6 +243,10 @@ module rpf_fab_rxdat
 
   a_comp_data_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_rxdat.op == FDAT_COMP_DATA);
+
+  a_buffers_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hdr_count == count && hdr_head_valid == head_valid && hdr_push_ready == push_ready);
 
   a_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= RXDAT_CREDITS);
@@ -240,13 +264,13 @@ module rpf_fab_rxdat
     if (!i_rst_n) begin
       half_beat_r <= '0;
     end else if (write_done) begin
-      half_beat_r[write_entry] <= write_r.beat;
+      half_beat_r[write_entry] <= write_r.hdr.beat;
     end
   end
 
   a_beats_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_done && half_r[write_entry] |-> half_beat_r[write_entry] != write_r.beat)
+      write_done && half_r[write_entry] |-> half_beat_r[write_entry] != write_r.hdr.beat)
   else $error("rpf_fab_rxdat: the same CompData beat arrived twice");
 `endif
 

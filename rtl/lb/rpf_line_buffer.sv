@@ -233,10 +233,22 @@ module rpf_line_buffer
         .o_rdata(bank_rdata[bank])
     );
 
-    // Poison sits in flops and follows the RAM read timing.
+    // Poison sits in flops and follows the RAM read timing. Line ids run to 127 and only 96 lines
+    // exist, so the flops are selected by compare instead of by index.
+    beat_poison_t rd_poison;
+
+    always_comb begin
+      rd_poison = '0;
+      for (int unsigned line = 0; line < NUM_LINES; line++) begin
+        rd_poison |= (rd_line == line_id_t'(line)) ? poison_r[line] : '0;
+      end
+    end
+
     always_ff @(posedge i_clk) begin
-      if (wr_want != '0) poison_r[wr_line] <= wr_poison;
-      if (rd_want != '0) bank_rpoison_r[bank] <= poison_r[rd_line];
+      for (int unsigned line = 0; line < NUM_LINES; line++) begin
+        if (wr_want != '0 && wr_line == line_id_t'(line)) poison_r[line] <= wr_poison;
+      end
+      if (rd_want != '0) bank_rpoison_r[bank] <= rd_poison;
     end
   end
 
