@@ -833,7 +833,8 @@ Request                     Completion at the timeout                           
 ==========================  =====================================================================  ============================================================================================
 ReadShared or ReadUnique    ``SRSP_DATA`` with state I and every word poisoned. The slice must     CompData: CompAck at once, then WriteBackFull of the data if granted U, or Evict if granted S
                             not install the granule, and the directory does not record it
-CleanUnique                 As above. The slice drops its S copy and the directory records I        Comp: CompAck, then Evict. CompFailed: nothing
+CleanUnique                 As above. The slice drops its S copy. The directory keeps S, which      Comp: CompAck, then Evict. CompFailed: nothing
+                            only costs a forwarded snoop later
 Atomic acquisition          Every queued atomic of the line gets ``SRSP_ATOMIC`` with data zero    CompData: CompAck, then WriteBackFull of the data
                             and ``poison[0]`` set
 Far atomic                  ``SRSP_ATOMIC`` with data zero and ``poison[0]`` set                    Comp: dropped
