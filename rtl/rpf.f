@@ -45,3 +45,10 @@ rcl/rpf_rcl_issue.sv
 rcl/rpf_rcl_slots.sv
 rcl/rpf_rcl_cam.sv
 rcl/rpf_recall_engine.sv
+xbar/rpf_xbar_pkg.sv
+xbar/rpf_xbar_ingress.sv
+xbar/rpf_xbar_egress.sv
+xbar/rpf_xbar_snp_port.sv
+xbar/rpf_slice_xbar.sv
+regs/rpf_regs_pkg.sv
+regs/rpf_regs.sv

@@ -1,0 +1,770 @@
+// Slice crossbar between the eight L2 slice ports and the core units
+module rpf_slice_xbar
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_xbar_pkg::*;
+(
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_init_done,
+    // slice ports
+    input  logic           [NUM_SLICES-1:0] i_sreq_valid,
+    output logic           [NUM_SLICES-1:0] o_sreq_ready,
+    input  sreq_t          [NUM_SLICES-1:0] i_sreq,
+    output logic           [NUM_SLICES-1:0] o_srsp_valid,
+    input  logic           [NUM_SLICES-1:0] i_srsp_ready,
+    output srsp_t          [NUM_SLICES-1:0] o_srsp,
+    output logic           [NUM_SLICES-1:0] o_ssnp_valid,
+    input  logic           [NUM_SLICES-1:0] i_ssnp_ready,
+    output ssnp_t          [NUM_SLICES-1:0] o_ssnp,
+    input  logic           [NUM_SLICES-1:0] i_ssnp_rsp_valid,
+    output logic           [NUM_SLICES-1:0] o_ssnp_rsp_ready,
+    input  ssnp_rsp_t      [NUM_SLICES-1:0] i_ssnp_rsp,
+    // tracker admission and responses
+    output logic                            o_trk_adm_valid,
+    input  logic                            i_trk_adm_ready_read,
+    input  logic                            i_trk_adm_ready_wb,
+    output trk_adm_t                        o_trk_adm,
+    input  logic                            i_trk_rsp_valid,
+    output logic                            o_trk_rsp_ready,
+    input  trk_rsp_t                        i_trk_rsp,
+    output logic                            o_trk_rsp_done_valid,
+    output trk_id_t                         o_trk_rsp_done_entry,
+    // atomic unit and fence engine admission
+    output logic                            o_atm_adm_valid,
+    input  logic                            i_atm_adm_ready,
+    output xbar_adm_t                       o_atm_adm,
+    output logic                            o_fence_adm_valid,
+    input  logic                            i_fence_adm_ready,
+    output xbar_adm_t                       o_fence_adm,
+    // snoop engine
+    input  logic                            i_snp_msg_valid,
+    output logic                            o_snp_msg_ready,
+    input  slice_snp_t                      i_snp_msg,
+    output snp_id_t                         o_snp_line_lookup_id,
+    input  line_id_t                        i_snp_line_lookup_line,
+    output logic                            o_snp_msg_rsp_valid,
+    output slice_snp_rsp_t                  o_snp_msg_rsp,
+    // recall engine
+    input  logic                            i_rcl_msg_valid,
+    output logic                            o_rcl_msg_ready,
+    input  slice_snp_t                      i_rcl_msg,
+    output snp_msg_id_t                     o_rcl_line_lookup_id,
+    input  line_id_t                        i_rcl_line_lookup_line,
+    output logic                            o_rcl_msg_rsp_valid,
+    output slice_snp_rsp_t                  o_rcl_msg_rsp,
+    // line buffer
+    input  logic                            i_lb_alloc_ready,
+    input  line_id_t                        i_lb_alloc_line,
+    output logic                            o_lb_alloc,
+    output logic                            o_lb_wr_valid,
+    input  logic                            i_lb_wr_ready,
+    output lb_wr_t                          o_lb_wr,
+    output logic                            o_lb_rd_valid,
+    input  logic                            i_lb_rd_ready,
+    output lb_rd_t                          o_lb_rd,
+    input  logic                            i_lb_rdata_valid,
+    input  lb_rdata_t                       i_lb_rdata,
+    output logic                            o_lb_free_valid,
+    output line_id_t                        o_lb_free_line,
+    // errors and events
+    output err_event_t                      o_err,
+    output logic                            o_evt_protocol
+);
+
+  // PORT SIGNALS
+  logic           [NUM_SLICES-1:0]                  alloc_req;
+  logic           [NUM_SLICES-1:0]                  alloc_grant;
+  logic           [NUM_SLICES-1:0]                  wb_free_req;
+  line_id_t       [NUM_SLICES-1:0]                  wb_free_line;
+  logic           [NUM_SLICES-1:0]                  wb_free_grant;
+  logic           [NUM_SLICES-1:0]                  wb_wr_req;
+  lb_wr_t         [NUM_SLICES-1:0]                  wb_wr;
+  logic           [NUM_SLICES-1:0]                  err_rsp_valid;
+  logic           [NUM_SLICES-1:0]                  err_rsp_ready;
+  logic           [NUM_SLICES-1:0][SLICE_TXN_W-1:0] err_rsp_txn;
+  logic           [NUM_SLICES-1:0]                  err_req;
+  err_event_t     [NUM_SLICES-1:0]                  err_event;
+  logic           [NUM_SLICES-1:0]                  err_grant;
+  logic           [NUM_SLICES-1:0]                  snp_err_req;
+  err_event_t     [NUM_SLICES-1:0]                  snp_err_event;
+  logic           [NUM_SLICES-1:0]                  snp_err_grant;
+  logic           [NUM_SLICES-1:0]                  head_valid;
+  req_entry_t     [NUM_SLICES-1:0]                  head;
+  logic           [NUM_SLICES-1:0]                  head_pop;
+
+  logic           [NUM_SLICES-1:0]                  rsp_push;
+  logic           [NUM_SLICES-1:0]                  rsp_ready;
+  logic           [NUM_SLICES-1:0]                  rd_req;
+  lb_rd_t         [NUM_SLICES-1:0]                  rd;
+  logic           [NUM_SLICES-1:0]                  rd_grant;
+  logic           [NUM_SLICES-1:0]                  free_req;
+  line_id_t       [NUM_SLICES-1:0]                  free_line;
+  logic           [NUM_SLICES-1:0]                  free_grant;
+  logic           [NUM_SLICES-1:0]                  done_req;
+  trk_id_t        [NUM_SLICES-1:0]                  done_entry;
+  logic           [NUM_SLICES-1:0]                  done_grant;
+
+  logic           [NUM_SLICES-1:0]                  snp_push;
+  logic           [NUM_SLICES-1:0]                  rcl_push;
+  logic           [NUM_SLICES-1:0]                  snp_queue_ready;
+  logic           [NUM_SLICES-1:0]                  rcl_queue_ready;
+
+  logic           [NUM_SLICES-1:0]                  lookup_req;
+  snp_msg_id_t    [NUM_SLICES-1:0]                  lookup_id;
+  logic           [NUM_SLICES-1:0]                  snp_lookup_grant;
+  logic           [NUM_SLICES-1:0]                  rcl_lookup_grant;
+  logic           [NUM_SLICES-1:0]                  line_valid;
+  line_id_t       [NUM_SLICES-1:0]                  line;
+  logic           [NUM_SLICES-1:0]                  rsp_wr_req;
+  lb_wr_t         [NUM_SLICES-1:0]                  rsp_wr;
+  logic           [NUM_SLICES-1:0]                  rpt_req;
+  slice_snp_rsp_t [NUM_SLICES-1:0]                  rpt;
+  logic           [NUM_SLICES-1:0]                  snp_rpt_grant;
+  logic           [NUM_SLICES-1:0]                  rcl_rpt_grant;
+
+  logic           [NUM_SLICES-1:0]                  wr_grant_rsp;
+  logic           [NUM_SLICES-1:0]                  wr_grant_wb;
+
+  // PORTS
+  for (genvar port = 0; port < NUM_SLICES; port++) begin : g_port
+    rpf_xbar_ingress #(
+        .PORT(port)
+    ) u_ingress (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_init_done    (i_init_done),
+        .i_sreq_valid   (i_sreq_valid[port]),
+        .o_sreq_ready   (o_sreq_ready[port]),
+        .i_sreq         (i_sreq[port]),
+        .o_alloc_req    (alloc_req[port]),
+        .i_alloc_grant  (alloc_grant[port]),
+        .i_alloc_line   (i_lb_alloc_line),
+        .o_free_req     (wb_free_req[port]),
+        .o_free_line    (wb_free_line[port]),
+        .i_free_grant   (wb_free_grant[port]),
+        .o_wr_req       (wb_wr_req[port]),
+        .o_wr           (wb_wr[port]),
+        .i_wr_grant     (wr_grant_wb[port]),
+        .o_err_rsp_valid(err_rsp_valid[port]),
+        .i_err_rsp_ready(err_rsp_ready[port]),
+        .o_err_rsp_txn  (err_rsp_txn[port]),
+        .o_err_req      (err_req[port]),
+        .o_err_event    (err_event[port]),
+        .i_err_grant    (err_grant[port]),
+        .o_head_valid   (head_valid[port]),
+        .o_head         (head[port]),
+        .i_head_pop     (head_pop[port])
+    );
+
+    rpf_xbar_egress u_egress (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_init_done (i_init_done),
+        .i_rsp_valid (rsp_push[port]),
+        .o_rsp_ready (rsp_ready[port]),
+        .i_rsp       (i_trk_rsp),
+        .i_err_valid (err_rsp_valid[port]),
+        .o_err_ready (err_rsp_ready[port]),
+        .i_err_txn   (err_rsp_txn[port]),
+        .o_rd_req    (rd_req[port]),
+        .o_rd        (rd[port]),
+        .i_rd_grant  (rd_grant[port]),
+        .i_rdata     (i_lb_rdata),
+        .o_free_req  (free_req[port]),
+        .o_free_line (free_line[port]),
+        .i_free_grant(free_grant[port]),
+        .o_done_req  (done_req[port]),
+        .o_done_entry(done_entry[port]),
+        .i_done_grant(done_grant[port]),
+        .o_srsp_valid(o_srsp_valid[port]),
+        .i_srsp_ready(i_srsp_ready[port]),
+        .o_srsp      (o_srsp[port])
+    );
+
+    assign snp_push[port] = i_snp_msg_valid && i_snp_msg.port == port;
+    assign rcl_push[port] = i_rcl_msg_valid && i_rcl_msg.port == port;
+
+    rpf_xbar_snp_port #(
+        .PORT(port)
+    ) u_snp_port (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_init_done     (i_init_done),
+        .i_snp_valid     (snp_push[port] && o_snp_msg_ready),
+        .o_snp_ready     (snp_queue_ready[port]),
+        .i_snp           (i_snp_msg.msg),
+        .i_rcl_valid     (rcl_push[port] && o_rcl_msg_ready),
+        .o_rcl_ready     (rcl_queue_ready[port]),
+        .i_rcl           (i_rcl_msg.msg),
+        .o_ssnp_valid    (o_ssnp_valid[port]),
+        .i_ssnp_ready    (i_ssnp_ready[port]),
+        .o_ssnp          (o_ssnp[port]),
+        .i_ssnp_rsp_valid(i_ssnp_rsp_valid[port]),
+        .o_ssnp_rsp_ready(o_ssnp_rsp_ready[port]),
+        .i_ssnp_rsp      (i_ssnp_rsp[port]),
+        .o_lookup_req    (lookup_req[port]),
+        .o_lookup_id     (lookup_id[port]),
+        .i_lookup_grant  (snp_lookup_grant[port] || rcl_lookup_grant[port]),
+        .i_line_valid    (line_valid[port]),
+        .i_line          (line[port]),
+        .o_wr_req        (rsp_wr_req[port]),
+        .o_wr            (rsp_wr[port]),
+        .i_wr_grant      (wr_grant_rsp[port]),
+        .o_rpt_req       (rpt_req[port]),
+        .o_rpt           (rpt[port]),
+        .i_rpt_grant     (snp_rpt_grant[port] || rcl_rpt_grant[port]),
+        .o_err_req       (snp_err_req[port]),
+        .o_err_event     (snp_err_event[port]),
+        .i_err_grant     (snp_err_grant[port])
+    );
+  end
+
+  // SNOOP MESSAGE ENTRY
+  assign o_snp_msg_ready = snp_queue_ready[i_snp_msg.port];
+  assign o_rcl_msg_ready = rcl_queue_ready[i_rcl_msg.port];
+
+  // TRACKER RESPONSE ENTRY
+  assign o_trk_rsp_ready = rsp_ready[i_trk_rsp.port];
+
+  always_comb begin
+    rsp_push = '0;
+    rsp_push[i_trk_rsp.port] = i_trk_rsp_valid && o_trk_rsp_ready;
+  end
+
+  // ADMISSION
+  logic       [NUM_SLICES-1:0] adm_eligible;
+  logic       [   SLICE_W-1:0] adm_idx;
+  logic                        adm_any;
+  req_entry_t                  adm_head;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      case (head[port].dest)
+        DEST_READ:   adm_eligible[port] = head_valid[port] && i_trk_adm_ready_read;
+        DEST_WB:     adm_eligible[port] = head_valid[port] && i_trk_adm_ready_wb;
+        DEST_ATOMIC: adm_eligible[port] = head_valid[port] && i_atm_adm_ready;
+        default:     adm_eligible[port] = head_valid[port] && i_fence_adm_ready;
+      endcase
+    end
+  end
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_adm_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (adm_eligible),
+      .i_advance    (adm_any),
+      .o_grant      (head_pop),
+      .o_grant_idx  (adm_idx),
+      .o_grant_valid(adm_any)
+  );
+
+  assign adm_head = head[adm_idx];
+
+  assign o_trk_adm_valid = adm_any && (adm_head.dest == DEST_READ || adm_head.dest == DEST_WB);
+  assign o_trk_adm.port = adm_head.req.port;
+  assign o_trk_adm.op = adm_head.req.op;
+  assign o_trk_adm.txn = adm_head.req.txn;
+  assign o_trk_adm.granule = granule_of(adm_head.req.addr);
+  assign o_trk_adm.wb_line = adm_head.wb_line;
+
+  assign o_atm_adm_valid = adm_any && adm_head.dest == DEST_ATOMIC;
+  assign o_atm_adm = adm_head.req;
+  assign o_fence_adm_valid = adm_any && adm_head.dest == DEST_FENCE;
+  assign o_fence_adm = adm_head.req;
+
+  // WRITEBACK LINES
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_alloc_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (alloc_req & {NUM_SLICES{i_lb_alloc_ready}}),
+      .i_advance    (o_lb_alloc),
+      .o_grant      (alloc_grant),
+      // Every port sees the same offered line, so the index is not needed.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_grant_idx  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_grant_valid(o_lb_alloc)
+  );
+
+  // LINE BUFFER WRITE
+  // Snoop-response data goes ahead of writeback data. A transfer that the
+  // line buffer stalls locks the port to its source, so the payload holds.
+  logic                  wr_lock_r;
+  logic                  wr_lock_rsp_r;  // locked source is a snoop response
+  logic [   SLICE_W-1:0] wr_lock_port_r;
+  logic [NUM_SLICES-1:0] wr_req_rsp;
+  logic [NUM_SLICES-1:0] wr_req_wb;
+  logic [NUM_SLICES-1:0] wr_sel_rsp;
+  logic [NUM_SLICES-1:0] wr_sel_wb;
+  logic [   SLICE_W-1:0] wr_idx_rsp;
+  logic [   SLICE_W-1:0] wr_idx_wb;
+  logic                  wr_any_rsp;
+  logic                  wr_any_wb;
+  logic                  wr_take_rsp;
+  logic                  wr_done;
+
+  always_comb begin
+    wr_req_rsp = rsp_wr_req;
+    wr_req_wb  = wb_wr_req;
+    if (wr_lock_r) begin
+      wr_req_rsp = '0;
+      wr_req_wb  = '0;
+      if (wr_lock_rsp_r) begin
+        wr_req_rsp[wr_lock_port_r] = 1'b1;
+      end else begin
+        wr_req_wb[wr_lock_port_r] = 1'b1;
+      end
+    end
+  end
+
+  assign wr_take_rsp = wr_any_rsp;
+  assign o_lb_wr_valid = wr_any_rsp || wr_any_wb;
+  assign o_lb_wr = wr_take_rsp ? rsp_wr[wr_idx_rsp] : wb_wr[wr_idx_wb];
+  assign wr_done = o_lb_wr_valid && i_lb_wr_ready;
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_wr_rsp_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (wr_req_rsp),
+      .i_advance    (wr_done && wr_take_rsp),
+      .o_grant      (wr_sel_rsp),
+      .o_grant_idx  (wr_idx_rsp),
+      .o_grant_valid(wr_any_rsp)
+  );
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_wr_wb_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (wr_req_wb),
+      .i_advance    (wr_done && !wr_take_rsp),
+      .o_grant      (wr_sel_wb),
+      .o_grant_idx  (wr_idx_wb),
+      .o_grant_valid(wr_any_wb)
+  );
+
+  assign wr_grant_rsp = wr_sel_rsp & {NUM_SLICES{wr_done}};
+  assign wr_grant_wb  = wr_sel_wb & {NUM_SLICES{wr_done && !wr_take_rsp}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_lock_r <= 1'b0;
+    end else begin
+      wr_lock_r <= o_lb_wr_valid && !i_lb_wr_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_lock_rsp_r  <= wr_take_rsp;
+    wr_lock_port_r <= wr_take_rsp ? wr_idx_rsp : wr_idx_wb;
+  end
+
+  // LINE BUFFER READ
+  logic                  rd_lock_r;
+  logic [   SLICE_W-1:0] rd_lock_port_r;
+  logic [NUM_SLICES-1:0] rd_req_masked;
+  logic [NUM_SLICES-1:0] rd_sel;
+  logic [   SLICE_W-1:0] rd_idx;
+
+  always_comb begin
+    rd_req_masked = rd_req;
+    if (rd_lock_r) begin
+      rd_req_masked = '0;
+      rd_req_masked[rd_lock_port_r] = 1'b1;
+    end
+  end
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_rd_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (rd_req_masked),
+      .i_advance    (o_lb_rd_valid && i_lb_rd_ready),
+      .o_grant      (rd_sel),
+      .o_grant_idx  (rd_idx),
+      .o_grant_valid(o_lb_rd_valid)
+  );
+
+  assign o_lb_rd  = rd[rd_idx];
+  assign rd_grant = rd_sel & {NUM_SLICES{i_lb_rd_ready}};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_lock_r <= 1'b0;
+    end else begin
+      rd_lock_r <= o_lb_rd_valid && !i_lb_rd_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_lock_port_r <= rd_idx;
+  end
+
+  // LINE FREE
+  // Fill lines after their last read, and lines of broken writebacks.
+  logic                        free_any;
+  logic     [       SLICE_W:0] free_idx;
+  logic     [2*NUM_SLICES-1:0] free_all_grant;
+  line_id_t [2*NUM_SLICES-1:0] free_all_line;
+  logic                        free_valid_r;
+  line_id_t                    free_line_r;
+
+  assign free_all_line = {wb_free_line, free_line};
+
+  rpf_rr_arb #(
+      .N(2 * NUM_SLICES)
+  ) u_free_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        ({wb_free_req, free_req}),
+      .i_advance    (free_any),
+      .o_grant      (free_all_grant),
+      .o_grant_idx  (free_idx),
+      .o_grant_valid(free_any)
+  );
+
+  assign {wb_free_grant, free_grant} = free_all_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_valid_r <= 1'b0;
+    end else begin
+      free_valid_r <= free_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (free_any) begin
+      free_line_r <= free_all_line[free_idx];
+    end
+  end
+
+  assign o_lb_free_valid = free_valid_r;
+  assign o_lb_free_line  = free_line_r;
+
+  // DONE REPORTS
+  logic                  done_any;
+  logic    [SLICE_W-1:0] done_idx;
+  logic                  done_valid_r;
+  trk_id_t               done_entry_r;
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_done_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (done_req),
+      .i_advance    (done_any),
+      .o_grant      (done_grant),
+      .o_grant_idx  (done_idx),
+      .o_grant_valid(done_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= done_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_any) begin
+      done_entry_r <= done_entry[done_idx];
+    end
+  end
+
+  assign o_trk_rsp_done_valid = done_valid_r;
+  assign o_trk_rsp_done_entry = done_entry_r;
+
+  // PROTOCOL AND POISON EVENTS
+  logic                          err_any;
+  logic       [       SLICE_W:0] err_idx;
+  logic       [2*NUM_SLICES-1:0] err_all_grant;
+  err_event_t [2*NUM_SLICES-1:0] err_all_event;
+  err_event_t                    err_r;
+
+  assign err_all_event = {snp_err_event, err_event};
+
+  rpf_rr_arb #(
+      .N(2 * NUM_SLICES)
+  ) u_err_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        ({snp_err_req, err_req}),
+      .i_advance    (err_any),
+      .o_grant      (err_all_grant),
+      .o_grant_idx  (err_idx),
+      .o_grant_valid(err_any)
+  );
+
+  assign {snp_err_grant, err_grant} = err_all_grant;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r.valid <= 1'b0;
+    end else begin
+      err_r.valid <= err_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (err_any) begin
+      err_r.err      <= err_all_event[err_idx].err;
+      err_r.unit     <= err_all_event[err_idx].unit;
+      err_r.addr     <= err_all_event[err_idx].addr;
+      err_r.syndrome <= err_all_event[err_idx].syndrome;
+      err_r.set      <= err_all_event[err_idx].set;
+      err_r.way      <= err_all_event[err_idx].way;
+    end
+  end
+
+  assign o_err = err_r;
+  assign o_evt_protocol = err_r.valid && err_r.err == ERR_PROTOCOL;
+
+  // LINE LOOKUPS
+  // The answer comes back combinationally from the owner, so the id is
+  // driven from a register and the answer goes to the port that asked.
+  logic        [NUM_SLICES-1:0] lookup_req_snp;
+  logic        [NUM_SLICES-1:0] lookup_req_rcl;
+  logic                         snp_lookup_any;
+  logic                         rcl_lookup_any;
+  logic        [   SLICE_W-1:0] snp_lookup_idx;
+  logic        [   SLICE_W-1:0] rcl_lookup_idx;
+  logic                         snp_lookup_valid_r;
+  logic                         rcl_lookup_valid_r;
+  logic        [   SLICE_W-1:0] snp_lookup_port_r;
+  logic        [   SLICE_W-1:0] rcl_lookup_port_r;
+  snp_id_t                      snp_lookup_id_r;
+  snp_msg_id_t                  rcl_lookup_id_r;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      lookup_req_snp[port] = lookup_req[port] && !msg_is_recall(lookup_id[port]);
+      lookup_req_rcl[port] = lookup_req[port] && msg_is_recall(lookup_id[port]);
+    end
+  end
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_snp_lookup_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (lookup_req_snp),
+      .i_advance    (snp_lookup_any),
+      .o_grant      (snp_lookup_grant),
+      .o_grant_idx  (snp_lookup_idx),
+      .o_grant_valid(snp_lookup_any)
+  );
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_rcl_lookup_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (lookup_req_rcl),
+      .i_advance    (rcl_lookup_any),
+      .o_grant      (rcl_lookup_grant),
+      .o_grant_idx  (rcl_lookup_idx),
+      .o_grant_valid(rcl_lookup_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_lookup_valid_r <= 1'b0;
+      rcl_lookup_valid_r <= 1'b0;
+    end else begin
+      snp_lookup_valid_r <= snp_lookup_any;
+      rcl_lookup_valid_r <= rcl_lookup_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snp_lookup_any) begin
+      snp_lookup_port_r <= snp_lookup_idx;
+      snp_lookup_id_r   <= lookup_id[snp_lookup_idx][SNP_ID_W-1:0];
+    end
+    if (rcl_lookup_any) begin
+      rcl_lookup_port_r <= rcl_lookup_idx;
+      rcl_lookup_id_r   <= lookup_id[rcl_lookup_idx];
+    end
+  end
+
+  assign o_snp_line_lookup_id = snp_lookup_id_r;
+  assign o_rcl_line_lookup_id = rcl_lookup_id_r;
+
+  always_comb begin
+    line_valid = '0;
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      line[port] = rcl_lookup_valid_r && rcl_lookup_port_r == SLICE_W'(port) ?
+          i_rcl_line_lookup_line : i_snp_line_lookup_line;
+    end
+    if (snp_lookup_valid_r) begin
+      line_valid[snp_lookup_port_r] = 1'b1;
+    end
+    if (rcl_lookup_valid_r) begin
+      line_valid[rcl_lookup_port_r] = 1'b1;
+    end
+  end
+
+  // ENGINE REPORTS
+  logic           [NUM_SLICES-1:0] rpt_req_snp;
+  logic           [NUM_SLICES-1:0] rpt_req_rcl;
+  logic                            snp_rpt_any;
+  logic                            rcl_rpt_any;
+  logic           [   SLICE_W-1:0] snp_rpt_idx;
+  logic           [   SLICE_W-1:0] rcl_rpt_idx;
+  logic                            snp_rpt_valid_r;
+  logic                            rcl_rpt_valid_r;
+  slice_snp_rsp_t                  snp_rpt_r;
+  slice_snp_rsp_t                  rcl_rpt_r;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      rpt_req_snp[port] = rpt_req[port] && !msg_is_recall(rpt[port].id);
+      rpt_req_rcl[port] = rpt_req[port] && msg_is_recall(rpt[port].id);
+    end
+  end
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_snp_rpt_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (rpt_req_snp),
+      .i_advance    (snp_rpt_any),
+      .o_grant      (snp_rpt_grant),
+      .o_grant_idx  (snp_rpt_idx),
+      .o_grant_valid(snp_rpt_any)
+  );
+
+  rpf_rr_arb #(
+      .N(NUM_SLICES)
+  ) u_rcl_rpt_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (rpt_req_rcl),
+      .i_advance    (rcl_rpt_any),
+      .o_grant      (rcl_rpt_grant),
+      .o_grant_idx  (rcl_rpt_idx),
+      .o_grant_valid(rcl_rpt_any)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_rpt_valid_r <= 1'b0;
+      rcl_rpt_valid_r <= 1'b0;
+    end else begin
+      snp_rpt_valid_r <= snp_rpt_any;
+      rcl_rpt_valid_r <= rcl_rpt_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (snp_rpt_any) begin
+      snp_rpt_r <= rpt[snp_rpt_idx];
+    end
+    if (rcl_rpt_any) begin
+      rcl_rpt_r <= rpt[rcl_rpt_idx];
+    end
+  end
+
+  assign o_snp_msg_rsp_valid = snp_rpt_valid_r;
+  assign o_snp_msg_rsp = snp_rpt_r;
+  assign o_rcl_msg_rsp_valid = rcl_rpt_valid_r;
+  assign o_rcl_msg_rsp = rcl_rpt_r;
+
+  // ASSERTIONS
+  logic rd_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pending_r <= 1'b0;
+    end else begin
+      rd_pending_r <= o_lb_rd_valid && i_lb_rd_ready;
+    end
+  end
+
+  adm_class_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_adm_valid |->
+      (o_trk_adm.op inside {SREQ_WRITEBACK, SREQ_EVICT} ?
+       i_trk_adm_ready_wb : i_trk_adm_ready_read));
+
+  adm_one_destination :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_trk_adm_valid, o_atm_adm_valid, o_fence_adm_valid}
+  ));
+
+  atm_adm_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_atm_adm_valid |-> i_atm_adm_ready);
+
+  fence_adm_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_adm_valid |-> i_fence_adm_ready);
+
+  adm_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_pop));
+
+  alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lb_alloc |-> i_lb_alloc_ready);
+
+  lb_wr_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lb_wr_valid && !i_lb_wr_ready |=> o_lb_wr_valid && $stable(
+      o_lb_wr
+  ));
+
+  lb_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_lb_rd_valid && !i_lb_rd_ready |=> o_lb_rd_valid && $stable(
+      o_lb_rd
+  ));
+
+  lb_rdata_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lb_rdata_valid == rd_pending_r);
+
+  wr_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({wr_grant_rsp, wr_grant_wb}));
+
+  rd_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_grant));
+
+  trk_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_trk_rsp_valid && !o_trk_rsp_ready |=> i_trk_rsp_valid && $stable(
+      i_trk_rsp
+  ));
+
+  snp_msg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snp_msg_valid && !o_snp_msg_ready |=> i_snp_msg_valid && $stable(
+      i_snp_msg
+  ));
+
+  rcl_msg_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rcl_msg_valid && !o_rcl_msg_ready |=> i_rcl_msg_valid && $stable(
+      i_rcl_msg
+  ));
+
+  snp_msg_is_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_msg_valid |-> !msg_is_recall(
+      i_snp_msg.msg.id
+  ));
+
+  rcl_msg_is_recall :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcl_msg_valid |-> msg_is_recall(
+      i_rcl_msg.msg.id
+  ) && i_rcl_msg.msg.op == SSNP_RECALL);
+
+
+endmodule

@@ -1,0 +1,310 @@
+// Response egress of one slice port
+module rpf_xbar_egress
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_xbar_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_init_done,
+    // tracker responses for this port
+    input  logic                        i_rsp_valid,
+    output logic                        o_rsp_ready,
+    input  trk_rsp_t                    i_rsp,
+    // protocol error responses
+    input  logic                        i_err_valid,
+    output logic                        o_err_ready,
+    input  logic      [SLICE_TXN_W-1:0] i_err_txn,
+    // line buffer read, data in the next cycle
+    output logic                        o_rd_req,
+    output lb_rd_t                      o_rd,
+    input  logic                        i_rd_grant,
+    input  lb_rdata_t                   i_rdata,
+    // line free
+    output logic                        o_free_req,
+    output line_id_t                    o_free_line,
+    input  logic                        i_free_grant,
+    // done report
+    output logic                        o_done_req,
+    output trk_id_t                     o_done_entry,
+    input  logic                        i_done_grant,
+    // slice response channel
+    output logic                        o_srsp_valid,
+    input  logic                        i_srsp_ready,
+    output srsp_t                       o_srsp
+);
+
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // SOURCE QUEUES
+  logic                       rsp_valid;
+  logic                       rsp_pop;
+  // The port field has already routed the response here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  trk_rsp_t                   rsp_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       err_valid;
+  logic                       err_pop;
+  logic     [SLICE_TXN_W-1:0] err_head;
+
+  rpf_fifo #(
+      .WIDTH($bits(trk_rsp_t)),
+      .DEPTH(RSP_QUEUE_DEPTH)
+  ) u_rsp_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_rsp_valid),
+      .o_push_ready(o_rsp_ready),
+      .i_push_data (i_rsp),
+      .o_pop_valid (rsp_valid),
+      .i_pop_ready (rsp_pop),
+      .o_pop_data  (rsp_head),
+      // Only the head is looked at.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  rpf_fifo #(
+      .WIDTH(SLICE_TXN_W),
+      .DEPTH(ERR_QUEUE_DEPTH)
+  ) u_err_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_err_valid),
+      .o_push_ready(o_err_ready),
+      .i_push_data (i_err_txn),
+      .o_pop_valid (err_valid),
+      .i_pop_ready (err_pop),
+      .o_pop_data  (err_head),
+      // Only the head is looked at.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // SEQUENCER STATE
+  logic                        second_beat_r;  // beat 1 of a data response is next
+  logic                        second_beat_nxt;
+  logic                        read_wait_r;  // read asked last cycle and not granted
+  logic                        prefer_err_r;
+  logic                        prefer_err_nxt;
+  logic                        free_pending_r;
+  logic                        free_pending_nxt;
+  line_id_t                    free_line_r;
+
+  // BEAT STAGE
+  logic                        stage_valid_r;
+  logic                        stage_read_r;  // data comes from the line buffer this cycle
+  logic                        stage_poison_r;
+  out_beat_t                   stage_r;
+  out_beat_t                   stage_nxt;
+
+  // OUTPUT BEATS
+  logic                        out_valid;
+  logic                        out_pop;
+  logic                        out_push_ready;
+  out_beat_t                   out_head;
+  out_beat_t                   out_push;
+  logic      [OUT_COUNT_W-1:0] out_count;
+  logic                        out_space;
+
+  // DONE REPORTS
+  logic                        done_push_ready;
+  logic                        done_push;
+
+  // MESSAGE CHOICE
+  logic                        pick_err;
+  logic                        pick_rsp;
+  logic                        data_msg;
+  logic                        last_beat;
+  logic                        needs_read;
+  logic                        frees_line;
+  logic                        rsp_go;
+  logic                        issue_rsp;
+  logic                        issue_err;
+
+  // A read that has been asked for keeps its message, so the request to
+  // the shared read port stays up until it is granted.
+  assign pick_err = !second_beat_r && !read_wait_r && err_valid && (!rsp_valid || prefer_err_r);
+  assign pick_rsp = !pick_err && rsp_valid;
+
+  assign data_msg = rsp_head.op == SRSP_DATA;
+  assign last_beat = !data_msg || second_beat_r;
+  assign needs_read = data_msg && !rsp_head.poison_all;
+  assign frees_line = data_msg && second_beat_r && rsp_head.free_line;
+
+  // Space counts the beat in the stage, so a granted read always finds room.
+  assign out_space = (OUT_COUNT_W'(stage_valid_r) + out_count) < OUT_COUNT_W'(OUT_DEPTH);
+
+  assign rsp_go = pick_rsp && out_space && !(frees_line && free_pending_r);
+  assign o_rd_req = rsp_go && needs_read;
+  assign o_rd.line = rsp_head.line;
+  assign o_rd.beat = second_beat_r;
+  assign issue_rsp = rsp_go && (!needs_read || i_rd_grant);
+  assign issue_err = pick_err && out_space;
+
+  assign rsp_pop = issue_rsp && last_beat;
+  assign err_pop = issue_err;
+
+  always_comb begin
+    second_beat_nxt  = second_beat_r;
+    prefer_err_nxt   = prefer_err_r;
+    free_pending_nxt = free_pending_r;
+    if (issue_rsp) begin
+      second_beat_nxt = data_msg && !second_beat_r;
+    end
+    if (issue_rsp && last_beat) begin
+      prefer_err_nxt = 1'b1;
+    end else if (issue_err) begin
+      prefer_err_nxt = 1'b0;
+    end
+    if (issue_rsp && frees_line) begin
+      free_pending_nxt = 1'b1;
+    end else if (i_free_grant) begin
+      free_pending_nxt = 1'b0;
+    end
+  end
+
+  always_comb begin
+    stage_nxt = '0;
+    if (issue_err) begin
+      stage_nxt.rsp.op   = SRSP_ERROR;
+      stage_nxt.rsp.txn  = err_head;
+      stage_nxt.rsp.last = 1'b1;
+    end else begin
+      stage_nxt.rsp.op    = rsp_head.op;
+      stage_nxt.rsp.txn   = rsp_head.txn;
+      stage_nxt.rsp.state = rsp_head.state;
+      stage_nxt.rsp.beat  = second_beat_r;
+      stage_nxt.rsp.last  = last_beat;
+      stage_nxt.tracked   = last_beat;
+      stage_nxt.entry     = rsp_head.entry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue_rsp || issue_err) begin
+      stage_r        <= stage_nxt;
+      stage_read_r   <= issue_rsp && needs_read;
+      stage_poison_r <= issue_rsp && data_msg && rsp_head.poison_all;
+    end
+    if (issue_rsp && frees_line) begin
+      free_line_r <= rsp_head.line;
+    end
+  end
+
+  // BEAT DATA
+  always_comb begin
+    out_push = stage_r;
+    if (stage_read_r) begin
+      out_push.rsp.data   = i_rdata.data;
+      out_push.rsp.poison = i_rdata.poison;
+    end else if (stage_poison_r) begin
+      out_push.rsp.poison = '1;
+    end
+  end
+
+  rpf_fifo #(
+      .WIDTH($bits(out_beat_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(stage_valid_r),
+      .o_push_ready(out_push_ready),
+      .i_push_data (out_push),
+      .o_pop_valid (out_valid),
+      .i_pop_ready (out_pop),
+      .o_pop_data  (out_head),
+      .o_count     (out_count)
+  );
+
+  // SLICE PINS
+  // The last beat of a tracker response waits for room to report it done.
+  assign o_srsp_valid = out_valid && (!out_head.tracked || done_push_ready) && i_init_done;
+  assign o_srsp = out_head.rsp;
+  assign out_pop = o_srsp_valid && i_srsp_ready;
+  assign done_push = out_pop && out_head.tracked;
+
+  rpf_fifo #(
+      .WIDTH($bits(trk_id_t)),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(done_push),
+      .o_push_ready(done_push_ready),
+      .i_push_data (out_head.entry),
+      .o_pop_valid (o_done_req),
+      .i_pop_ready (i_done_grant),
+      .o_pop_data  (o_done_entry),
+      // Only the head is looked at.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_free_req  = free_pending_r;
+  assign o_free_line = free_line_r;
+
+  // STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_beat_r  <= 1'b0;
+      read_wait_r    <= 1'b0;
+      prefer_err_r   <= 1'b0;
+      free_pending_r <= 1'b0;
+      stage_valid_r  <= 1'b0;
+    end else begin
+      second_beat_r  <= second_beat_nxt;
+      read_wait_r    <= o_rd_req && !i_rd_grant;
+      prefer_err_r   <= prefer_err_nxt;
+      free_pending_r <= free_pending_nxt;
+      stage_valid_r  <= issue_rsp || issue_err;
+    end
+  end
+
+  // ASSERTIONS
+  srsp_valid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_srsp_valid && !i_srsp_ready |=> o_srsp_valid && $stable(
+      o_srsp
+  ));
+
+  rd_req_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req && !i_rd_grant |=> o_rd_req && $stable(
+      o_rd
+  ));
+
+  rd_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_req);
+
+  free_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_grant |-> o_free_req);
+
+  done_grant_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_grant |-> o_done_req);
+
+  out_push_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> out_push_ready);
+
+  err_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
+
+  rsp_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> o_rsp_ready);
+
+  read_wait_keeps_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_wait_r |-> rsp_valid);
+
+  data_rsp_has_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_valid && rsp_head.op == SRSP_DATA |-> rsp_head.has_data || rsp_head.poison_all);
+
+  free_only_with_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_valid && rsp_head.free_line |-> rsp_head.op == SRSP_DATA);
+
+endmodule
