@@ -1,0 +1,213 @@
+#ifndef RPF_REGS_H
+#define RPF_REGS_H
+
+/* Register offsets */
+#define RPF_ID_OFFSET               0x000u
+#define RPF_VERSION_OFFSET          0x004u
+#define RPF_HWCFG_OFFSET            0x008u
+#define RPF_STATUS_OFFSET           0x010u
+#define RPF_CONFIG_OFFSET           0x020u
+#define RPF_SCRUB_INTERVAL_OFFSET   0x024u
+#define RPF_TRK_TIMEOUT_OFFSET      0x028u
+#define RPF_SNP_TIMEOUT_OFFSET      0x02Cu
+#define RPF_IRQ_STATUS_OFFSET       0x040u
+#define RPF_IRQ_ENABLE_OFFSET       0x044u
+#define RPF_IRQ_RAW_OFFSET          0x048u
+#define RPF_ERR_INFO_OFFSET         0x050u
+#define RPF_ERR_ADDR_LO_OFFSET      0x054u
+#define RPF_ERR_ADDR_HI_OFFSET      0x058u
+#define RPF_ERR_SYNDROME_OFFSET     0x05Cu
+#define RPF_CNT_DIR_CE_OFFSET       0x080u
+#define RPF_CNT_DIR_UE_OFFSET       0x084u
+#define RPF_CNT_PARITY_OFFSET       0x088u
+#define RPF_CNT_POISON_OFFSET       0x08Cu
+#define RPF_CNT_TIMEOUT_OFFSET      0x090u
+#define RPF_CNT_PROTOCOL_OFFSET     0x094u
+#define RPF_PERF_SNP_DIR_OFFSET     0x0A0u
+#define RPF_PERF_SNP_FWD_OFFSET     0x0A4u
+#define RPF_PERF_RECALL_OFFSET      0x0A8u
+#define RPF_PERF_READ_OFFSET        0x0ACu
+#define RPF_PERF_WRITEBACK_OFFSET   0x0B0u
+#define RPF_PERF_ATOMIC_NEAR_OFFSET 0x0B4u
+#define RPF_PERF_ATOMIC_FAR_OFFSET  0x0B8u
+#define RPF_INJ_CTRL_OFFSET         0x0C0u
+#define RPF_INJ_MASK0_OFFSET        0x0C4u
+#define RPF_INJ_MASK1_OFFSET        0x0C8u
+#define RPF_INJ_MASK2_OFFSET        0x0CCu
+#define RPF_CNT_CTRL_OFFSET         0x0FCu
+
+/* Reset values */
+#define RPF_ID_RESET                0x00525046u
+#define RPF_VERSION_RESET           0x00010000u
+#define RPF_HWCFG_RESET             0x10204048u
+#define RPF_STATUS_RESET            0x00000001u
+#define RPF_CONFIG_RESET            0x00001000u
+#define RPF_SCRUB_INTERVAL_RESET    0x00000400u
+#define RPF_TRK_TIMEOUT_RESET       0x00000100u
+#define RPF_SNP_TIMEOUT_RESET       0x00000100u
+#define RPF_IRQ_STATUS_RESET        0x00000000u
+#define RPF_IRQ_ENABLE_RESET        0x000003DAu
+#define RPF_IRQ_RAW_RESET           0x00000000u
+#define RPF_ERR_INFO_RESET          0x00000000u
+#define RPF_ERR_ADDR_LO_RESET       0x00000000u
+#define RPF_ERR_ADDR_HI_RESET       0x00000000u
+#define RPF_ERR_SYNDROME_RESET      0x00000000u
+#define RPF_COUNTER_RESET           0x00000000u
+#define RPF_INJ_CTRL_RESET          0x00000000u
+#define RPF_INJ_MASK0_RESET         0x00000000u
+#define RPF_INJ_MASK1_RESET         0x00000000u
+#define RPF_INJ_MASK2_RESET         0x00000000u
+#define RPF_CNT_CTRL_RESET          0x00000000u
+
+/* VERSION */
+#define RPF_VERSION_MINOR_SHIFT     0u
+#define RPF_VERSION_MINOR_MASK      0x0000FFFFu
+#define RPF_VERSION_MAJOR_SHIFT     16u
+#define RPF_VERSION_MAJOR_MASK      0xFFFF0000u
+
+/* HWCFG */
+#define RPF_HWCFG_SLICES_SHIFT        0u
+#define RPF_HWCFG_SLICES_MASK         0x0000000Fu
+#define RPF_HWCFG_DIR_SLICES_SHIFT    4u
+#define RPF_HWCFG_DIR_SLICES_MASK     0x000000F0u
+#define RPF_HWCFG_TRACKERS_SHIFT      8u
+#define RPF_HWCFG_TRACKERS_MASK       0x0000FF00u
+#define RPF_HWCFG_SNP_TRACKERS_SHIFT  16u
+#define RPF_HWCFG_SNP_TRACKERS_MASK   0x00FF0000u
+#define RPF_HWCFG_RECALLS_SHIFT       24u
+#define RPF_HWCFG_RECALLS_MASK        0xFF000000u
+
+/* STATUS */
+#define RPF_STATUS_INIT_DONE_SHIFT    0u
+#define RPF_STATUS_INIT_DONE_MASK     0x00000001u
+#define RPF_STATUS_FATAL_SHIFT        1u
+#define RPF_STATUS_FATAL_MASK         0x00000002u
+#define RPF_STATUS_UE_BUSY_SHIFT      2u
+#define RPF_STATUS_UE_BUSY_MASK       0x00000004u
+#define RPF_STATUS_QUARANTINE_SHIFT   3u
+#define RPF_STATUS_QUARANTINE_MASK    0x00000008u
+
+/* CONFIG */
+#define RPF_CONFIG_EVICT_TO_HOME_SHIFT  0u
+#define RPF_CONFIG_EVICT_TO_HOME_MASK   0x00000001u
+#define RPF_CONFIG_SCRUB_EN_SHIFT       1u
+#define RPF_CONFIG_SCRUB_EN_MASK        0x00000002u
+#define RPF_CONFIG_STARVE_LIMIT_SHIFT   8u
+#define RPF_CONFIG_STARVE_LIMIT_MASK    0x0000FF00u
+#define RPF_CONFIG_STARVE_LIMIT_RESET   16u
+
+/* SCRUB_INTERVAL, TRK_TIMEOUT, SNP_TIMEOUT */
+#define RPF_SCRUB_INTERVAL_SHIFT      0u
+#define RPF_SCRUB_INTERVAL_MASK       0x00FFFFFFu
+#define RPF_TRK_TIMEOUT_SHIFT         0u
+#define RPF_TRK_TIMEOUT_MASK          0x0000FFFFu
+#define RPF_SNP_TIMEOUT_SHIFT         0u
+#define RPF_SNP_TIMEOUT_MASK          0x0000FFFFu
+
+/* IRQ_STATUS, IRQ_ENABLE, IRQ_RAW */
+#define RPF_IRQ_DIR_CE_SHIFT          0u
+#define RPF_IRQ_DIR_CE_MASK           0x00000001u
+#define RPF_IRQ_DIR_UE_SHIFT          1u
+#define RPF_IRQ_DIR_UE_MASK           0x00000002u
+#define RPF_IRQ_UE_DONE_SHIFT         2u
+#define RPF_IRQ_UE_DONE_MASK          0x00000004u
+#define RPF_IRQ_FATAL_SHIFT           3u
+#define RPF_IRQ_FATAL_MASK            0x00000008u
+#define RPF_IRQ_DATA_PAR_SHIFT        4u
+#define RPF_IRQ_DATA_PAR_MASK         0x00000010u
+#define RPF_IRQ_POISON_SHIFT          5u
+#define RPF_IRQ_POISON_MASK           0x00000020u
+#define RPF_IRQ_TRK_TMO_SHIFT         6u
+#define RPF_IRQ_TRK_TMO_MASK          0x00000040u
+#define RPF_IRQ_SNP_TMO_SHIFT         7u
+#define RPF_IRQ_SNP_TMO_MASK          0x00000080u
+#define RPF_IRQ_PROTOCOL_SHIFT        8u
+#define RPF_IRQ_PROTOCOL_MASK         0x00000100u
+#define RPF_IRQ_UNEXP_SHIFT           9u
+#define RPF_IRQ_UNEXP_MASK            0x00000200u
+#define RPF_IRQ_ALL_MASK              0x000003FFu
+
+/* ERR_INFO */
+#define RPF_ERR_INFO_VALID_SHIFT      0u
+#define RPF_ERR_INFO_VALID_MASK       0x00000001u
+#define RPF_ERR_INFO_OVERFLOW_SHIFT   1u
+#define RPF_ERR_INFO_OVERFLOW_MASK    0x00000002u
+#define RPF_ERR_INFO_TYPE_SHIFT       4u
+#define RPF_ERR_INFO_TYPE_MASK        0x000000F0u
+#define RPF_ERR_INFO_UNIT_SHIFT       8u
+#define RPF_ERR_INFO_UNIT_MASK        0x00000F00u
+#define RPF_ERR_INFO_INSTANCE_SHIFT   12u
+#define RPF_ERR_INFO_INSTANCE_MASK    0x00007000u
+#define RPF_ERR_INFO_SET_SHIFT        16u
+#define RPF_ERR_INFO_SET_MASK         0x007F0000u
+#define RPF_ERR_INFO_WAY_SHIFT        24u
+#define RPF_ERR_INFO_WAY_MASK         0x07000000u
+#define RPF_ERR_INFO_CODEWORD_SHIFT   28u
+#define RPF_ERR_INFO_CODEWORD_MASK    0x30000000u
+
+/* ERR_INFO.TYPE codes */
+#define RPF_ERR_TYPE_HDR_PARITY       1u
+#define RPF_ERR_TYPE_TAG_FATAL        2u
+#define RPF_ERR_TYPE_DIR_UE           3u
+#define RPF_ERR_TYPE_TRK_TIMEOUT      4u
+#define RPF_ERR_TYPE_SNP_TIMEOUT      5u
+#define RPF_ERR_TYPE_RCL_TIMEOUT      6u
+#define RPF_ERR_TYPE_UNEXPECTED       7u
+#define RPF_ERR_TYPE_PROTOCOL         8u
+#define RPF_ERR_TYPE_DATA_PARITY      9u
+#define RPF_ERR_TYPE_POISON           10u
+#define RPF_ERR_TYPE_DIR_CE           11u
+
+/* ERR_INFO.UNIT codes */
+#define RPF_ERR_UNIT_FABRIC           0u
+#define RPF_ERR_UNIT_XBAR             1u
+#define RPF_ERR_UNIT_DIR              2u
+#define RPF_ERR_UNIT_TRACKER          3u
+#define RPF_ERR_UNIT_SNOOP            4u
+#define RPF_ERR_UNIT_RECALL           5u
+#define RPF_ERR_UNIT_ATOMIC           6u
+#define RPF_ERR_UNIT_FENCE            7u
+#define RPF_ERR_UNIT_RAS              8u
+
+/* ERR_ADDR_HI */
+#define RPF_ERR_ADDR_HI_SHIFT         0u
+#define RPF_ERR_ADDR_HI_MASK          0x0000FFFFu
+
+/* ERR_SYNDROME for a slice protocol error: violation code */
+#define RPF_ERR_SYNDROME_CODE_SHIFT   0u
+#define RPF_ERR_SYNDROME_CODE_MASK    0x0000000Fu
+
+/* ERR_SYNDROME for poison: word mask and source */
+#define RPF_ERR_SYNDROME_POISON_MASK_SHIFT    0u
+#define RPF_ERR_SYNDROME_POISON_MASK_MASK     0x0000000Fu
+#define RPF_ERR_SYNDROME_POISON_SOURCE_SHIFT  4u
+#define RPF_ERR_SYNDROME_POISON_SOURCE_MASK   0x00000030u
+
+/* INJ_CTRL */
+#define RPF_INJ_CTRL_ARM_SHIFT        0u
+#define RPF_INJ_CTRL_ARM_MASK         0x00000001u
+#define RPF_INJ_CTRL_DSLICE_SHIFT     4u
+#define RPF_INJ_CTRL_DSLICE_MASK      0x00000030u
+#define RPF_INJ_CTRL_SET_SHIFT        8u
+#define RPF_INJ_CTRL_SET_MASK         0x00007F00u
+#define RPF_INJ_CTRL_WAY_SHIFT        16u
+#define RPF_INJ_CTRL_WAY_MASK         0x00070000u
+#define RPF_INJ_CTRL_CODEWORD_SHIFT   20u
+#define RPF_INJ_CTRL_CODEWORD_MASK    0x00300000u
+
+/* INJ_CTRL.CODEWORD values */
+#define RPF_INJ_CODEWORD_STATE        0u
+#define RPF_INJ_CODEWORD_TAG0         1u
+#define RPF_INJ_CODEWORD_TAG1         2u
+
+/* INJ_MASK2 */
+#define RPF_INJ_MASK2_SHIFT           0u
+#define RPF_INJ_MASK2_MASK            0x000000FFu
+
+/* CNT_CTRL */
+#define RPF_CNT_CTRL_CLEAR_ERR_SHIFT   0u
+#define RPF_CNT_CTRL_CLEAR_ERR_MASK    0x00000001u
+#define RPF_CNT_CTRL_CLEAR_PERF_SHIFT  1u
+#define RPF_CNT_CTRL_CLEAR_PERF_MASK   0x00000002u
+
+#endif
