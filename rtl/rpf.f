@@ -52,3 +52,4 @@ xbar/rpf_xbar_snp_port.sv
 xbar/rpf_slice_xbar.sv
 regs/rpf_regs_pkg.sv
 regs/rpf_regs.sv
+top/rpf_top.sv

@@ -1,0 +1,608 @@
+// Probe filter and system-coherence agent between the GPU L2 slices and the coherent fabric
+module rpf_top
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    // SLICE PORTS
+    input  logic      [  NUM_SLICES-1:0] i_sreq_valid,
+    output logic      [  NUM_SLICES-1:0] o_sreq_ready,
+    input  sreq_t     [  NUM_SLICES-1:0] i_sreq,
+    output logic      [  NUM_SLICES-1:0] o_srsp_valid,
+    input  logic      [  NUM_SLICES-1:0] i_srsp_ready,
+    output srsp_t     [  NUM_SLICES-1:0] o_srsp,
+    output logic      [  NUM_SLICES-1:0] o_ssnp_valid,
+    input  logic      [  NUM_SLICES-1:0] i_ssnp_ready,
+    output ssnp_t     [  NUM_SLICES-1:0] o_ssnp,
+    input  logic      [  NUM_SLICES-1:0] i_ssnp_rsp_valid,
+    output logic      [  NUM_SLICES-1:0] o_ssnp_rsp_ready,
+    input  ssnp_rsp_t [  NUM_SLICES-1:0] i_ssnp_rsp,
+    // FABRIC TX
+    output logic                         o_txreq_valid,
+    output freq_t                        o_txreq,
+    input  logic                         i_txreq_lcrd,
+    output logic                         o_txrsp_valid,
+    output ftxrsp_t                      o_txrsp,
+    input  logic                         i_txrsp_lcrd,
+    output logic                         o_txdat_valid,
+    output fdat_t                        o_txdat,
+    input  logic                         i_txdat_lcrd,
+    // FABRIC RX
+    input  logic                         i_rxsnp_valid,
+    input  fsnp_t                        i_rxsnp,
+    output logic                         o_rxsnp_lcrd,
+    input  logic                         i_rxrsp_valid,
+    input  frxrsp_t                      i_rxrsp,
+    output logic                         o_rxrsp_lcrd,
+    input  logic                         i_rxdat_valid,
+    input  fdat_t                        i_rxdat,
+    output logic                         o_rxdat_lcrd,
+    // APB
+    input  logic                         i_psel,
+    input  logic                         i_penable,
+    input  logic                         i_pwrite,
+    input  logic      [  APB_ADDR_W-1:0] i_paddr,
+    input  logic      [  APB_DATA_W-1:0] i_pwdata,
+    input  logic      [APB_DATA_W/8-1:0] i_pstrb,
+    input  logic      [             2:0] i_pprot,
+    output logic                         o_pready,
+    output logic      [  APB_DATA_W-1:0] o_prdata,
+    output logic                         o_pslverr,
+    output logic                         o_irq
+);
+
+  localparam int unsigned D = NUM_DIR_SLICES;
+
+  // CONFIGURATION AND STATUS
+  cfg_t         cfg;
+  inj_t         inj;
+  logic [D-1:0] dir_init_done;
+  logic         init_done;
+
+  assign init_done = &dir_init_done;
+
+  // DIRECTORY SOURCES
+  logic                    [               D-1:0] snp_lookup_valid;
+  logic                    [               D-1:0] snp_lookup_ready;
+  dir_op_t                 [               D-1:0] snp_lookup;
+  logic                    [               D-1:0] snp_update_valid;
+  logic                    [               D-1:0] snp_update_ready;
+  dir_op_t                 [               D-1:0] snp_update;
+  logic                    [               D-1:0] trk_update_valid;
+  logic                    [               D-1:0] trk_update_ready;
+  dir_op_t                 [               D-1:0] trk_update;
+  logic                    [               D-1:0] trk_check_valid;
+  logic                    [               D-1:0] trk_check_ready;
+  dir_op_t                 [               D-1:0] trk_check;
+  logic                    [               D-1:0] rcl_update_valid;
+  logic                    [               D-1:0] rcl_update_ready;
+  dir_op_t                 [               D-1:0] rcl_update;
+  logic                    [               D-1:0] rcl_release_valid;
+  logic                    [               D-1:0] rcl_release_ready;
+  dir_op_t                 [               D-1:0] rcl_release;
+
+  // DIRECTORY RESULTS AND SIDE EFFECTS
+  logic                    [               D-1:0] snp_res_valid;
+  logic                    [               D-1:0] trk_res_valid;
+  logic                    [               D-1:0] rcl_res_valid;
+  dir_res_t                [               D-1:0] dir_res;
+  granule_t                [               D-1:0] trk_cam_granule;
+  trk_cam_t                [               D-1:0] trk_cam;
+  region_t                 [               D-1:0] rcl_cam_region;
+  gidx_t                   [               D-1:0] rcl_cam_gidx;
+  rcl_cam_t                [               D-1:0] rcl_cam;
+  logic                    [               D-1:0] trk_cmd_valid;
+  trk_cmd_t                [               D-1:0] trk_cmd;
+  logic                    [               D-1:0] rcl_alloc_valid;
+  rcl_alloc_t              [               D-1:0] rcl_alloc;
+  logic                    [               D-1:0] rcl_slot_avail;
+  logic                    [               D-1:0] rcl_cmd_valid;
+  rcl_cmd_t                [               D-1:0] rcl_cmd;
+  logic                    [               D-1:0] dir_starve;
+  err_event_t              [               D-1:0] dir_err;
+  logic                    [               D-1:0] dir_evt_ce;
+  logic                    [               D-1:0] dir_evt_ue;
+
+  // LINE BUFFER
+  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
+  line_id_t                [NUM_LINE_CLASSES-1:0] lb_alloc_line;
+  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc;
+  logic                    [   LB_FREE_PORTS-1:0] lb_free_valid;
+  line_id_t                [   LB_FREE_PORTS-1:0] lb_free_line;
+  logic                    [        LB_PORTS-1:0] lb_wr_valid;
+  logic                    [        LB_PORTS-1:0] lb_wr_ready;
+  lb_wr_t                  [        LB_PORTS-1:0] lb_wr;
+  logic                    [        LB_PORTS-1:0] lb_rd_valid;
+  logic                    [        LB_PORTS-1:0] lb_rd_ready;
+  lb_rd_t                  [        LB_PORTS-1:0] lb_rd;
+  logic                    [        LB_PORTS-1:0] lb_rdata_valid;
+  lb_rdata_t               [        LB_PORTS-1:0] lb_rdata;
+  // The free count is for a status register that the map does not have yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    [         LINE_ID_W:0] lb_free_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // TRACKER CHANNELS
+  logic                                           adm_valid;
+  logic                                           adm_ready_read;
+  logic                                           adm_ready_wb;
+  trk_adm_t                                       adm;
+  logic                                           trk_rsp_valid;
+  logic                                           trk_rsp_ready;
+  trk_rsp_t                                       trk_rsp;
+  logic                                           rsp_done_valid;
+  trk_id_t                                        rsp_done_entry;
+  logic                                           txreq_valid;
+  logic                                           txreq_ready;
+  trk_txreq_t                                     txreq;
+  logic                                           reissue_valid;
+  trk_id_t                                        reissue_entry;
+  logic                                           ack_valid;
+  logic                                           ack_ready;
+  fab_txn_t                                       ack_dbid;
+  logic                                           wdata_valid;
+  logic                                           wdata_ready;
+  fab_wdata_t                                     wdata;
+  logic                                           trk_rxrsp_valid;
+  trk_rxrsp_t                                     trk_rxrsp;
+  logic                                           trk_rxdat_valid;
+  trk_rxdat_t                                     trk_rxdat;
+  trk_id_t                                        fill_lookup_entry;
+  line_id_t                                       fill_lookup_line;
+  logic                                           fill_lookup_ok;
+  logic                                           rcl_trk_cam_valid;
+  granule_t                                       rcl_trk_cam_granule;
+  trk_cam_t                                       rcl_trk_cam;
+  logic                                           rcl_lost_valid;
+  trk_id_t                                        rcl_lost_entry;
+  logic                                           rcl_wb_valid;
+  logic                                           rcl_wb_ready;
+  rcl_wb_t                                        rcl_wb;
+  err_event_t                                     trk_err;
+  logic                                           trk_evt_read;
+  logic                                           trk_evt_writeback;
+
+  // SNOOP ENGINE CHANNELS
+  logic                                           snp_req_valid;
+  logic                                           snp_req_ready;
+  snp_req_t                                       snp_req;
+  logic                                           snp_txrsp_valid;
+  logic                                           snp_txrsp_ready;
+  snp_txrsp_t                                     snp_txrsp;
+  logic                                           snp_txdat_valid;
+  logic                                           snp_txdat_ready;
+  snp_txdat_t                                     snp_txdat;
+  logic                                           snp_msg_valid;
+  logic                                           snp_msg_ready;
+  slice_snp_t                                     snp_msg;
+  snp_id_t                                        snp_line_lookup_id;
+  line_id_t                                       snp_line_lookup_line;
+  logic                                           snp_msg_rsp_valid;
+  slice_snp_rsp_t                                 snp_msg_rsp;
+  granule_t                                       snp_cam_granule;
+  logic                                           snp_cam_hit;
+  err_event_t                                     snp_err;
+  logic                                           snp_evt_dir_answered;
+  logic                                           snp_evt_forwarded;
+
+  // RECALL ENGINE CHANNELS
+  logic                                           rcl_msg_valid;
+  logic                                           rcl_msg_ready;
+  slice_snp_t                                     rcl_msg;
+  snp_msg_id_t                                    rcl_line_lookup_id;
+  line_id_t                                       rcl_line_lookup_line;
+  logic                                           rcl_msg_rsp_valid;
+  slice_snp_rsp_t                                 rcl_msg_rsp;
+  err_event_t                                     rcl_err;
+  logic                                           rcl_evt_recall;
+
+  // XBAR AND FABRIC EVENTS
+  err_event_t                                     xbar_err;
+  logic                                           xbar_evt_protocol;
+  err_event_t                                     fab_err;
+  logic                                           fab_evt_parity;
+  logic                                           fab_evt_poison;
+
+  // ATOMIC AND FENCE ADMISSION
+  // The atomic unit and the fence engine are not built yet, so their
+  // admission channels are never ready and nothing reads them.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           atm_adm_valid;
+  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
+  logic                                           fence_adm_valid;
+  rpf_xbar_pkg::xbar_adm_t                        fence_adm;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // SLICE CROSSBAR
+  rpf_slice_xbar u_slice_xbar (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_init_done           (init_done),
+      .i_sreq_valid          (i_sreq_valid),
+      .o_sreq_ready          (o_sreq_ready),
+      .i_sreq                (i_sreq),
+      .o_srsp_valid          (o_srsp_valid),
+      .i_srsp_ready          (i_srsp_ready),
+      .o_srsp                (o_srsp),
+      .o_ssnp_valid          (o_ssnp_valid),
+      .i_ssnp_ready          (i_ssnp_ready),
+      .o_ssnp                (o_ssnp),
+      .i_ssnp_rsp_valid      (i_ssnp_rsp_valid),
+      .o_ssnp_rsp_ready      (o_ssnp_rsp_ready),
+      .i_ssnp_rsp            (i_ssnp_rsp),
+      .o_trk_adm_valid       (adm_valid),
+      .i_trk_adm_ready_read  (adm_ready_read),
+      .i_trk_adm_ready_wb    (adm_ready_wb),
+      .o_trk_adm             (adm),
+      .i_trk_rsp_valid       (trk_rsp_valid),
+      .o_trk_rsp_ready       (trk_rsp_ready),
+      .i_trk_rsp             (trk_rsp),
+      .o_trk_rsp_done_valid  (rsp_done_valid),
+      .o_trk_rsp_done_entry  (rsp_done_entry),
+      .o_atm_adm_valid       (atm_adm_valid),
+      .i_atm_adm_ready       (1'b0),
+      .o_atm_adm             (atm_adm),
+      .o_fence_adm_valid     (fence_adm_valid),
+      .i_fence_adm_ready     (1'b0),
+      .o_fence_adm           (fence_adm),
+      .i_snp_msg_valid       (snp_msg_valid),
+      .o_snp_msg_ready       (snp_msg_ready),
+      .i_snp_msg             (snp_msg),
+      .o_snp_line_lookup_id  (snp_line_lookup_id),
+      .i_snp_line_lookup_line(snp_line_lookup_line),
+      .o_snp_msg_rsp_valid   (snp_msg_rsp_valid),
+      .o_snp_msg_rsp         (snp_msg_rsp),
+      .i_rcl_msg_valid       (rcl_msg_valid),
+      .o_rcl_msg_ready       (rcl_msg_ready),
+      .i_rcl_msg             (rcl_msg),
+      .o_rcl_line_lookup_id  (rcl_line_lookup_id),
+      .i_rcl_line_lookup_line(rcl_line_lookup_line),
+      .o_rcl_msg_rsp_valid   (rcl_msg_rsp_valid),
+      .o_rcl_msg_rsp         (rcl_msg_rsp),
+      .i_lb_alloc_ready      (lb_alloc_ready[LCLASS_WB]),
+      .i_lb_alloc_line       (lb_alloc_line[LCLASS_WB]),
+      .o_lb_alloc            (lb_alloc[LCLASS_WB]),
+      .o_lb_wr_valid         (lb_wr_valid[LB_PORT_XBAR]),
+      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR]),
+      .o_lb_wr               (lb_wr[LB_PORT_XBAR]),
+      .o_lb_rd_valid         (lb_rd_valid[LB_PORT_XBAR]),
+      .i_lb_rd_ready         (lb_rd_ready[LB_PORT_XBAR]),
+      .o_lb_rd               (lb_rd[LB_PORT_XBAR]),
+      .i_lb_rdata_valid      (lb_rdata_valid[LB_PORT_XBAR]),
+      .i_lb_rdata            (lb_rdata[LB_PORT_XBAR]),
+      .o_lb_free_valid       (lb_free_valid[LB_FREE_XBAR]),
+      .o_lb_free_line        (lb_free_line[LB_FREE_XBAR]),
+      .o_err                 (xbar_err),
+      .o_evt_protocol        (xbar_evt_protocol)
+  );
+
+  // FABRIC PORT
+  rpf_fabric_port u_fabric_port (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done),
+      .i_cfg              (cfg),
+      .o_txreq_valid      (o_txreq_valid),
+      .o_txreq            (o_txreq),
+      .i_txreq_lcrd       (i_txreq_lcrd),
+      .o_txrsp_valid      (o_txrsp_valid),
+      .o_txrsp            (o_txrsp),
+      .i_txrsp_lcrd       (i_txrsp_lcrd),
+      .o_txdat_valid      (o_txdat_valid),
+      .o_txdat            (o_txdat),
+      .i_txdat_lcrd       (i_txdat_lcrd),
+      .i_rxsnp_valid      (i_rxsnp_valid),
+      .i_rxsnp            (i_rxsnp),
+      .o_rxsnp_lcrd       (o_rxsnp_lcrd),
+      .i_rxrsp_valid      (i_rxrsp_valid),
+      .i_rxrsp            (i_rxrsp),
+      .o_rxrsp_lcrd       (o_rxrsp_lcrd),
+      .i_rxdat_valid      (i_rxdat_valid),
+      .i_rxdat            (i_rxdat),
+      .o_rxdat_lcrd       (o_rxdat_lcrd),
+      .i_trk_txreq_valid  (txreq_valid),
+      .o_trk_txreq_ready  (txreq_ready),
+      .i_trk_txreq        (txreq),
+      .o_trk_reissue_valid(reissue_valid),
+      .o_trk_reissue_entry(reissue_entry),
+      .i_trk_ack_valid    (ack_valid),
+      .o_trk_ack_ready    (ack_ready),
+      .i_trk_ack_dbid     (ack_dbid),
+      .i_trk_wdata_valid  (wdata_valid),
+      .o_trk_wdata_ready  (wdata_ready),
+      .i_trk_wdata        (wdata),
+      .o_trk_rxrsp_valid  (trk_rxrsp_valid),
+      .o_trk_rxrsp        (trk_rxrsp),
+      .o_trk_rxdat_valid  (trk_rxdat_valid),
+      .o_trk_rxdat        (trk_rxdat),
+      .o_trk_lookup_entry (fill_lookup_entry),
+      .i_trk_lookup_line  (fill_lookup_line),
+      .i_trk_lookup_ok    (fill_lookup_ok),
+      .o_snp_req_valid    (snp_req_valid),
+      .i_snp_req_ready    (snp_req_ready),
+      .o_snp_req          (snp_req),
+      .i_snp_rsp_valid    (snp_txrsp_valid),
+      .o_snp_rsp_ready    (snp_txrsp_ready),
+      .i_snp_rsp          (snp_txrsp),
+      .i_snp_dat_valid    (snp_txdat_valid),
+      .o_snp_dat_ready    (snp_txdat_ready),
+      .i_snp_dat          (snp_txdat),
+      .i_dir_starve       (dir_starve),
+      .o_lb_wr_valid      (lb_wr_valid[LB_PORT_FABRIC]),
+      .i_lb_wr_ready      (lb_wr_ready[LB_PORT_FABRIC]),
+      .o_lb_wr            (lb_wr[LB_PORT_FABRIC]),
+      .o_lb_rd_valid      (lb_rd_valid[LB_PORT_FABRIC]),
+      .i_lb_rd_ready      (lb_rd_ready[LB_PORT_FABRIC]),
+      .o_lb_rd            (lb_rd[LB_PORT_FABRIC]),
+      .i_lb_rdata_valid   (lb_rdata_valid[LB_PORT_FABRIC]),
+      .i_lb_rdata         (lb_rdata[LB_PORT_FABRIC]),
+      .o_lb_free_valid    (lb_free_valid[LB_FREE_FABRIC]),
+      .o_lb_free_line     (lb_free_line[LB_FREE_FABRIC]),
+      .o_err              (fab_err),
+      .o_evt_parity       (fab_evt_parity),
+      .o_evt_poison       (fab_evt_poison)
+  );
+
+  // LINE BUFFER
+  rpf_line_buffer u_line_buffer (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .o_alloc_ready(lb_alloc_ready),
+      .o_alloc_line (lb_alloc_line),
+      .i_alloc      (lb_alloc),
+      .i_free_valid (lb_free_valid),
+      .i_free_line  (lb_free_line),
+      .i_wr_valid   (lb_wr_valid),
+      .o_wr_ready   (lb_wr_ready),
+      .i_wr         (lb_wr),
+      .i_rd_valid   (lb_rd_valid),
+      .o_rd_ready   (lb_rd_ready),
+      .i_rd         (lb_rd),
+      .o_rdata_valid(lb_rdata_valid),
+      .o_rdata      (lb_rdata),
+      .o_free_count (lb_free_count)
+  );
+
+  // REQUEST TRACKER
+  rpf_req_tracker u_req_tracker (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_adm_valid       (adm_valid),
+      .o_adm_ready_read  (adm_ready_read),
+      .o_adm_ready_wb    (adm_ready_wb),
+      .i_adm             (adm),
+      .o_rsp_valid       (trk_rsp_valid),
+      .i_rsp_ready       (trk_rsp_ready),
+      .o_rsp             (trk_rsp),
+      .i_rsp_done_valid  (rsp_done_valid),
+      .i_rsp_done_entry  (rsp_done_entry),
+      .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_FILL]),
+      .i_lb_alloc_line   (lb_alloc_line[LCLASS_FILL]),
+      .o_lb_alloc        (lb_alloc[LCLASS_FILL]),
+      .o_lb_free_valid   (lb_free_valid[LB_FREE_TRACKER]),
+      .o_lb_free_line    (lb_free_line[LB_FREE_TRACKER]),
+      .o_txreq_valid     (txreq_valid),
+      .i_txreq_ready     (txreq_ready),
+      .o_txreq           (txreq),
+      .i_reissue_valid   (reissue_valid),
+      .i_reissue_entry   (reissue_entry),
+      .o_ack_valid       (ack_valid),
+      .i_ack_ready       (ack_ready),
+      .o_ack_dbid        (ack_dbid),
+      .o_wdata_valid     (wdata_valid),
+      .i_wdata_ready     (wdata_ready),
+      .o_wdata           (wdata),
+      .i_rxrsp_valid     (trk_rxrsp_valid),
+      .i_rxrsp           (trk_rxrsp),
+      .i_rxdat_valid     (trk_rxdat_valid),
+      .i_rxdat           (trk_rxdat),
+      .i_lookup_entry    (fill_lookup_entry),
+      .o_lookup_line     (fill_lookup_line),
+      .o_lookup_ok       (fill_lookup_ok),
+      .o_dir_check_valid (trk_check_valid),
+      .i_dir_check_ready (trk_check_ready),
+      .o_dir_check       (trk_check),
+      .o_dir_update_valid(trk_update_valid),
+      .i_dir_update_ready(trk_update_ready),
+      .o_dir_update      (trk_update),
+      .i_dir_res_valid   (trk_res_valid),
+      .i_dir_res         (dir_res),
+      .i_dir_cmd_valid   (trk_cmd_valid),
+      .i_dir_cmd         (trk_cmd),
+      .i_cam_granule     (trk_cam_granule),
+      .o_cam             (trk_cam),
+      .i_rcl_cam_valid   (rcl_trk_cam_valid),
+      .i_rcl_cam_granule (rcl_trk_cam_granule),
+      .o_rcl_cam         (rcl_trk_cam),
+      .i_rcl_lost_valid  (rcl_lost_valid),
+      .i_rcl_lost_entry  (rcl_lost_entry),
+      .i_rcl_wb_valid    (rcl_wb_valid),
+      .o_rcl_wb_ready    (rcl_wb_ready),
+      .i_rcl_wb          (rcl_wb),
+      .o_err             (trk_err),
+      .o_evt_read        (trk_evt_read),
+      .o_evt_writeback   (trk_evt_writeback)
+  );
+
+  // SNOOP ENGINE
+  rpf_snoop_engine u_snoop_engine (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_req_valid       (snp_req_valid),
+      .o_req_ready       (snp_req_ready),
+      .i_req             (snp_req),
+      .o_txrsp_valid     (snp_txrsp_valid),
+      .i_txrsp_ready     (snp_txrsp_ready),
+      .o_txrsp           (snp_txrsp),
+      .o_txdat_valid     (snp_txdat_valid),
+      .i_txdat_ready     (snp_txdat_ready),
+      .o_txdat           (snp_txdat),
+      .o_dir_lookup_valid(snp_lookup_valid),
+      .i_dir_lookup_ready(snp_lookup_ready),
+      .o_dir_lookup      (snp_lookup),
+      .o_dir_update_valid(snp_update_valid),
+      .i_dir_update_ready(snp_update_ready),
+      .o_dir_update      (snp_update),
+      .i_dir_res_valid   (snp_res_valid),
+      .i_dir_res         (dir_res),
+      .o_msg_valid       (snp_msg_valid),
+      .i_msg_ready       (snp_msg_ready),
+      .o_msg             (snp_msg),
+      .i_line_lookup_id  (snp_line_lookup_id),
+      .o_line_lookup_line(snp_line_lookup_line),
+      .i_msg_rsp_valid   (snp_msg_rsp_valid),
+      .i_msg_rsp         (snp_msg_rsp),
+      .i_cam_granule     (snp_cam_granule),
+      .o_cam_hit         (snp_cam_hit),
+      .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_SNOOP]),
+      .i_lb_alloc_line   (lb_alloc_line[LCLASS_SNOOP]),
+      .o_lb_alloc        (lb_alloc[LCLASS_SNOOP]),
+      .o_lb_free_valid   (lb_free_valid[LB_FREE_SNOOP]),
+      .o_lb_free_line    (lb_free_line[LB_FREE_SNOOP]),
+      .o_err             (snp_err),
+      .o_evt_dir_answered(snp_evt_dir_answered),
+      .o_evt_forwarded   (snp_evt_forwarded)
+  );
+
+  // RECALL ENGINE
+  rpf_recall_engine u_recall_engine (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cfg             (cfg),
+      .i_alloc_valid     (rcl_alloc_valid),
+      .i_alloc           (rcl_alloc),
+      .o_slot_avail      (rcl_slot_avail),
+      .i_cmd_valid       (rcl_cmd_valid),
+      .i_cmd             (rcl_cmd),
+      .o_dir_upd_valid   (rcl_update_valid),
+      .i_dir_upd_ready   (rcl_update_ready),
+      .o_dir_upd         (rcl_update),
+      .o_dir_rel_valid   (rcl_release_valid),
+      .i_dir_rel_ready   (rcl_release_ready),
+      .o_dir_rel         (rcl_release),
+      .i_dir_res_valid   (rcl_res_valid),
+      .i_dir_res         (dir_res),
+      .i_cam_region      (rcl_cam_region),
+      .i_cam_gidx        (rcl_cam_gidx),
+      .o_cam             (rcl_cam),
+      .o_msg_valid       (rcl_msg_valid),
+      .i_msg_ready       (rcl_msg_ready),
+      .o_msg             (rcl_msg),
+      .i_line_lookup_id  (rcl_line_lookup_id),
+      .o_line_lookup_line(rcl_line_lookup_line),
+      .i_msg_rsp_valid   (rcl_msg_rsp_valid),
+      .i_msg_rsp         (rcl_msg_rsp),
+      .o_trk_cam_valid   (rcl_trk_cam_valid),
+      .o_trk_cam_granule (rcl_trk_cam_granule),
+      .i_trk_cam         (rcl_trk_cam),
+      .o_trk_lost_valid  (rcl_lost_valid),
+      .o_trk_lost_entry  (rcl_lost_entry),
+      .o_snp_cam_granule (snp_cam_granule),
+      .i_snp_cam_hit     (snp_cam_hit),
+      .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_RECALL]),
+      .i_lb_alloc_line   (lb_alloc_line[LCLASS_RECALL]),
+      .o_lb_alloc        (lb_alloc[LCLASS_RECALL]),
+      .o_lb_free_valid   (lb_free_valid[LB_FREE_RECALL]),
+      .o_lb_free_line    (lb_free_line[LB_FREE_RECALL]),
+      .o_wb_valid        (rcl_wb_valid),
+      .i_wb_ready        (rcl_wb_ready),
+      .o_wb              (rcl_wb),
+      .o_err             (rcl_err),
+      .o_evt_recall      (rcl_evt_recall)
+  );
+
+  // DIRECTORY SLICES
+  for (genvar dslice = 0; dslice < D; dslice++) begin : g_dir
+    rpf_dir_slice #(
+        .DSLICE(dslice)
+    ) u_dir_slice (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_cfg             (cfg),
+        .i_inj             (inj),
+        .o_init_done       (dir_init_done[dslice]),
+        .i_snp_lookup_valid(snp_lookup_valid[dslice]),
+        .o_snp_lookup_ready(snp_lookup_ready[dslice]),
+        .i_snp_lookup      (snp_lookup[dslice]),
+        .i_snp_update_valid(snp_update_valid[dslice]),
+        .o_snp_update_ready(snp_update_ready[dslice]),
+        .i_snp_update      (snp_update[dslice]),
+        .i_trk_update_valid(trk_update_valid[dslice]),
+        .o_trk_update_ready(trk_update_ready[dslice]),
+        .i_trk_update      (trk_update[dslice]),
+        .i_rcl_update_valid(rcl_update_valid[dslice]),
+        .o_rcl_update_ready(rcl_update_ready[dslice]),
+        .i_rcl_update      (rcl_update[dslice]),
+        .i_trk_check_valid (trk_check_valid[dslice]),
+        .o_trk_check_ready (trk_check_ready[dslice]),
+        .i_trk_check       (trk_check[dslice]),
+        .i_rcl_op_valid    (rcl_release_valid[dslice]),
+        .o_rcl_op_ready    (rcl_release_ready[dslice]),
+        .i_rcl_op          (rcl_release[dslice]),
+        .o_snp_res_valid   (snp_res_valid[dslice]),
+        .o_trk_res_valid   (trk_res_valid[dslice]),
+        .o_rcl_res_valid   (rcl_res_valid[dslice]),
+        .o_res             (dir_res[dslice]),
+        .o_trk_cam_granule (trk_cam_granule[dslice]),
+        .i_trk_cam         (trk_cam[dslice]),
+        .o_rcl_cam_region  (rcl_cam_region[dslice]),
+        .o_rcl_cam_gidx    (rcl_cam_gidx[dslice]),
+        .i_rcl_cam         (rcl_cam[dslice]),
+        .o_trk_cmd_valid   (trk_cmd_valid[dslice]),
+        .o_trk_cmd         (trk_cmd[dslice]),
+        .o_rcl_alloc_valid (rcl_alloc_valid[dslice]),
+        .o_rcl_alloc       (rcl_alloc[dslice]),
+        .i_rcl_slot_avail  (rcl_slot_avail[dslice]),
+        .o_rcl_cmd_valid   (rcl_cmd_valid[dslice]),
+        .o_rcl_cmd         (rcl_cmd[dslice]),
+        .o_starve          (dir_starve[dslice]),
+        .o_err             (dir_err[dslice]),
+        .o_evt_ce          (dir_evt_ce[dslice]),
+        .o_evt_ue          (dir_evt_ue[dslice])
+    );
+  end
+
+  // REGISTERS
+  logic evt_timeout;
+
+  assign evt_timeout = (trk_err.valid && (trk_err.err == ERR_TRK_TIMEOUT))
+      || (snp_err.valid && (snp_err.err == ERR_SNP_TIMEOUT))
+      || (rcl_err.valid && (rcl_err.err == ERR_SNP_TIMEOUT));
+
+  rpf_regs u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_pready          (o_pready),
+      .o_prdata          (o_prdata),
+      .o_pslverr         (o_pslverr),
+      .o_irq             (o_irq),
+      .i_init_done       (init_done),
+      .o_cfg             (cfg),
+      .o_inj             (inj),
+      .i_err             ({dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err}),
+      .i_evt_dir_ce      (|dir_evt_ce),
+      .i_evt_dir_ue      (|dir_evt_ue),
+      .i_evt_parity      (fab_evt_parity),
+      .i_evt_poison      (fab_evt_poison),
+      .i_evt_protocol    (xbar_evt_protocol),
+      .i_evt_dir_answered(snp_evt_dir_answered),
+      .i_evt_forwarded   (snp_evt_forwarded),
+      .i_evt_recall      (rcl_evt_recall),
+      .i_evt_timeout     (evt_timeout),
+      .i_evt_read        (trk_evt_read),
+      .i_evt_writeback   (trk_evt_writeback),
+      .i_evt_atomic_near (1'b0),
+      .i_evt_atomic_far  (1'b0)
+  );
+
+endmodule
