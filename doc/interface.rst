@@ -61,7 +61,7 @@ Let cycle 0 be the first cycle whose closing edge samples ``i_rst_n`` high. Each
 
 A reset asserted again during initialisation restarts it.
 
-In cycle E the agent is in service. ``o_sreq_ready`` is high on every port whose ingress queue has room, so a request held valid during initialisation transfers in cycle E. ``o_ssnp_rsp_ready`` is high. The first RX credit of each RX channel is given in cycle E (see `Link credits`_). An APB transfer whose access phase is in cycle E, or that has been waiting in its access phase, completes in cycle E. ``STATUS.INIT_DONE`` reads 1 from then on. A testbench finds E as the first cycle with an RX credit output high.
+In cycle E the agent is in service. ``o_sreq_ready`` is high on every port whose ingress queue has room, so a request held valid during initialisation transfers in cycle E. ``o_ssnp_rsp_ready`` is high. The first RX credit of each RX channel is given in cycle E+2 (see `Link credits`_), because the fabric port registers the end of initialisation and its credit outputs. An APB transfer whose access phase is in cycle E, or that has been waiting in its access phase, completes in cycle E. ``STATUS.INIT_DONE`` reads 1 from then on. A testbench finds E as the first cycle in which ``o_sreq_ready`` is high, or as two cycles before the first RX credit.
 
 Addresses
 ---------
@@ -492,7 +492,7 @@ Link credits
 Each channel flows under link credits. A cycle with a credit signal high passes one credit.
 
 - **TX channels.** The agent sends a flit on TXREQ, TXRSP or TXDAT only while it holds a credit for that channel, and each flit spends one. A credit received in cycle ``t`` can be spent from cycle ``t+1``. The agent holds at most ``TX_CREDIT_MAX`` (15) credits per TX channel and the home must not give more.
-- **RX channels.** After initialisation the agent gives ``RXSNP_CREDITS`` (8), ``RXRSP_CREDITS`` (16) and ``RXDAT_CREDITS`` (16) credits, one per cycle on each channel starting in cycle E (so ``o_rxsnp_lcrd`` is high in cycles E to E+7 and the other two in cycles E to E+15). It returns one credit for each flit drained from its RX buffer, no earlier than the cycle after the flit. RX credits are advertised only for buffer space that drains without waiting on anything else. The home must not send an RX flit without a credit. The agent's behaviour is then unspecified.
+- **RX channels.** After initialisation the agent gives ``RXSNP_CREDITS`` (8), ``RXRSP_CREDITS`` (16) and ``RXDAT_CREDITS`` (16) credits, one per cycle on each channel starting in cycle E+2 (so ``o_rxsnp_lcrd`` is high in cycles E+2 to E+9 and the other two in cycles E+2 to E+17). It returns one credit for each flit drained from its RX buffer, no earlier than the cycle after the flit. RX credits are advertised only for buffer space that drains without waiting on anything else. The home must not send an RX flit without a credit. The agent's behaviour is then unspecified.
 - **RXSNP withholding.** The agent returns no RXSNP credit while a withholding condition holds (see `Forward progress`_). Credits held back are returned, one per cycle, once it clears.
 
 Both sides start with zero credits after reset, since the home's link is reset with the agent. The home starts giving TX credits when it likes. The measurement conditions in `Performance targets`_ assume that it gives 15 per channel and returns each within four cycles.
