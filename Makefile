@@ -29,6 +29,7 @@ help:
 	@echo "make test    every unit and top-level test in TESTS, then a pass and fail count"
 	@echo "make elab    synthesis reads each top and refuses latches, loops, undriven and multiply driven nets"
 	@echo "make model   protocol models (dv/model/model.mk), outside CI"
+	@echo "make mutants planted faults of dv/mutants/mutants.tsv for the units in MUTANT_UNITS"
 	@echo "make clean   remove the folders in CLEAN_DIRS ($(CLEAN_DIRS))"
 	@echo "Tests: $(TESTS)"
 	@echo "More targets, with the tools that run them: tools/README.rst"
@@ -69,6 +70,9 @@ test: $(TEST_STATUS)
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# PLANTED FAULTS
+include dv/mutants/mutants.mk
 
 # PROTOCOL MODEL
 # The included file defines the model target itself.

@@ -1,0 +1,128 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test.
+
+A mutant is killed when its test fails at run time, the testbench's cycle
+watchdog included. A mutant that does not build, or whose line has changed,
+is reported as such and counts as neither. A wall-clock time-out is no kill.
+The run fails when any mutant survives without a waiver, or cannot be run.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+WORK = ROOT / "build" / "mutants"
+COPIED = ["Makefile", "rtl", "dv", "tools", ".rules.verible_lint"]
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-[A-Z]|: error: |Cannot find file")
+WALL_LIMIT_S = 600
+
+
+def read_rows():
+    rows = []
+    for line in TABLE.read_text().splitlines():
+        if not line or line.startswith("#") or line.startswith("id\t"):
+            continue
+        ident, rel, number, kind, operator, old, new, tests = line.split("\t")
+        rows.append(
+            dict(id=ident, file=rel, line=int(number), kind=kind, old=old, new=new, tests=tests.split())
+        )
+    return rows
+
+
+def read_waivers():
+    if not WAIVERS.exists():
+        return {}
+    waivers = {}
+    for line in WAIVERS.read_text().splitlines():
+        if line and not line.startswith("#"):
+            ident, reason = line.split("\t", 1)
+            waivers[ident] = reason
+    return waivers
+
+
+def prepare(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, copy / name)
+        elif source.exists():
+            shutil.copy2(source, copy / name)
+    target = copy / row["file"]
+    lines = target.read_text().split("\n")
+    text = lines[row["line"] - 1]
+    code, sep, comment = text.partition("//")
+    if code.strip() != row["old"]:
+        return None
+    indent = code[: len(code) - len(code.lstrip())]
+    lines[row["line"] - 1] = indent + row["new"] + (" " + sep + comment if sep else "")
+    target.write_text("\n".join(lines))
+    return copy
+
+
+def run_one(row):
+    copy = prepare(row)
+    if copy is None:
+        return row, "line-gone", ""
+    outcome = "survived"
+    logs = []
+    for test in row["tests"]:
+        try:
+            result = subprocess.run(
+                ["make", "--no-print-directory", "-C", str(copy), test],
+                capture_output=True,
+                text=True,
+                timeout=WALL_LIMIT_S,
+            )
+        except subprocess.TimeoutExpired:
+            return row, "wall-timeout", test
+        log = result.stdout + result.stderr
+        logs.append(log)
+        if result.returncode != 0:
+            outcome = "no-build" if BUILD_ERROR.search(log) else "killed"
+            if outcome == "killed":
+                return row, outcome, test
+            return row, outcome, test
+    return row, outcome, ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="*", default=None, help="only rows in these unit folders")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    rows = read_rows()
+    if args.units:
+        rows = [row for row in rows if any(row["file"].startswith(unit + "/") for unit in args.units)]
+    if not rows:
+        print("mutants: no rows selected")
+        return 1
+    waivers = read_waivers()
+
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, test in pool.map(run_one, rows):
+            note = ""
+            if outcome == "survived" and row["id"] in waivers:
+                note = f" (waived: {waivers[row['id']]})"
+            elif outcome != "killed":
+                failures += 1
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{test}{note}")
+    killed = len(rows) - failures
+    print(f"{killed} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
