@@ -104,10 +104,12 @@ Directory pipeline
    * - P0
      - arbitration among the sources, RAM read address
    * - P1
-     - RAM data, present-granule count of every way from the raw data
+     - RAM data, present-granule count of every way from the raw data and
+       the registered last write
    * - P2
-     - SECDED decode, tag compare, bypass merge, lookups of the tracker and
-       recall tables, victim choice registered
+     - SECDED decode, tag compare, bypass merge, counts of written ways,
+       lookups of the tracker and recall tables, victim choice, granule
+       states and the quarantine bit, all registered
    * - P3
      - decision, state update, masked row write, result and side effects
 
@@ -121,6 +123,24 @@ victim counts included. We moved the popcount to P1 and the minimum to P2
 because the count, the 8-way minimum and the P3 write did not fit one
 3,125 ps stage at the slow corner. The victim choice may use counts from
 uncorrected data, but a recall always starts from corrected state.
+
+A read of the RAM in the cycle of a write to the same row returns the old
+row, so two writes can be missing from the data that reaches P1:
+
+- The write of the previous cycle is held in a register. P1 merges it
+  into the row before counting.
+- The write that P3 makes in the P1 cycle is merged into the row for
+  decoding only, which keeps the P3 decision off the popcount. P2 counts
+  the ways of that write from the registered write instead.
+- The way that P3 writes in the P2 cycle takes its count from the
+  decision, and ways that P3 corrects keep the counts of their lookup.
+
+P2 chooses the victim twice: once with the row and pseudo-LRU bits that
+P3 will leave, and once with the row as read, for the case where P3 waits
+for a recall slot and writes nothing. The slot input only selects between
+the two. P2 also reads out the operation's granule state in every way and
+the quarantine bit of the set, so that P3 needs neither the granule select
+nor the flag array.
 
 Ordering point
 --------------

@@ -62,7 +62,9 @@ source's own result valid, one result per directory slice per cycle.
      - snoop engine, state update
      - writes the state the slice kept (S or I), or ``RCMD_GONE_CLEAN`` when
        the region is under recall and the slice kept nothing;
-       ``DRES_DONE``
+       ``DRES_DONE``. When the slice kept I and the granule has an upgrade
+       in the tracker, also ``TCMD_MARK_LOST``, even for an upgrade admitted
+       after the snoop's lookup and even when the outcome replays
    * - ``DOP_CHECK``
      - tracker, request check
      - see the next table
@@ -94,8 +96,9 @@ Request checks at P3:
    * - request
      - result
    * - ReadShared, ReadUnique
-     - ``DRES_WAIT`` while a recall claim holds the granule's data, else
-       ``DRES_DONE``
+     - ``DRES_WAIT`` while a recall claim holds the granule's data or the
+       recall message for the granule has been sent and not yet answered,
+       else ``DRES_DONE``
    * - CleanUnique
      - ``DRES_CONVERT`` when a recall entry holds the granule or the
        directory no longer shows it S, else ``DRES_DONE``

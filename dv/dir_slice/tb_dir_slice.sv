@@ -531,6 +531,14 @@ module tb_dir_slice;
           e.write  = W_STATE;
           e.new_gs = op.state;
         end
+        if (op.state == GS_I && upgrade) begin
+          e.trk_cmd_valid = 1;
+          e.trk_cmd = '{cmd: TCMD_MARK_LOST, entry: trk.up_entry};
+        end
+        if (op.dirty && trk.wb_claimed) begin
+          e.trk_cmd_valid = 1;
+          e.trk_cmd = '{cmd: TCMD_WB_SUPERSEDED, entry: trk.wb_entry};
+        end
       end
 
       DOP_CHECK: begin
@@ -574,7 +582,7 @@ module tb_dir_slice;
             end
           end
           default: begin
-            if (rcl_claimed) code = DRES_WAIT;
+            if (rcl_claimed || rcl_msg) code = DRES_WAIT;
           end
         endcase
       end
@@ -775,7 +783,7 @@ module tb_dir_slice;
         m_trk[op.granule].up_unsent = 0;
         m_trk[op.granule].up_home   = 0;
       end
-      if (e.trk_cmd_valid && e.trk_cmd.cmd == TCMD_WB_TAKEN) begin
+      if (e.trk_cmd_valid && e.trk_cmd.cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}) begin
         m_trk[op.granule].wb_claimed = 0;
       end
       if (e.trk_cmd_valid && e.trk_cmd.cmd == TCMD_MARK_LOST) begin
@@ -1582,12 +1590,16 @@ module tb_dir_slice;
   dir_res_t last_res           [$];
   bit       last_trk_cmd_valid;
   trk_cmd_t last_trk_cmd;
+  bit       last_rcl_cmd_valid;
+  rcl_cmd_t last_rcl_cmd;
 
   always @(posedge clk) begin
     if (snp_res_valid || trk_res_valid || rcl_res_valid) begin
       last_res.push_back(res);
       last_trk_cmd_valid <= trk_cmd_valid;
       last_trk_cmd <= trk_cmd;
+      last_rcl_cmd_valid <= rcl_cmd_valid;
+      last_rcl_cmd <= rcl_cmd;
       if (last_res.size() > 64) void'(last_res.pop_front());
     end
   end
@@ -2125,6 +2137,283 @@ module tb_dir_slice;
     return 0;
   endfunction
 
+  function automatic dir_op_t recall_outcome_op(region_t region, int unsigned gidx, int entry,
+                                                bit dirty);
+    dir_op_t op;
+    op = make_op(DOP_RCL_OUTCOME, region, gidx);
+    op.tag = 8'(entry);
+    op.dirty = dirty;
+    return op;
+  endfunction
+
+  task automatic expect_lost(int unsigned entry, string what);
+    check(
+        last_res.size() > 0 && last_res[$].res == DRES_DONE && last_trk_cmd_valid
+          && last_trk_cmd.cmd == TCMD_MARK_LOST && last_trk_cmd.entry == trk_id_t'(entry),
+        what);
+  endtask
+
+  // An invalidating snoop is looked up ahead of an upgrade's check and its outcome comes after
+  // it. The outcome, not the lookup, then has to mark the upgrade lost.
+  task automatic test_upgrade_lost();
+    region_t  region;
+    granule_t granule;
+    dir_op_t  upgrade;
+    dir_res_t got;
+    phase = "upgrade lost";
+    quiet_config();
+    region  = make_region(801, 120);
+    granule = granule_join(region, 5'd0);
+
+    // upgrade not yet sent
+    push(complete_op(region, 0, GS_S), 0);
+    drain(100);
+    push(lookup_op(region, 0, FSNP_UNIQUE), 0);
+    drain(100);
+    check(last_res[$].res == DRES_FORWARD && !last_trk_cmd_valid, "lookup ahead of the upgrade");
+    upgrade = check_op(region, 0, DREQ_CLEAN_UNIQUE);
+    upgrade.tag = 8'(33);
+    push(upgrade, 0);
+    drain(100);
+    expect_last(DRES_DONE, "upgrade checked between lookup and outcome");
+    push(outcome_op(region, 0, GS_I), 0);
+    drain(100);
+    expect_lost(33, "outcome after an unsent upgrade");
+    push(check_op(region, 0, DREQ_CLEAN_UNIQUE), 0);
+    drain(100);
+    expect_last(DRES_CONVERT, "upgrade checked after the outcome");
+
+    // upgrade at the home
+    push(complete_op(region, 0, GS_S), 0);
+    drain(100);
+    push(lookup_op(region, 0, FSNP_CLEAN_INVALID), 0);
+    drain(100);
+    upgrade.tag = 8'(34);
+    push(upgrade, 0);
+    drain(100);
+    expect_last(DRES_DONE, "second upgrade checked between lookup and outcome");
+    // The tracker sends the upgrade, which P3 does not order.
+    m_trk[granule].up_unsent = 0;
+    m_trk[granule].up_home   = 1;
+    push(outcome_op(region, 0, GS_I), 0);
+    drain(100);
+    expect_lost(34, "outcome after an upgrade at the home");
+
+    // the slice keeps S, then loses it
+    push(complete_op(region, 0, GS_S), 0);
+    drain(100);
+    upgrade.tag = 8'(35);
+    push(upgrade, 0);
+    drain(100);
+    push(outcome_op(region, 0, GS_S), 0);
+    drain(100);
+    check(last_res[$].res == DRES_DONE && !last_trk_cmd_valid, "outcome that keeps S");
+    push(outcome_op(region, 0, GS_I), 0);
+    drain(100);
+    expect_lost(35, "outcome that keeps I after one that kept S");
+
+    // outcome right behind the check
+    for (int distance = 1; distance <= 3; distance++) begin
+      push(complete_op(region, 0, GS_S), 0);
+      drain(100);
+      upgrade.tag = 8'(40 + distance);
+      issue_pair(upgrade, outcome_op(region, 0, GS_I), distance, got);
+      expect_lost(40 + distance, $sformatf("upgrade check then outcome at distance %0d", distance));
+    end
+  endtask
+
+  // A read checked while the recall message of its granule is unanswered waits for the outcome,
+  // and then for the writeback of a claim.
+  task automatic test_read_waits_recall();
+    int unsigned set;
+    region_t     old;
+    int          entry;
+    granule_t    shared;
+    dir_res_t    got;
+    phase = "read waits recall";
+    quiet_config();
+    set = 122;
+    slot_always = 1;
+
+    // victim region with granules 2 and 10 to 18 unique and 19 shared
+    for (int tag = 0; tag < NUM_WAYS; tag++) begin
+      region_t filler;
+      filler = make_region(820 + tag, set);
+      push(complete_op(filler, 2, GS_U), 0);
+      push(complete_op(filler, 19, GS_S), 0);
+      for (int granule = 10; granule < 19; granule++) push(complete_op(filler, granule, GS_U), 0);
+    end
+    drain(300);
+    old = make_region(m_tag[set][choose_victim(set)], set);
+    push(complete_op(make_region(830, set), 3, GS_U), 0);
+    drain(100);
+    entry = find_recall(old);
+    check(entry >= 0, "victim not recalled");
+
+    if (entry >= 0) begin
+      // The recall engine sends a message, which P3 does not order.
+      m_rcl_msg[entry][2] = 1;
+      push(check_op(old, 2, DREQ_READ_SHARED), 0);
+      drain(100);
+      expect_last(DRES_WAIT, "ReadShared with the recall message unanswered");
+      push(check_op(old, 2, DREQ_READ_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_WAIT, "ReadUnique with the recall message unanswered");
+      push(recall_outcome_op(old, 2, entry, 1), 0);
+      drain(100);
+      check(last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_CLAIM, "dirty recall answer claimed");
+      push(check_op(old, 2, DREQ_READ_SHARED), 0);
+      drain(100);
+      expect_last(DRES_WAIT, "ReadShared with the recall's claim");
+      // The claimed writeback leaves the recall engine, which P3 does not order either.
+      m_rcl_claimed[entry][2] = 0;
+      push(check_op(old, 2, DREQ_READ_SHARED), 0);
+      drain(100);
+      expect_last(DRES_DONE, "ReadShared after the claimed writeback");
+
+      // answer at P3 and the read right behind it
+      for (int distance = 1; distance <= 3; distance++) begin
+        int unsigned clean;
+        int unsigned dirty;
+        int unsigned written;
+        dir_op_t writeback;
+        clean = 10 + 3 * (distance - 1);
+        dirty = clean + 1;
+        written = clean + 2;
+        m_rcl_msg[entry][clean] = 1;
+        m_rcl_msg[entry][dirty] = 1;
+        m_rcl_msg[entry][written] = 1;
+        issue_pair(recall_outcome_op(old, clean, entry, 0), check_op(old, clean, DREQ_READ_SHARED),
+                   distance, got);
+        check(got.res == DRES_DONE, $sformatf("read behind a clean answer at distance %0d", distance
+              ));
+        issue_pair(recall_outcome_op(old, dirty, entry, 1), check_op(old, dirty, DREQ_READ_UNIQUE),
+                   distance, got);
+        check(got.res == DRES_WAIT, $sformatf(
+              "read behind a claimed answer at distance %0d", distance));
+        // a writeback claims the data first, so the dirty answer is discarded
+        writeback = check_op(old, written, DREQ_WRITEBACK);
+        issue_pair(writeback, check_op(old, written, DREQ_READ_SHARED), distance, got);
+        check(got.res == DRES_WAIT, $sformatf(
+              "read behind a writeback claim at distance %0d", distance));
+        issue_pair(recall_outcome_op(old, written, entry, 1), check_op(
+                   old, written, DREQ_READ_SHARED), distance, got);
+        check(got.res == DRES_DONE, $sformatf(
+              "read behind a discarded answer at distance %0d", distance));
+      end
+
+      // An outcome that leaves the slice I marks an upgrade lost under recall as well.
+      shared = granule_join(old, 5'd19);
+      m_trk[shared] = '{
+          wb_claimed: 0,
+          wb_entry: '0,
+          wb_line: '0,
+          up_unsent: 0,
+          up_home: 1,
+          up_entry: trk_id_t'(45)
+      };
+      push(outcome_op(old, 19, GS_I), 0);
+      drain(100);
+      expect_lost(45, "outcome under recall with an upgrade at the home");
+      check(last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_GONE_CLEAN,
+            "outcome under recall leaves the recall entry");
+
+      // the recall ends
+      recall_active = 1;
+      for (int spin = 0; spin < 2000 && find_recall(old) >= 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+      check(find_recall(old) < 0, "recall of the victim did not end");
+    end
+    slot_always = 0;
+  endtask
+
+  // Times one op against the paced scrub walk, which reads one set a cycle at interval 1 while
+  // no other source is valid. The walk pointer is read only to time the stimulus.
+  task automatic scrub_pair(dir_op_t op, bit scrub_first, int unsigned distance);
+    int unsigned set;
+    int unsigned target;
+    int unsigned spin;
+    int          older;
+    int          younger;
+    set = set_of_region(region_of_granule(op.granule));
+    older = scrub_first ? KIND_SCRUB : kind_of(op.opc);
+    younger = scrub_first ? kind_of(op.opc) : KIND_SCRUB;
+    target = scrub_first ? (set + 127) % 128 : (set + 128 - distance) % 128;
+    pair_seen[older][younger][distance-1] = 0;
+    spin = 0;
+    while (int'(dut.u_scrub.pointer_r) != target && spin < 400) begin
+      step();
+      spin++;
+    end
+    push(op, scrub_first ? distance + 1 : 1);
+    drain(100);
+    check(pair_seen[older][younger][distance-1], $sformatf(
+          "scrub pair not met: kind %0d then kind %0d at distance %0d", older, younger, distance));
+  endtask
+
+  // Every op kind before and after a scrub read of its set at distances 1 to 3
+  task automatic test_scrub_meets_ops();
+    int unsigned set;
+    region_t     held;
+    int          entries[$];
+    phase = "scrub meets ops";
+    quiet_config();
+    set  = 122;
+    held = make_region(820, set);
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (m_valid[set][way] && m_gs[set][way][19] == GS_S) held = make_region(m_tag[set][way], set);
+    end
+
+    // six recall entries of one-granule regions, each the victim of the next allocation
+    slot_always = 1;
+    for (int index = 0; index < 6; index++) begin
+      region_t victim;
+      int entry;
+      victim = make_region(m_tag[set][choose_victim(set)], set);
+      push(complete_op(make_region(840 + index, set), 3, GS_U), 0);
+      drain(100);
+      entry = find_recall(victim);
+      check(entry >= 0 && m_rcl_gs[entry][3] == GS_U, "one-granule victim not recalled");
+      if (entry >= 0) entries.push_back(entry);
+    end
+    slot_always = 0;
+
+    cfg.scrub_enable = 1;
+    cfg.scrub_interval = 16'd1;
+    run(4);
+    for (int order = 0; order < 2; order++) begin
+      for (int distance = 1; distance <= 3; distance++) begin
+        int slot;
+        slot = 3 * order + distance - 1;
+        scrub_pair(lookup_op(held, 2, FSNP_SHARED), order == 1, distance);
+        scrub_pair(outcome_op(held, 19, GS_S), order == 1, distance);
+        scrub_pair(check_op(held, 5, DREQ_READ_SHARED), order == 1, distance);
+        scrub_pair(complete_op(held, 5, GS_S), order == 1, distance);
+        if (slot < entries.size()) begin
+          m_rcl_msg[entries[slot]][3] = 1;
+          scrub_pair(recall_outcome_op(m_rcl_region[entries[slot]], 3, entries[slot], 0),
+                     order == 1, distance);
+        end
+      end
+    end
+    for (int order = 0; order < 2; order++) begin
+      for (int distance = 1; distance <= 3; distance++) begin
+        int slot;
+        slot = 3 * order + distance - 1;
+        if (slot < entries.size()) begin
+          dir_op_t release_op;
+          release_op = make_op(DOP_RCL_RELEASE, m_rcl_region[entries[slot]], 0);
+          release_op.tag = 8'(entries[slot]);
+          scrub_pair(release_op, order == 1, distance);
+        end
+      end
+    end
+    cfg.scrub_enable = 0;
+    run(4);
+    check(entries.size() == 6 && free_recalls() == NUM_RECALL, "recall entries left behind");
+  endtask
+
   // The scrub that follows an injection meets the paced walk in the same set. The walk pointer
   // is read only to time the stimulus.
   task automatic test_scrub_pairs();
@@ -2246,6 +2535,9 @@ module tb_dir_slice;
     test_bypass();
     test_pairs();
     test_scrub_pairs();
+    test_upgrade_lost();
+    test_read_waits_recall();
+    test_scrub_meets_ops();
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
     end

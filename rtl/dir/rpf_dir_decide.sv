@@ -38,8 +38,33 @@ module rpf_dir_decide
       .o_valid(hit_any)
   );
 
-  assign hit_tag = i_lookup.entries[hit_way].tag;
-  assign hit_gstates = i_lookup.entries[hit_way].gstates;
+  // The hit vector is one-hot, so the fields of the hit way are gathered without the index.
+  count_t hit_count;
+  count_t hit_count_up;
+  count_t hit_count_down;
+
+  gstate_e hit_gs;
+  logic    hit_others;
+
+  always_comb begin
+    logic [1:0] gs_bits;
+    hit_tag = '0;
+    hit_gstates = '0;
+    hit_count = '0;
+    gs_bits = '0;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      hit_tag |= i_lookup.hit[way] ? i_lookup.entries[way].tag : '0;
+      hit_gstates |= i_lookup.hit[way] ? i_lookup.entries[way].gstates : '0;
+      hit_count |= i_lookup.hit[way] ? i_lookup.counts[way] : '0;
+      gs_bits |= i_lookup.hit[way] ? i_lookup.gs[way] : '0;
+    end
+    hit_gs = gstate_e'(gs_bits);
+  end
+
+  assign hit_others = |(i_lookup.hit & i_lookup.others);
+
+  assign hit_count_up = hit_count + 1'b1;
+  assign hit_count_down = hit_count - 1'b1;
   assign hit_ue = |(i_lookup.hit & i_lookup.ue);
 
   // VIEW OF THE GRANULE
@@ -56,7 +81,7 @@ module rpf_dir_decide
 
   assign normal_hit = hit_any && !hit_ue;
   assign unknown = hit_ue || (i_quarantined && !hit_any);
-  assign dir_gs = unknown ? GS_U : (hit_any ? gstate_at(hit_gstates, gidx) : GS_I);
+  assign dir_gs = unknown ? GS_U : (hit_any ? hit_gs : GS_I);
   assign recall = i_lookup.rcl.hit;
   assign recall_gs = i_lookup.rcl.gstate;
   assign upgrade = i_lookup.trk.upgrade_unsent || i_lookup.trk.upgrade_at_home;
@@ -130,6 +155,15 @@ module rpf_dir_decide
           write  = WR_STATE;
           new_gs = op.state;
         end
+        // The upgrade is marked lost on a replay too, because the slice already holds I.
+        trk_cmd_valid = (op.state == GS_I) && upgrade;
+
+        // The slice's dirty answer goes to the home, so a writeback that claimed the same data
+        // sends it marked invalid. The home holds that writeback back until this snoop is done.
+        if (op.dirty && i_lookup.trk.wb_claimed) begin
+          trk_cmd_valid = 1'b1;
+          trk_cmd = '{cmd: TCMD_WB_SUPERSEDED, entry: i_lookup.trk.wb_entry};
+        end
       end
 
       DOP_CHECK: begin
@@ -173,7 +207,7 @@ module rpf_dir_decide
             end
           end
           default: begin
-            if (recall && i_lookup.rcl.claimed) begin
+            if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.msg_sent)) begin
               res = DRES_WAIT;
             end
           end
@@ -197,7 +231,7 @@ module rpf_dir_decide
             touch  = 1'b1;
           end else if (i_quarantined) begin
             res = DRES_DONE;
-          end else if (set_dirty || (victim_entry.valid && !i_slot_avail)) begin
+          end else if (set_dirty) begin
             // The victim was chosen on raw counts. A row being corrected replays once to choose
             // again on clean data, and a row with an uncorrectable way replays until its release.
             res = DRES_REPLAY;
@@ -247,10 +281,14 @@ module rpf_dir_decide
     target_count = '0;
     unique case (write)
       WR_STATE: begin
-        target_entry = '{valid: |updated, tag: hit_tag, gstates: updated};
-        if (|updated) begin
-          target_count = i_lookup.counts[hit_way] + count_t'(new_gs != GS_I)
-              - count_t'(dir_gs != GS_I);
+        // The way stays valid while any granule is present, the op's or another.
+        target_entry = '{valid: (new_gs != GS_I) || hit_others, tag: hit_tag, gstates: updated};
+        if (!target_entry.valid) begin
+          target_count = '0;
+        end else if ((new_gs != GS_I) == (dir_gs != GS_I)) begin
+          target_count = hit_count;
+        end else begin
+          target_count = (new_gs != GS_I) ? hit_count_up : hit_count_down;
         end
       end
       WR_ALLOC: begin
@@ -272,25 +310,35 @@ module rpf_dir_decide
   assign recall_entry = recall_own ? op.tag[RCL_ID_W-1:0] : i_lookup.rcl.entry;
   assign seen_gs = (hit_any || unknown) ? dir_gs : (recall ? recall_gs : GS_I);
 
+  // A valid victim needs a recall slot. Without one the operation replays and writes nothing. The
+  // slot input enters only here, at the end of the decision.
+  logic slot_wait;
+
+  assign slot_wait = i_valid && alloc_valid && !i_slot_avail;
+
   always_comb begin
     o_decision = '0;
     o_decision.res = '{
         opc: op.opc,
         tag: op.tag,
-        res: res,
+        res: slot_wait ? DRES_REPLAY : res,
         state: seen_gs,
         fwd_op: fwd_op,
         line: (op.opc == DOP_RCL_OUTCOME) ? op.line : line,
         ue: hit_ue || (recall && i_lookup.rcl.ue)
     };
-    o_decision.write = i_valid ? write : WR_NONE;
+    o_decision.write = (i_valid && !slot_wait) ? write : WR_NONE;
+    o_decision.planned_write = i_valid ? write : WR_NONE;
     o_decision.target = target;
     o_decision.target_entry = target_entry;
     o_decision.target_count = target_count;
-    o_decision.touch = i_valid && touch;
+    o_decision.touch = i_valid && touch && !slot_wait;
+    o_decision.planned_touch = i_valid && touch;
     o_decision.trk_cmd_valid = i_valid && trk_cmd_valid;
     o_decision.trk_cmd = trk_cmd;
-    o_decision.alloc_valid = i_valid && alloc_valid;
+    o_decision.alloc_valid = i_valid && alloc_valid && i_slot_avail;
+    o_decision.planned_alloc = i_valid && alloc_valid;
+    o_decision.slot_wait = slot_wait;
     o_decision.alloc = '{
         region: region_join(victim_entry.tag, set),
         way: i_lookup.victim,
@@ -303,11 +351,12 @@ module rpf_dir_decide
 
   // ASSERTIONS
   always_comb begin
-    assert final (!(alloc_valid && !i_slot_avail));
+    assert final (!(o_decision.alloc_valid && !i_slot_avail));
+    assert final (!(alloc_valid && (write != WR_ALLOC || i_lookup.ce != '0)));
     assert final (!(write == WR_ALLOC && hit_any));
     assert final (!(write == WR_STATE && !normal_hit));
     assert final (!(write == WR_CLEAR && !hit_ue));
-    assert final (!(trk_cmd_valid && rcl_cmd_valid));
+    assert final (!(trk_cmd_valid && rcl_cmd_valid && op.opc != DOP_SNP_OUTCOME));
   end
 
 endmodule

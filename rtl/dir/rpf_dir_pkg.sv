@@ -77,6 +77,8 @@ package rpf_dir_pkg;
     way_mask_t                 hit;
     way_mask_t                 ue;               // valid way with an uncorrectable state codeword
     way_mask_t                 ce;               // way to correct and write back
+    gstate_e [NUM_WAYS-1:0]    gs;               // each way's state of the op's granule
+    way_mask_t                 others;           // ways with another granule present
     way_t                      victim;
     logic                      corrected_ahead;  // P3 ahead rewrote ways of this set
     trk_cam_t                  trk;
@@ -92,16 +94,22 @@ package rpf_dir_pkg;
     WR_CLEAR = 2'd3   // uncorrectable way rewritten invalid
   } write_kind_e;
 
+  // The planned fields assume a free recall slot and never depend on i_rcl_slot_avail. When the
+  // slot is missing, slot_wait is set and write, touch and alloc_valid fall back to none.
   typedef struct packed {
     dir_res_t    res;
     write_kind_e write;
+    write_kind_e planned_write;
     way_t        target;
     dir_entry_t  target_entry;
     count_t      target_count;
     logic        touch;
+    logic        planned_touch;
     logic        trk_cmd_valid;
     trk_cmd_t    trk_cmd;
     logic        alloc_valid;
+    logic        planned_alloc;
+    logic        slot_wait;
     rcl_alloc_t  alloc;
     logic        rcl_cmd_valid;
     rcl_cmd_t    rcl_cmd;

@@ -1,4 +1,4 @@
-// Directory slice: 128 sets of 8 ways behind a four-stage pipeline, the ordering point of its regions
+// Directory slice: 128 sets of 8 ways behind a four-stage pipeline, ordering point of its regions
 module rpf_dir_slice
   import rpf_pkg::*;
   import rpf_core_pkg::*;
@@ -174,42 +174,54 @@ module rpf_dir_slice
   );
 
   // PIPELINE REGISTERS
-  stage_t                    p1_r;
-  stage_t                    p2_r;
-  stage_t                    p3_r;
-  row_t                      p2_row_r;
-  count_t                    p2_count_r     [NUM_WAYS];
-  logic       [NUM_WAYS-1:0] p2_valid_raw_r;
-  lookup_t                   p3_lookup_r;
-  syndrome_t                 p3_syndrome_r  [NUM_WAYS];
-  way_mask_t                 p3_fatal_r;
+  stage_t                   p1_r;
+  stage_t                   p2_r;
+  stage_t                   p3_r;
+  row_t                     p2_row_r;
+  count_t                   p2_count_r     [NUM_WAYS];
+  logic      [NUM_WAYS-1:0] p2_valid_raw_r;
+  lookup_t                  p3_lookup_r;
+  syndrome_t                p3_syndrome_r  [NUM_WAYS];
+  way_mask_t                p3_fatal_r;
+  set_t                     p2_set;
+  set_t                     p3_set;
+  decision_t                decision;
+  way_mask_t                planned_mask;
+  way_mask_t                target_mask;
+  way_mask_t                p3_ways;
+
+  assign p2_set = set_of_region(region_of_granule(p2_r.op.granule));
+  assign p3_set = set_of_region(region_of_granule(p3_r.op.granule));
 
   // P1: RAW ROW AND COUNTS
-  // The RAM read missed the write of the op three ahead (same-cycle write) and the write of the op
-  // now in P3, so both are merged into the raw row before counting.
+  // The RAM read missed the write of the op three ahead, now in write_r, and the write that P3
+  // makes in this cycle. Only write_r is merged ahead of the count. The P3 write goes into the row
+  // for decoding, and P2 takes the counts of its ways from write_r, to keep the P3 decision off the
+  // popcount.
   row_write_t                write_r;
+  row_t                      p1_row_read;
   row_t                      p1_row;
-  count_t                    p1_count       [NUM_WAYS];
+  count_t                    p1_count      [NUM_WAYS];
   logic       [NUM_WAYS-1:0] p1_valid_raw;
   set_t                      p1_set;
+  way_mask_t                 p1_write_ways;
+  way_mask_t                 p1_p3_ways;
 
   assign p1_set = set_of_region(region_of_granule(p1_r.op.granule));
+  assign p1_write_ways = (write_r.valid && write_r.set == p1_set) ? write_r.ways : '0;
 
-  always_comb begin
-    p1_row = ram_rdata;
-    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
-      if (write_r.valid && write_r.set == p1_set && write_r.ways[way]) begin
-        p1_row[way*WAY_CODE_W+:WAY_CODE_W] = write_r.data[way*WAY_CODE_W+:WAY_CODE_W];
-      end
-      if (ram_write.valid && ram_write.set == p1_set && ram_write.ways[way]) begin
-        p1_row[way*WAY_CODE_W+:WAY_CODE_W] = ram_write.data[way*WAY_CODE_W+:WAY_CODE_W];
-      end
-    end
-  end
+  // No operation is in P1 during initialisation, so the merge takes the ways of P3 alone.
+  assign p1_p3_ways = (p3_set == p1_set) ? p3_ways : '0;
 
-  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_p1_count
-    assign p1_count[way] = count_present(p1_row[way*WAY_CODE_W+STATE_LSB+:STATE_DATA_W]);
-    assign p1_valid_raw[way] = p1_row[way*WAY_CODE_W+TAG0_LSB+VALID_BIT];
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_p1_merge
+    localparam int unsigned LSB = way * WAY_CODE_W;
+
+    assign p1_row_read[LSB+:WAY_CODE_W] = p1_write_ways[way] ? write_r.data[LSB+:WAY_CODE_W]
+                                                             : ram_rdata[LSB+:WAY_CODE_W];
+    assign p1_row[LSB+:WAY_CODE_W] = p1_p3_ways[way] ? ram_write.data[LSB+:WAY_CODE_W]
+                                                     : p1_row_read[LSB+:WAY_CODE_W];
+    assign p1_count[way] = count_present(p1_row_read[LSB+STATE_LSB+:STATE_DATA_W]);
+    assign p1_valid_raw[way] = p1_row[LSB+TAG0_LSB+VALID_BIT];
   end
 
   // P2: DECODE
@@ -232,56 +244,84 @@ module rpf_dir_slice
     );
   end
 
+  // P2: COUNTS OF THE WRITE MISSED AT P1
+  way_mask_t p2_write_ways;
+  count_t    p2_count      [NUM_WAYS];
+
+  assign p2_write_ways = (write_r.valid && write_r.set == p2_set) ? write_r.ways : '0;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_p2_count
+    assign p2_count[way] = p2_write_ways[way] ? count_present(
+        write_r.data[way*WAY_CODE_W+STATE_LSB+:STATE_DATA_W]
+    ) : p2_count_r[way];
+  end
+
   // P2: MERGE OF THE P3 WRITE
   // Ways that P3 writes now are taken from P3 as clean data, with the count of the updated way.
-  decision_t  decision;
-  dir_entry_t write_entry  [NUM_WAYS];
-  way_mask_t  p3_ways;
-  set_t       p2_set;
-  set_t       p3_set;
+  dir_entry_t write_entry   [NUM_WAYS];
+  logic       p3_same_set_r;
   logic       p3_same_set;
-  dir_entry_t view_entry   [NUM_WAYS];
-  count_t     view_count   [NUM_WAYS];
-  syndrome_t  view_syndrome[NUM_WAYS];
+  dir_entry_t view_entry    [NUM_WAYS];
+  count_t     view_count    [NUM_WAYS];
+  syndrome_t  view_syndrome [NUM_WAYS];
   way_mask_t  view_fatal;
   way_mask_t  view_ue;
   way_mask_t  view_ce;
   way_mask_t  view_hit;
-  key_t       victim_key   [NUM_WAYS];
+  key_t       row_key       [NUM_WAYS];
+  key_t       planned_key   [NUM_WAYS];
   tag_t       p2_tag;
 
-  assign p2_set = set_of_region(region_of_granule(p2_r.op.granule));
-  assign p3_set = set_of_region(region_of_granule(p3_r.op.granule));
+  always_ff @(posedge i_clk) begin
+    p3_same_set_r <= p2_set == p1_set;
+  end
+
   assign p2_tag = tag_of_region(region_of_granule(p2_r.op.granule));
-  assign p3_same_set = p3_r.valid && (p3_set == p2_set);
+  assign p3_same_set = p3_r.valid && p3_same_set_r;
+
+  assign planned_mask = (decision.planned_write != WR_NONE) ? way_mask_t'(1) << decision.target
+                                                            : '0;
+  assign target_mask = (decision.write != WR_NONE) ? way_mask_t'(1) << decision.target : '0;
+  assign p3_ways = p3_r.valid ? (p3_lookup_r.ce | target_mask) : '0;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      row_key[way] = {p2_valid_raw_r[way], p2_count[way]};
+      planned_key[way] = row_key[way];
+      if (p3_same_set && (p3_lookup_r.ce[way] || planned_mask[way])) begin
+        planned_key[way] = {
+          write_entry[way].valid,
+          planned_mask[way] ? decision.target_count : p3_lookup_r.counts[way]
+        };
+      end
+
       if (p3_same_set && p3_ways[way]) begin
         view_entry[way] = write_entry[way];
-        view_count[way] = (decision.write != WR_NONE && decision.target == way_t'(way))
-            ? decision.target_count : p3_lookup_r.counts[way];
+        view_count[way] = target_mask[way] ? decision.target_count : p3_lookup_r.counts[way];
         view_syndrome[way] = '0;
         view_fatal[way] = 1'b0;
         view_ue[way] = 1'b0;
         view_ce[way] = 1'b0;
-        victim_key[way] = {write_entry[way].valid, view_count[way]};
       end else begin
         view_entry[way] = dec_entry[way];
-        view_count[way] = p2_count_r[way];
+        view_count[way] = p2_count[way];
         view_syndrome[way] = dec_syndrome[way];
         view_fatal[way] = dec_fatal[way];
         view_ue[way] = dec_entry[way].valid && dec_state_double[way] && !dec_fatal[way];
         view_ce[way] = !dec_fatal[way] && !view_ue[way] && (dec_state_err[way] || dec_tag_err[way]);
-        victim_key[way] = {p2_valid_raw_r[way], p2_count_r[way]};
       end
       view_hit[way] = view_entry[way].valid && !view_fatal[way] && view_entry[way].tag == p2_tag;
     end
   end
 
   // P2: VICTIM
+  // The victim is chosen twice, with the planned P3 write and with the row as read. An allocation
+  // at P3 that waits for a recall slot writes nothing (it has no corrected way either), so the slot
+  // input only selects between the two at the end.
   plru_t plru_bits;
-  plru_t plru_merged;
+  plru_t plru_planned;
+  way_t  planned_victim;
+  way_t  row_victim;
   way_t  victim_way;
 
   rpf_plru u_plru (
@@ -294,15 +334,23 @@ module rpf_dir_slice
       .i_touch_way  (decision.target)
   );
 
-  assign plru_merged = (p3_same_set && decision.touch) ? plru_touch(
+  assign plru_planned = (p3_same_set && decision.planned_touch) ? plru_touch(
       plru_bits, decision.target
   ) : plru_bits;
 
   rpf_dir_victim u_victim (
-      .i_key (victim_key),
-      .i_plru(plru_merged),
-      .o_way (victim_way)
+      .i_key (planned_key),
+      .i_plru(plru_planned),
+      .o_way (planned_victim)
   );
+
+  rpf_dir_victim u_row_victim (
+      .i_key (row_key),
+      .i_plru(plru_bits),
+      .o_way (row_victim)
+  );
+
+  assign victim_way = decision.slot_wait ? row_victim : planned_victim;
 
   // P2: TABLE LOOKUPS AND THEIR MERGE
   // The tracker and recall engine apply P3's effects at the clock edge that ends P3, after they
@@ -340,7 +388,8 @@ module rpf_dir_slice
         trk_merged.upgrade_unsent  = 1'b0;
         trk_merged.upgrade_at_home = 1'b0;
       end
-      if (decision.trk_cmd_valid && decision.trk_cmd.cmd == TCMD_WB_TAKEN) begin
+      if (decision.trk_cmd_valid
+          && decision.trk_cmd.cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}) begin
         trk_merged.wb_claimed = 1'b0;
       end
       if (decision.trk_cmd_valid && decision.trk_cmd.cmd == TCMD_MARK_LOST) begin
@@ -399,12 +448,18 @@ module rpf_dir_slice
   end
 
   // P2: LOOKUP RESULT
+  // The granule's state in every way is read out here, which keeps the granule select off P3.
   lookup_t lookup;
+  gidx_t   p2_gidx;
+
+  assign p2_gidx = gidx_of_granule(p2_r.op.granule);
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       lookup.entries[way] = view_entry[way];
-      lookup.counts[way]  = view_count[way];
+      lookup.counts[way] = view_count[way];
+      lookup.gs[way] = gstate_at(view_entry[way].gstates, p2_gidx);
+      lookup.others[way] = |gstate_set(view_entry[way].gstates, p2_gidx, GS_I);
     end
     lookup.hit = view_hit;
     lookup.ue = view_ue;
@@ -446,10 +501,17 @@ module rpf_dir_slice
   end
 
   // P3: DECISION
+  // The quarantine bit of the set is read at P2, with a set that P3 quarantines now merged in.
   logic [NUM_SETS-1:0] quarantine_r;
+  logic                p3_quarantine_r;
   logic                quarantined;
+  logic                new_fatal;
 
-  assign quarantined = quarantine_r[p3_set] || (p3_fatal_r != '0);
+  always_ff @(posedge i_clk) begin
+    p3_quarantine_r <= quarantine_r[p2_set] || (new_fatal && p3_set == p2_set);
+  end
+
+  assign quarantined = p3_quarantine_r || (p3_fatal_r != '0);
 
   rpf_dir_decide u_decide (
       .i_valid      (p3_r.valid),
@@ -473,7 +535,9 @@ module rpf_dir_slice
   logic      ue_handoff;
   way_mask_t cleared;
 
-  assign cleared = (decision.write == WR_CLEAR) ? way_mask_t'(1) << decision.target : '0;
+  // Only a recall release clears a way, the uncorrectable way that it hits. This is taken from the
+  // P3 registers directly, to keep the error report off the decision.
+  assign cleared = (p3_r.op.opc == DOP_RCL_RELEASE) ? (p3_lookup_r.hit & p3_lookup_r.ue) : '0;
   assign ue_new = p3_r.valid ? (p3_lookup_r.ue & ~ue_known & ~cleared) : '0;
   assign ue_insert = ue_new_valid && !ue_full;
 
@@ -486,7 +550,7 @@ module rpf_dir_slice
   );
 
   // A pending way goes to the recall engine in a cycle whose P3 allocates nothing.
-  assign ue_handoff = ue_pending && i_rcl_slot_avail && !decision.alloc_valid;
+  assign ue_handoff = ue_pending && i_rcl_slot_avail && !decision.planned_alloc;
 
   rpf_dir_ue_table u_ue_table (
       .i_clk           (i_clk),
@@ -501,24 +565,19 @@ module rpf_dir_slice
       .o_pending_region(ue_pending_region),
       .o_pending_way   (ue_pending_way),
       .i_handoff       (ue_handoff),
-      .i_release_valid (p3_r.valid && decision.write == WR_CLEAR),
+      .i_release_valid (p3_r.valid && decision.planned_write == WR_CLEAR),
       .i_release_set   (p3_set),
       .i_release_way   (decision.target)
   );
 
   // P3: ROW WRITE
-  way_code_t write_code  [NUM_WAYS];
-  way_mask_t target_mask;
+  way_code_t write_code [NUM_WAYS];
   row_t      write_data;
-
-  assign target_mask = (decision.write != WR_NONE) ? way_mask_t'(1) << decision.target : '0;
-  assign p3_ways = p3_r.valid ? (p3_lookup_r.ce | target_mask) : '0;
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_write
     always_comb begin
-      if (init_busy_r) begin
-        write_entry[way] = '0;
-      end else if (target_mask[way]) begin
+      if (planned_mask[way]) begin
+        // The planned target is written only when the ways mask says so.
         write_entry[way] = decision.target_entry;
       end else begin
         // An invalid way is written back with no present granule.
@@ -543,6 +602,7 @@ module rpf_dir_slice
   logic                         inj_tag_r;
   logic                         inj_second_r;
   logic      [STATE_CODE_W-1:0] inj_mask_r;
+  logic                         inj_aimed;
   logic                         inj_hit;
   way_code_t                    inj_way_mask;
   row_t                         inj_row_mask;
@@ -566,8 +626,8 @@ module rpf_dir_slice
     assign inj_row_mask[way*WAY_CODE_W+:WAY_CODE_W] = (inj_way_r == way_t'(way)) ? inj_way_mask
                                                                                 : '0;
   end
-  assign inj_hit = inj_armed_r && (write_ways != '0) && write_set == inj_set_r
-      && write_ways[inj_way_r];
+  assign inj_aimed = inj_armed_r && write_set == inj_set_r;
+  assign inj_hit = inj_aimed && write_ways[inj_way_r];
   assign inj_land = inj_hit;
   assign inj_land_set = inj_set_r;
 
@@ -592,10 +652,15 @@ module rpf_dir_slice
   end
 
   always_comb begin
-    ram_write.valid = write_ways != '0;
+    // Every P3 cycle is a write slot whose ways mask may be empty. The RAM enable then does not
+    // wait for the decision.
+    ram_write.valid = init_busy_r || p3_r.valid;
     ram_write.set   = write_set;
     ram_write.ways  = write_ways;
-    ram_write.data  = inj_hit ? (write_data ^ inj_row_mask) : write_data;
+    // Initialisation writes zero rows, which decode as invalid ways with no error. The zeroing and
+    // the flip are applied last, and the flip does not wait for the ways mask, which keeps the
+    // P3 decision off the data. Data of a way outside the mask is never used.
+    ram_write.data  = (init_busy_r ? '0 : write_data) ^ (inj_aimed ? inj_row_mask : '0);
   end
 
   always_ff @(posedge i_clk) begin
@@ -625,8 +690,9 @@ module rpf_dir_slice
 
   assign o_rcl_alloc_valid = decision.alloc_valid || ue_handoff;
 
+  // The payload follows the planned allocation, because the valid is low whenever the slot is not.
   always_comb begin
-    if (decision.alloc_valid) begin
+    if (decision.planned_alloc) begin
       o_rcl_alloc = decision.alloc;
     end else begin
       o_rcl_alloc = '{
@@ -664,9 +730,7 @@ module rpf_dir_slice
   );
 
   // P3: QUARANTINE
-  logic new_fatal;
-
-  assign new_fatal = p3_r.valid && first_fatal_valid && !quarantine_r[p3_set];
+  assign new_fatal = p3_r.valid && first_fatal_valid && !p3_quarantine_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -780,6 +844,14 @@ module rpf_dir_slice
       p3_lookup_r.hit
   ));
 
+  a_quarantine_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_r.valid |-> p3_quarantine_r == quarantine_r[p3_set]);
+
+  a_cleared_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_r.valid |-> cleared == ((decision.write == WR_CLEAR) ? target_mask : '0));
+
   a_target_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(target_mask));
 
@@ -796,15 +868,23 @@ module rpf_dir_slice
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way_checks
     a_valid_way_present :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ram_write.valid && ram_write.ways[way] && write_entry[way].valid
+      ram_write.valid && !init_busy_r && ram_write.ways[way] && write_entry[way].valid
       |-> write_entry[way].gstates != '0);
 
-    // Checks the raw count of P1 against the decoded state, which holds only while the codeword
-    // keeps its data in the low bits.
+    a_granule_state_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_r.valid |-> p3_lookup_r.gs[way] == gstate_at(
+        p3_lookup_r.entries[way].gstates, gidx_of_granule(p3_r.op.granule)
+    ) && p3_lookup_r.others[way] == |gstate_set(
+        p3_lookup_r.entries[way].gstates, gidx_of_granule(p3_r.op.granule), GS_I
+    ));
+
+    // Checks the raw count against the decoded state, which holds only while the codeword keeps
+    // its data in the low bits.
     a_raw_count :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       p2_r.valid && !(p3_same_set && p3_ways[way]) && !dec_state_err[way]
-      |-> p2_count_r[way] == count_present(
+      |-> p2_count[way] == count_present(
         dec_entry[way].gstates
     ));
   end

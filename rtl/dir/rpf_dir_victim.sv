@@ -8,42 +8,42 @@ module rpf_dir_victim
     output way_t  o_way
 );
 
-  // MINIMUM KEY
-  key_t pair_min[4];
-  key_t half_min[2];
-  key_t min_key;
-
-  for (genvar pair = 0; pair < 4; pair++) begin : g_pair
-    assign pair_min[pair] = (i_key[2*pair+1] < i_key[2*pair]) ? i_key[2*pair+1] : i_key[2*pair];
-  end
-
-  for (genvar half = 0; half < 2; half++) begin : g_half
-    assign half_min[half] = (pair_min[2*half+1] < pair_min[2*half]) ? pair_min[2*half+1]
-                                                                    : pair_min[2*half];
-  end
-
-  assign min_key = (half_min[1] < half_min[0]) ? half_min[1] : half_min[0];
-
   // TIED WAYS
+  // Every pair is compared at once, and a way is tied when no key is below its own. This is
+  // shallower than a tree of minimums followed by an equality compare.
   way_mask_t tied;
 
-  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_tied
-    assign tied[way] = (i_key[way] == min_key);
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      tied[way] = 1'b1;
+      for (int unsigned other = 0; other < NUM_WAYS; other++) begin
+        if (other != way) begin
+          tied[way] &= i_key[way] <= i_key[other];
+        end
+      end
+    end
   end
 
   // MASKED WALK
   // Each node follows its pseudo-LRU bit when both halves hold a tied way, else the half that does.
+  // The decisions of every node are formed at once and the upper levels select among them.
+  logic [1:0] pair_upper;  // per half
+  logic [3:0] way_upper;  // per pair
   logic       upper;
-  logic [3:0] half_ways;
   logic       upper_pair;
-  logic [1:0] pair_ways;
   logic       upper_way;
 
+  for (genvar half = 0; half < 2; half++) begin : g_half_walk
+    assign pair_upper[half] = (|tied[4*half+2+:2]) && (!(|tied[4*half+:2]) || i_plru[1+half]);
+  end
+
+  for (genvar pair = 0; pair < 4; pair++) begin : g_pair_walk
+    assign way_upper[pair] = tied[2*pair+1] && (!tied[2*pair] || i_plru[3+pair]);
+  end
+
   assign upper = (|tied[7:4]) && (!(|tied[3:0]) || i_plru[0]);
-  assign half_ways = upper ? tied[7:4] : tied[3:0];
-  assign upper_pair = (|half_ways[3:2]) && (!(|half_ways[1:0]) || i_plru[1+upper]);
-  assign pair_ways = upper_pair ? half_ways[3:2] : half_ways[1:0];
-  assign upper_way = pair_ways[1] && (!pair_ways[0] || i_plru[3+{upper, upper_pair}]);
+  assign upper_pair = pair_upper[upper];
+  assign upper_way = way_upper[{upper, upper_pair}];
 
   assign o_way = {upper, upper_pair, upper_way};
 

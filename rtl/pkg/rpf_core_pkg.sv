@@ -65,7 +65,7 @@ package rpf_core_pkg;
 
   typedef struct packed {
     beat_poison_t poison;
-    beat_data_t data;
+    beat_data_t   data;
   } lb_rdata_t;
 
   // XBAR TO TRACKER: ADMISSION
@@ -250,12 +250,13 @@ package rpf_core_pkg;
   // DIRECTORY P3 SIDE EFFECTS
   typedef enum logic [1:0] {
     TCMD_MARK_LOST = 2'd0,  // CleanUnique lost its shared copy
-    TCMD_WB_TAKEN = 2'd1  // a snoop took the writeback's data and line
+    TCMD_WB_TAKEN = 2'd1,  // a snoop took the writeback's data and line
+    TCMD_WB_SUPERSEDED = 2'd2  // a snoop sent the same data from the slice, line stays
   } trk_cmd_e;
 
   typedef struct packed {
     trk_cmd_e cmd;
-    trk_id_t entry;
+    trk_id_t  entry;
   } trk_cmd_t;
 
   typedef struct packed {
@@ -277,7 +278,7 @@ package rpf_core_pkg;
 
   typedef struct packed {
     rcl_cmd_e cmd;
-    rcl_id_t entry;
+    rcl_id_t  entry;
     granule_t granule;  // TAKEN may name a claim whose entry is released
   } rcl_cmd_t;
 
