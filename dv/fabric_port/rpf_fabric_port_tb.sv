@@ -53,6 +53,9 @@ module rpf_fabric_port_tb;
   logic                            i_trk_ack_valid;
   logic                            o_trk_ack_ready;
   fab_txn_t                        i_trk_ack_dbid;
+  trk_id_t                         i_trk_ack_entry;
+  logic                            o_trk_acked_valid;
+  trk_id_t                         o_trk_acked_entry;
   logic                            i_trk_wdata_valid;
   logic                            o_trk_wdata_ready;
   fab_wdata_t                      i_trk_wdata;
@@ -118,6 +121,9 @@ module rpf_fabric_port_tb;
       .i_trk_ack_valid    (i_trk_ack_valid),
       .o_trk_ack_ready    (o_trk_ack_ready),
       .i_trk_ack_dbid     (i_trk_ack_dbid),
+      .i_trk_ack_entry    (i_trk_ack_entry),
+      .o_trk_acked_valid  (o_trk_acked_valid),
+      .o_trk_acked_entry  (o_trk_acked_entry),
       .i_trk_wdata_valid  (i_trk_wdata_valid),
       .o_trk_wdata_ready  (o_trk_wdata_ready),
       .i_trk_wdata        (i_trk_wdata),
@@ -210,6 +216,7 @@ module rpf_fabric_port_tb;
     ENTRY_SENT,
     ENTRY_HELD,
     ENTRY_ACK,
+    ENTRY_ACK_OUT,  // CompAck taken, the entry waits for its flit to leave
     ENTRY_WDATA
   } entry_state_e;
 
@@ -310,6 +317,7 @@ module rpf_fabric_port_tb;
     int unsigned writes_before;
     int unsigned fwd_seq;
     int unsigned start;          // first cycle it waited with the link enabled
+    int unsigned entry;          // CompAck: the entry reported when it leaves
   } nondir_t;
 
   nondir_t nondir_pool[$];
@@ -356,6 +364,7 @@ module rpf_fabric_port_tb;
   int unsigned count_banked_spent;
   int unsigned count_reissue;
   int unsigned count_dir_fast;
+  int unsigned count_acked;
   int unsigned count_flits        [3];
 
   // RXSNP CREDIT MODEL
@@ -466,6 +475,9 @@ module rpf_fabric_port_tb;
   function automatic void check_txrsp();
     int found;
     if (dir_due && !o_txrsp_valid) fail("directory answer not on TXRSP the cycle after acceptance");
+    if (o_trk_acked_valid && !(o_txrsp_valid && o_txrsp.op == FTXRSP_COMP_ACK)) begin
+      fail("CompAck departure reported without a CompAck on TXRSP");
+    end
     if (!o_txrsp_valid) return;
     count_flits[1]++;
     if (^o_txrsp != 1'b0) fail("TXRSP parity is not even");
@@ -476,11 +488,31 @@ module rpf_fabric_port_tb;
     end
     found = -1;
     foreach (nondir_pool[index]) begin
-      if (found < 0 && nondir_pool[index].flit == o_txrsp) found = index;
+      if (nondir_pool[index].flit == o_txrsp && (found < 0 || (!nondir_pool[index].is_fwd
+          && nondir_pool[index].entry == 32'(o_trk_acked_entry)))) begin
+        found = index;
+      end
     end
     if (found < 0) begin
       fail($sformatf("unexpected TXRSP flit %p", o_txrsp));
       return;
+    end
+    if (!nondir_pool[found].is_fwd) begin
+      int unsigned entry;
+      entry = nondir_pool[found].entry;
+      if (!o_trk_acked_valid || 32'(o_trk_acked_entry) != entry) begin
+        fail($sformatf(
+             "CompAck left with report %0d entry %0d, expected entry %0d",
+             o_trk_acked_valid,
+             o_trk_acked_entry,
+             entry
+             ));
+      end
+      if (entry != UNKNOWN_ENTRY) begin
+        if (entry_state[entry] != ENTRY_ACK_OUT) fail("CompAck left for an entry not waiting");
+        entry_state[entry] = ENTRY_FREE;
+      end
+      count_acked++;
     end
     if (nondir_pool[found].is_fwd) begin
       if (first_open_write < nondir_pool[found].writes_before) begin
@@ -902,8 +934,10 @@ module rpf_fabric_port_tb;
       item.writes_before = 0;
       item.fwd_seq = 0;
       item.start = ack_start;
+      item.entry = tag < NUM_TRACKERS ? tag : UNKNOWN_ENTRY;
+      if (32'(i_trk_ack_entry) != item.entry) fail("testbench drove the wrong CompAck entry");
       nondir_pool.push_back(item);
-      if (tag < NUM_TRACKERS) entry_state[tag] = ENTRY_FREE;
+      if (tag < NUM_TRACKERS) entry_state[tag] = ENTRY_ACK_OUT;
     end
 
     // TXDAT fairness: a waiting source is passed over at most once
@@ -1014,6 +1048,7 @@ module rpf_fabric_port_tb;
         tag = ack_queue[0];
         i_trk_ack_valid <= 1'b1;
         i_trk_ack_dbid  <= tag < NUM_TRACKERS ? entry_dbid[tag] : fab_txn_t'(tag - NUM_TRACKERS);
+        i_trk_ack_entry <= trk_id_t'(tag < NUM_TRACKERS ? tag : UNKNOWN_ENTRY);
       end else begin
         i_trk_ack_valid <= 1'b0;
       end
@@ -1437,7 +1472,7 @@ module rpf_fabric_port_tb;
       fail("a ready is high during reset");
     end
     if (o_snp_req_valid || o_trk_rxrsp_valid || o_trk_rxdat_valid || o_trk_reissue_valid
-        || o_lb_wr_valid || o_lb_rd_valid || o_lb_free_valid) begin
+        || o_trk_acked_valid || o_lb_wr_valid || o_lb_rd_valid || o_lb_free_valid) begin
       fail("a valid toward another unit is high during reset");
     end
     if (o_err.valid || o_evt_parity || o_evt_poison) fail("error report during reset");
@@ -1474,6 +1509,7 @@ module rpf_fabric_port_tb;
     i_lb_rdata <= bits[$bits(lb_rdata_t)-1:0];
     i_trk_wdata <= bits[$bits(lb_rdata_t)+:$bits(fab_wdata_t)];
     i_trk_ack_dbid <= bits[300+:$bits(fab_txn_t)];
+    i_trk_ack_entry <= bits[310+:$bits(trk_id_t)];
     i_snp_rsp <= bits[320+:$bits(snp_txrsp_t)];
     i_snp_dat <= bits[360+:$bits(snp_txdat_t)];
   endfunction
@@ -1518,6 +1554,7 @@ module rpf_fabric_port_tb;
     ack_queue.push_back(NUM_TRACKERS + dbid);
     i_trk_ack_valid <= 1'b1;
     i_trk_ack_dbid  <= fab_txn_t'(dbid);
+    i_trk_ack_entry <= trk_id_t'(UNKNOWN_ENTRY);
 
     wdata.dbid = fab_txn_t'($urandom());
     wdata.line = line_id_t'(take_pool_line());
@@ -1611,6 +1648,7 @@ module rpf_fabric_port_tb;
     i_trk_txreq = '0;
     i_trk_ack_valid = 1'b0;
     i_trk_ack_dbid = '0;
+    i_trk_ack_entry = '0;
     i_trk_wdata_valid = 1'b0;
     i_trk_wdata = '0;
     i_snp_req_ready = 1'b0;
@@ -1898,10 +1936,11 @@ module rpf_fabric_port_tb;
              count_retry, count_reissue, count_grant_banked, count_banked_spent);
     $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned flits %0d",
              count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, count_poison_flits);
+    $display("flits: CompAck departures reported %0d", count_acked);
     $display("resets in traffic %0d, first accesses after reset %0d", resets_done,
              count_first_access);
     if (count_retry == 0 || count_reissue == 0 || count_grant_banked == 0 || count_banked_spent == 0
-        || count_dir_fast == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
+        || count_dir_fast == 0 || count_acked == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
         || seen_id_errors == 0 || count_poison_flits == 0 || resets_done != NUM_RESETS
         || count_first_access != NUM_RESETS + 1 || withhold_case != NUM_CASES) begin
       fail("a case the test must reach was never exercised");

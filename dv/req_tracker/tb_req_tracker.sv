@@ -47,6 +47,9 @@ module tb_req_tracker;
   logic               ack_valid;
   logic               ack_ready;
   fab_txn_t           ack_dbid;
+  trk_id_t            ack_entry;
+  logic               acked_valid;
+  trk_id_t            acked_entry;
   logic               wdata_valid;
   logic               wdata_ready;
   fab_wdata_t         wdata;
@@ -112,6 +115,9 @@ module tb_req_tracker;
       .o_ack_valid       (ack_valid),
       .i_ack_ready       (ack_ready),
       .o_ack_dbid        (ack_dbid),
+      .o_ack_entry       (ack_entry),
+      .i_acked_valid     (acked_valid),
+      .i_acked_entry     (acked_entry),
       .o_wdata_valid     (wdata_valid),
       .i_wdata_ready     (wdata_ready),
       .o_wdata           (wdata),
@@ -186,6 +192,7 @@ module tb_req_tracker;
     int    p_wait;
     int    p_convert;
     int    p_wb_taken;
+    int    p_superseded;      // snoops on a checked writeback that send the slice's own copy
     int    p_wait_wb;
     int    p_replay;
     int    p_claim_on_wait;
@@ -197,6 +204,7 @@ module tb_req_tracker;
     int    p_rsp_ready;
     int    p_tx_ready;
     int    p_ack_ready;
+    int    ack_delay_max;     // cycles from CompAck acceptance to its departure
     int    p_wdata_ready;
     int    p_dir_ready;
     int    p_lb_ready;
@@ -227,6 +235,7 @@ module tb_req_tracker;
     q.p_wait = 0;
     q.p_convert = 0;
     q.p_wb_taken = 0;
+    q.p_superseded = 0;
     q.p_wait_wb = 0;
     q.p_replay = 0;
     q.p_claim_on_wait = 0;
@@ -238,6 +247,7 @@ module tb_req_tracker;
     q.p_rsp_ready = 100;
     q.p_tx_ready = 100;
     q.p_ack_ready = 100;
+    q.ack_delay_max = 2;
     q.p_wdata_ready = 100;
     q.p_dir_ready = 100;
     q.p_lb_ready = 100;
@@ -271,6 +281,7 @@ module tb_req_tracker;
     M_UPDATING,
     M_RESPOND,   // read or upgrade waits for the slice to accept its response
     M_ACK,
+    M_ACK_OUT,   // CompAck taken by the fabric port, not yet on the pins
     M_FIN
   } mstate_t;
 
@@ -298,6 +309,7 @@ module tb_req_tracker;
     bit       as_ru;
     bit       sent;
     bit       wb_taken;
+    bit       wb_keep;         // the snoop sent the slice's copy, so the line is still the entry's
     bit       timed_out;
     bit       giveback;
     bit       gb_evict;
@@ -340,6 +352,8 @@ module tb_req_tracker;
   int     cov_cu_comp;
   int     cov_wb_taken_check;
   int     cov_wb_data_invalid;
+  int     cov_wb_superseded;
+  int     cov_ack_delayed;
   int     cov_late_writeback;
   int     cov_late_evict;
   int     cov_late_failed;
@@ -543,10 +557,18 @@ module tb_req_tracker;
     fab_kind_t what;
   } fab_ev_t;
 
-  fab_ev_t fab_queue   [  $];
-  int      grant_queue [  $];
-  int      grant_due   [  $];
-  bit      dbid_used   [256];
+  typedef struct {
+    int due;
+    int tid;
+  } ack_ev_t;
+
+  fab_ev_t fab_queue     [  $];
+  ack_ev_t ack_queue     [  $];
+  bit      drv_acked;
+  int      drv_acked_tid;
+  int      grant_queue   [  $];
+  int      grant_due     [  $];
+  bit      dbid_used     [256];
   int      last_rxdat;
   int      rxdat_count;
 
@@ -656,7 +678,9 @@ module tb_req_tracker;
           upgrade_tid   = tid;
         end
       end
-      if ((txns[tid].rs inside {R_DUE, R_OUT}) || (txns[tid].st == M_ACK)) rsp_expected = 1'b1;
+      if ((txns[tid].rs inside {R_DUE, R_OUT}) || (txns[tid].st inside {M_ACK, M_ACK_OUT})) begin
+        rsp_expected = 1'b1;
+      end
       if ((k.timeout != 0) && !txns[tid].timed_out
           && (txns[tid].waited >= 16 * k.timeout - 16)) begin
         rsp_maybe = 1'b1;
@@ -984,8 +1008,9 @@ module tb_req_tracker;
     if (op == SRSP_COMP && state == GS_U) cov_cu_comp++;
   endtask
 
-  task automatic on_ack(fab_txn_t dbid);
+  task automatic on_ack(fab_txn_t dbid, trk_id_t entry);
     int found;
+    int due;
     found = -1;
     foreach (live_tids[index]) begin
       int tid;
@@ -1002,11 +1027,33 @@ module tb_req_tracker;
     if (!txns[found].timed_out && (txns[found].rs != R_DONE)) begin
       fail("CompAck before the slice accepted its response");
     end
-    dbid_used[dbid] = 1'b0;
+    if (int'(entry) != txns[found].entry) begin
+      fail($sformatf("CompAck %0d names entry %0d, expected %0d", dbid, entry, txns[found].entry));
+    end
+    txns[found].st = M_ACK_OUT;
+
+    // The fabric port sends its CompAcks in order, at most one a cycle, two or more cycles after
+    // taking them.
+    due = cycle + rand_range(2, k.ack_delay_max);
+    if ((ack_queue.size() != 0) && (ack_queue[$].due >= due)) due = ack_queue[$].due + 1;
+    if (due > cycle + 2) cov_ack_delayed++;
+    ack_queue.push_back('{due: due, tid: found});
+  endtask
+
+  // The CompAck has left on TXRSP, which ends the transaction at the home.
+  task automatic on_acked(int found);
+    if (txns[found].st != M_ACK_OUT) begin
+      fail($sformatf(
+           "CompAck departure for entry %0d in state %s", txns[found].entry, txns[found].st.name()
+           ));
+      return;
+    end
+    dbid_used[txns[found].dbid] = 1'b0;
     if (txns[found].timed_out) begin
       txns[found].gb_evict = (txns[found].granted != GS_U) || upgrade_sent(found);
       txns[found].giveback = 1'b1;
       txns[found].wb_taken = 1'b0;
+      txns[found].wb_keep = 1'b0;
       txns[found].reissue_due = 1'b0;
       txns[found].st = M_SEND;
       if (txns[found].gb_evict) cov_late_evict++;
@@ -1029,11 +1076,12 @@ module tb_req_tracker;
       return;
     end
     if ((int'(flit.line) != txns[found].line) || (flit.data_valid != !txns[found].wb_taken)
-        || (flit.free_line != !txns[found].wb_taken)) begin
+        || (flit.free_line != (!txns[found].wb_taken || txns[found].wb_keep))) begin
       fail($sformatf(
            "write data line %0d valid %0d free %0d", flit.line, flit.data_valid, flit.free_line));
     end
-    if (!flit.data_valid) cov_wb_data_invalid++;
+    if (!flit.data_valid && flit.free_line) cov_wb_superseded++;
+    else if (!flit.data_valid) cov_wb_data_invalid++;
     if (flit.free_line) release_line(int'(flit.line), found, "write data");
     dbid_used[flit.dbid] = 1'b0;
     txns[found].st = M_WCOMP;
@@ -1393,7 +1441,7 @@ module tb_req_tracker;
       last_progress = cycle;
     end
     if (ack_valid && ack_ready) begin
-      on_ack(ack_dbid);
+      on_ack(ack_dbid, ack_entry);
       last_progress = cycle;
     end
     if (wdata_valid && wdata_ready) begin
@@ -1430,7 +1478,10 @@ module tb_req_tracker;
           on_lost(int'(cmd[slice].entry), 1'b0);
         end else begin
           tid = entry_tid[cmd[slice].entry];
-          if (tid >= 0) begin
+          if ((tid >= 0) && (cmd[slice].cmd == TCMD_WB_SUPERSEDED)) begin
+            txns[tid].wb_taken = 1'b1;
+            txns[tid].wb_keep  = 1'b1;
+          end else if (tid >= 0) begin
             txns[tid].wb_taken = 1'b1;
             line_owner[txns[tid].line] = LINE_SNOOP;
             release_line(txns[tid].line, LINE_SNOOP, "snoop engine");
@@ -1455,6 +1506,10 @@ module tb_req_tracker;
       txns[drv_reissue_tid].reissue_due = 1'b1;
     end
     if (drv_done) on_rsp_done(int'(rsp_done_entry));
+    if (drv_acked) begin
+      on_acked(drv_acked_tid);
+      last_progress = cycle;
+    end
 
     // waiting time and timeouts
     foreach (live_tids[index]) begin
@@ -1536,7 +1591,10 @@ module tb_req_tracker;
       if (snoop_intent[slice]) begin
         if (cam[slice].wb_claimed) begin
           cmd_on[slice] = 1'b1;
-          cmds[slice]   = '{cmd: TCMD_WB_TAKEN, entry: cam[slice].wb_entry};
+          cmds[slice] = '{
+              cmd: chance(k.p_superseded) ? TCMD_WB_SUPERSEDED : TCMD_WB_TAKEN,
+              entry: cam[slice].wb_entry
+          };
         end else if (cam[slice].upgrade_unsent || cam[slice].upgrade_at_home) begin
           tid = entry_tid[cam[slice].upgrade_entry];
           if ((tid >= 0) && (txns[tid].st inside {M_SEND, M_HOME, M_RETRY})) begin
@@ -1726,6 +1784,13 @@ module tb_req_tracker;
       end
     end
 
+    // CompAck departures
+    drv_acked = 1'b0;
+    if ((ack_queue.size() != 0) && (ack_queue[0].due <= next_cycle)) begin
+      drv_acked = 1'b1;
+      drv_acked_tid = ack_queue.pop_front().tid;
+    end
+
     // slice acceptances
     drv_done = 1'b0;
     pick = -1;
@@ -1772,6 +1837,8 @@ module tb_req_tracker;
     end
     txreq_ready <= chance(k.p_tx_ready);
     ack_ready <= chance(k.p_ack_ready);
+    acked_valid <= drv_acked;
+    acked_entry <= drv_acked ? trk_id_t'(txns[drv_acked_tid].entry) : '0;
     wdata_ready <= chance(k.p_wdata_ready);
     reissue_valid <= drv_reissue;
     reissue_entry <= drv_reissue ? trk_id_t'(txns[drv_reissue_tid].entry) : '0;
@@ -1919,6 +1986,8 @@ module tb_req_tracker;
     adm_cur = '{op: SREQ_READ_SHARED, port: 0, stxn: 0, g: '0, line: -1};
     done_queue.delete();
     fab_queue.delete();
+    ack_queue.delete();
+    drv_acked = 1'b0;
     grant_queue.delete();
     grant_due.delete();
     for (int dbid = 0; dbid < 256; dbid++) dbid_used[dbid] = 1'b0;
@@ -1959,6 +2028,8 @@ module tb_req_tracker;
     reissue_valid <= 1'b0;
     reissue_entry <= '0;
     ack_ready <= 1'b0;
+    acked_valid <= 1'b0;
+    acked_entry <= '0;
     wdata_ready <= 1'b0;
     rxrsp_valid <= 1'b0;
     rxrsp <= '0;
@@ -2077,6 +2148,8 @@ module tb_req_tracker;
     cov_cu_comp = 0;
     cov_wb_taken_check = 0;
     cov_wb_data_invalid = 0;
+    cov_wb_superseded = 0;
+    cov_ack_delayed = 0;
     cov_late_writeback = 0;
     cov_late_evict = 0;
     cov_late_failed = 0;
@@ -2099,7 +2172,7 @@ module tb_req_tracker;
   endtask
 
   // TESTS
-  localparam int NUM_TESTS = 12;
+  localparam int NUM_TESTS = 13;
 
   function automatic knobs_t test_knobs(int test);
     knobs_t knobs;
@@ -2110,6 +2183,7 @@ module tb_req_tracker;
         knobs.p_replay = 20;
         knobs.p_rsp_ready = 60;
         knobs.done_max = 12;
+        knobs.ack_delay_max = 12;
       end
       1: begin
         // upgrades converted, lost before the send, under Retry and at the home
@@ -2197,6 +2271,8 @@ module tb_req_tracker;
         knobs.p_rsp_ready = 70;
         knobs.p_tx_ready = 70;
         knobs.p_ack_ready = 70;
+        knobs.ack_delay_max = 10;
+        knobs.p_superseded = 30;
         knobs.p_wdata_ready = 70;
         knobs.p_dir_ready = 70;
         knobs.p_lb_ready = 80;
@@ -2205,6 +2281,16 @@ module tb_req_tracker;
         knobs.timeout = (test == 10) ? 8 : 0;
         knobs.p_late = (test == 10) ? 10 : 0;
         knobs.reset_midway = (test == 8);
+      end
+      11: begin
+        // snoops that send the slice's own copy of a checked writeback before DBIDResp
+        knobs = quiet_knobs("superseded");
+        knobs.granules = 12;
+        knobs.p_snoop = 30;
+        knobs.p_superseded = 100;
+        knobs.p_wdata_ready = 50;
+        knobs.p_retry = 20;
+        knobs.cycles = 4000;
       end
       default: begin
         // read stream at 96 cycles of home latency
@@ -2227,6 +2313,7 @@ module tb_req_tracker;
       0: begin
         require(cov_reads, "reads");
         require(cov_replay, "completion replay");
+        require(cov_ack_delayed, "CompAck held in the fabric port");
       end
       1: begin
         require(cov_cu_comp, "upgrade granted without data");
@@ -2239,7 +2326,7 @@ module tb_req_tracker;
         require(cov_wb_taken_check, "writeback whose data was taken before its check");
         require(cov_wb_data_invalid, "writeback whose data a snoop took before DBIDResp");
       end
-      3: require(cov_evict_home, "Evict sent to the home");
+      3:  require(cov_evict_home, "Evict sent to the home");
       4: begin
         require(cov_timeout, "tracker timeout");
         require(cov_late_writeback, "late CompData granted U written back");
@@ -2247,12 +2334,13 @@ module tb_req_tracker;
         require(cov_late_dbid, "late DBIDResp answered with data");
         require(cov_retry_long, "Retry hold longer than the timeout");
       end
-      5: require(cov_retry, "RetryAck");
+      5:  require(cov_retry, "RetryAck");
       6: begin
         require(cov_claim_wait, "claimed writeback ahead of a waiting read");
         require(cov_claim_bumped, "claimed writeback ahead of a request being checked");
       end
-      7: require(cov_unknown, "unexpected home response");
+      7:  require(cov_unknown, "unexpected home response");
+      11: require(cov_wb_superseded, "writeback superseded by the slice's own copy");
       default: begin
       end
     endcase

@@ -63,6 +63,7 @@ package rpf_fab_pkg;
     logic is_ack;
     fab_txn_t txn;
     gstate_e state;
+    trk_id_t entry;  // CompAck: the tracker entry it releases
     order_t order;  // write transfers accepted before this response
   } txrsp_entry_t;
 

@@ -104,52 +104,32 @@ module rpf_fab_rxdat
       .o_lcrd      (o_rxdat_lcrd)
   );
 
-  // LOOKUP STAGE
-  // The fill line is looked up from a register here because the tracker
-  // answers combinationally from its own state.
-  logic         look_valid_r;
-  rxdat_entry_t look_r;
+  // LOOKUP AND WRITE STAGE
+  // The fill line is looked up from the buffer head, which is a register, and the answer is
+  // registered with the beat for the line buffer write.
   logic         look_ok;
-  logic         look_advance;
   logic         write_valid_r;
   logic         write_done;
-
-  assign write_done = write_valid_r && i_lb_wr_ready;
-  assign look_advance = look_valid_r && (!write_valid_r || write_done);
-  assign pop = head_valid && (!look_valid_r || look_advance);
-  assign o_trk_lookup_entry = entry_of_txn(look_r.hdr.txn);
-  assign look_ok = i_trk_lookup_ok && txn_is_entry(look_r.hdr.txn);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      look_valid_r <= 1'b0;
-    end else if (!look_valid_r || look_advance) begin
-      look_valid_r <= head_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pop) begin
-      look_r <= head;
-    end
-  end
-
-  // WRITE STAGE
   line_id_t     write_line_r;
   rxdat_entry_t write_r;
+
+  assign write_done = write_valid_r && i_lb_wr_ready;
+  assign pop = head_valid && (!write_valid_r || write_done);
+  assign o_trk_lookup_entry = entry_of_txn(head.hdr.txn);
+  assign look_ok = i_trk_lookup_ok && txn_is_entry(head.hdr.txn);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_valid_r <= 1'b0;
     end else if (!write_valid_r || write_done) begin
-      write_valid_r <= look_advance && look_ok;
+      write_valid_r <= pop && look_ok;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (look_advance) begin
+    if (pop) begin
       write_line_r <= i_trk_lookup_line;
-      write_r <= look_r;
+      write_r <= head;
     end
   end
 
@@ -232,8 +212,8 @@ module rpf_fab_rxdat
     if (push && (word_bad != '0)) begin
       o_word_err = fab_error(ERR_DATA_PARITY, '0, 8'(word_bad));
     end
-    if (look_advance && !look_ok) begin
-      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, look_r.hdr.txn);
+    if (pop && !look_ok) begin
+      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, head.hdr.txn);
     end
   end
 

@@ -18,6 +18,9 @@ module rpf_fab_txrsp
     input  logic       i_trk_ack_valid,
     output logic       o_trk_ack_ready,
     input  fab_txn_t   i_trk_ack_dbid,
+    input  trk_id_t    i_trk_ack_entry,
+    output logic       o_trk_acked_valid,
+    output trk_id_t    o_trk_acked_entry,
     // ORDER AGAINST WRITE DATA
     input  logic       i_write_accept,
     input  order_t     i_write_accept_count,
@@ -55,6 +58,7 @@ module rpf_fab_txrsp
   logic                                 push_ready;
   logic                                 push;
   logic                                 pop;
+  logic                                 ack_direct;
   logic                                 ack_first_r;
   txrsp_entry_t                         push_entry;
   starve_t                              push_age;
@@ -71,7 +75,7 @@ module rpf_fab_txrsp
   assign push_fwd   = fwd_valid && (!i_trk_ack_valid || !ack_first_r);
   assign push_ack   = i_trk_ack_valid && (!fwd_valid || ack_first_r);
   assign push_ready = !slot_valid_r[tail_r];
-  assign push       = i_enable && push_ready && (push_fwd || push_ack);
+  assign push       = i_enable && push_ready && (push_fwd || push_ack) && !ack_direct;
   assign head_valid = slot_valid_r[head_r];
   assign head       = slot_r[head_r];
 
@@ -81,6 +85,7 @@ module rpf_fab_txrsp
     push_entry.is_ack = !push_fwd;
     push_entry.txn = push_fwd ? i_snp_rsp.txn : i_trk_ack_dbid;
     push_entry.state = push_fwd ? i_snp_rsp.state : GS_I;
+    push_entry.entry = push_fwd ? '0 : i_trk_ack_entry;
     push_entry.order = i_write_accept_count + order_t'(i_write_accept);
     push_age = age_step(push_fwd ? fwd_age_r : ack_age_r);
   end
@@ -92,8 +97,10 @@ module rpf_fab_txrsp
       head_r       <= '0;
       tail_r       <= '0;
     end else begin
-      if (push) begin
+      if (push || ack_direct) begin
         ack_first_r <= push_fwd;
+      end
+      if (push) begin
         tail_r <= slot_step(tail_r);
       end
       if (pop) head_r <= slot_step(head_r);
@@ -145,34 +152,42 @@ module rpf_fab_txrsp
       || (i_trk_ack_valid && (ack_age_r >= limit));
 
   // ARBITRATION
-  // Directory answers go straight to the pins and never queue.
+  // Directory answers go straight to the pins and never queue. A CompAck that finds the queue
+  // empty and the pins free skips the queue too, as nothing older waits.
   logic send_dir;
   logic head_eligible;
 
   assign head_eligible = head.is_ack || (head.order == i_write_sent_count);
   assign send_dir = i_enable && dir_valid && credit_avail;
   assign pop = !dir_valid && head_valid && head_eligible && credit_avail;
+  assign ack_direct = i_enable && push_ack && !dir_valid && !head_valid && credit_avail;
 
   assign o_snp_rsp_ready = i_snp_rsp.from_dir ? send_dir : (push && push_fwd);
-  assign o_trk_ack_ready = push && push_ack;
+  assign o_trk_ack_ready = (push && push_ack) || ack_direct;
 
   rpf_fab_tx_credit u_credit (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_lcrd (i_txrsp_lcrd),
-      .i_take (send_dir || pop),
+      .i_take (send_dir || pop || ack_direct),
       .o_avail(credit_avail)
   );
 
   // PIN REGISTER
+  // The tracker releases an entry only once its CompAck is on the pins, so the departure is
+  // reported from the pin register.
   logic    txrsp_valid_r;
   ftxrsp_t txrsp_r;
+  logic    ack_sent_r;
+  trk_id_t ack_entry_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       txrsp_valid_r <= 1'b0;
+      ack_sent_r    <= 1'b0;
     end else begin
-      txrsp_valid_r <= send_dir || pop;
+      txrsp_valid_r <= send_dir || pop || ack_direct;
+      ack_sent_r    <= (pop && head.is_ack) || ack_direct;
     end
   end
 
@@ -181,11 +196,17 @@ module rpf_fab_txrsp
       txrsp_r <= make_txrsp(FTXRSP_SNP_RESP, i_snp_rsp.txn, i_snp_rsp.state);
     end else if (pop) begin
       txrsp_r <= make_txrsp(head.is_ack ? FTXRSP_COMP_ACK : FTXRSP_SNP_RESP, head.txn, head.state);
+      ack_entry_r <= head.entry;
+    end else if (ack_direct) begin
+      txrsp_r <= make_txrsp(FTXRSP_COMP_ACK, i_trk_ack_dbid, GS_I);
+      ack_entry_r <= i_trk_ack_entry;
     end
   end
 
   assign o_txrsp_valid = txrsp_valid_r;
   assign o_txrsp = txrsp_r;
+  assign o_trk_acked_valid = ack_sent_r;
+  assign o_trk_acked_entry = ack_entry_r;
 
   // ORDER COUNTS
   order_t fwd_accept_count_r;
@@ -215,10 +236,16 @@ module rpf_fab_txrsp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_trk_ack_valid && !o_trk_ack_ready |=> i_trk_ack_valid && $stable(
       i_trk_ack_dbid
+  ) && $stable(
+      i_trk_ack_entry
   ));
 
+  a_ack_sent_on_pins :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_trk_acked_valid |-> o_txrsp_valid && (o_txrsp.op == FTXRSP_COMP_ACK));
+
   a_one_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_dir && pop));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({send_dir, pop, ack_direct}));
 
   a_queue_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -141,6 +141,9 @@ module rpf_top
   logic                                           ack_valid;
   logic                                           ack_ready;
   fab_txn_t                                       ack_dbid;
+  trk_id_t                                        ack_entry;
+  logic                                           acked_valid;
+  trk_id_t                                        acked_entry;
   logic                                           wdata_valid;
   logic                                           wdata_ready;
   fab_wdata_t                                     wdata;
@@ -309,6 +312,9 @@ module rpf_top
       .i_trk_ack_valid    (ack_valid),
       .o_trk_ack_ready    (ack_ready),
       .i_trk_ack_dbid     (ack_dbid),
+      .i_trk_ack_entry    (ack_entry),
+      .o_trk_acked_valid  (acked_valid),
+      .o_trk_acked_entry  (acked_entry),
       .i_trk_wdata_valid  (wdata_valid),
       .o_trk_wdata_ready  (wdata_ready),
       .i_trk_wdata        (wdata),
@@ -391,6 +397,9 @@ module rpf_top
       .o_ack_valid       (ack_valid),
       .i_ack_ready       (ack_ready),
       .o_ack_dbid        (ack_dbid),
+      .o_ack_entry       (ack_entry),
+      .i_acked_valid     (acked_valid),
+      .i_acked_entry     (acked_entry),
       .o_wdata_valid     (wdata_valid),
       .i_wdata_ready     (wdata_ready),
       .o_wdata           (wdata),

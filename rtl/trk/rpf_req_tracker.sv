@@ -40,6 +40,9 @@ module rpf_req_tracker
     output logic       o_ack_valid,
     input  logic       i_ack_ready,
     output fab_txn_t   o_ack_dbid,
+    output trk_id_t    o_ack_entry,
+    input  logic       i_acked_valid,
+    input  trk_id_t    i_acked_entry,
     output logic       o_wdata_valid,
     input  logic       i_wdata_ready,
     output fab_wdata_t o_wdata,
@@ -237,6 +240,7 @@ module rpf_req_tracker
   gstate_e          res_state    [N];
   logic     [N-1:0] lost_hit;
   logic     [N-1:0] wb_taken_hit;
+  logic     [N-1:0] wb_keep_hit;
 
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
@@ -245,6 +249,7 @@ module rpf_req_tracker
       res_state[index] = GS_I;
       lost_hit[index] = i_rcl_lost_valid && (i_rcl_lost_entry == trk_id_t'(index));
       wb_taken_hit[index] = 1'b0;
+      wb_keep_hit[index] = 1'b0;
       for (int unsigned slice = 0; slice < D; slice++) begin
         if (i_dir_res_valid[slice] && (i_dir_res[slice].tag == tag_of_entry(
                 trk_id_t'(index)
@@ -258,6 +263,7 @@ module rpf_req_tracker
             lost_hit[index] = 1'b1;
           end else begin
             wb_taken_hit[index] = 1'b1;
+            wb_keep_hit[index]  = i_dir_cmd[slice].cmd == TCMD_WB_SUPERSEDED;
           end
         end
       end
@@ -282,7 +288,7 @@ module rpf_req_tracker
   dir_op_t            update_payload [N];
   trk_txreq_t         tx_payload     [N];
   trk_rsp_t           rsp_payload    [N];
-  fab_txn_t           ack_payload    [N];
+  trk_ack_t           ack_payload    [N];
   fab_wdata_t         wdata_payload  [N];
   line_id_t           free_payload   [N];
   logic       [N-1:0] tx_want;
@@ -326,12 +332,12 @@ module rpf_req_tracker
           line: entry[index].line
       };
 
-      ack_payload[index] = entry[index].dbid;
+      ack_payload[index] = '{dbid: entry[index].dbid, entry: trk_id_t'(index)};
       wdata_payload[index] = '{
           dbid: entry[index].dbid,
           line: entry[index].line,
           data_valid: view[index].wdata_valid,
-          free_line: view[index].wdata_valid
+          free_line: view[index].wdata_free
       };
       free_payload[index] = entry[index].line;
 
@@ -344,6 +350,65 @@ module rpf_req_tracker
     end
   end
 
+  // DIRECT OFFERS
+  // A completed fill goes straight into the update register of its directory slice, and a read
+  // checked clean straight into the TXREQ register, when no waiting entry asks for them. Each
+  // saves a cycle of entry occupancy on every read.
+  trk_id_t         fill_entry;
+  logic            fill_offer;
+  dir_op_t         fill_update;
+  logic    [D-1:0] update_offer;
+  logic    [D-1:0] update_direct_d;
+  logic    [N-1:0] update_direct;
+  logic    [D-1:0] send_ok;
+  trk_id_t [D-1:0] send_idx;
+  logic            send_offer;
+  trk_id_t         send_entry;
+  logic            send_direct_taken;
+  logic    [N-1:0] send_direct;
+  assign fill_entry = i_rxdat.entry;
+  assign fill_offer = rxdat_take && (entry[fill_entry].phase == PH_HOME)
+      && !entry[fill_entry].timed_out;
+
+  always_comb begin
+    fill_update = update_payload[fill_entry];
+    fill_update.state = i_rxdat.state;
+    for (int unsigned slice = 0; slice < D; slice++) begin
+      update_offer[slice] = fill_offer && (entry[fill_entry].dslice == dslice_id_t'(slice));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      update_direct[index] = (update_direct_d != '0) && (fill_entry == trk_id_t'(index));
+    end
+  end
+
+  always_comb begin
+    send_offer = 1'b0;
+    send_entry = '0;
+    for (int slice = D - 1; slice >= 0; slice--) begin
+      send_idx[slice] = i_dir_res[slice].tag[TRK_ID_W-1:0];
+      send_ok[slice] = i_dir_res_valid[slice] && (i_dir_res[slice].opc == DOP_CHECK)
+          && (i_dir_res[slice].res == DRES_DONE)
+          && (i_dir_res[slice].tag == tag_of_entry(send_idx[slice])) &&
+          (entry[send_idx[slice]].phase == PH_CHECK) &&
+          (entry[send_idx[slice]].kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE}) &&
+          !entry[send_idx[slice]].has_prev && !entry[send_idx[slice]].bumped &&
+          !insert_ahead[send_idx[slice]] && !tx_block[send_idx[slice]];
+      if (send_ok[slice]) begin
+        send_offer = 1'b1;
+        send_entry = send_idx[slice];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      send_direct[index] = send_direct_taken && (send_entry == trk_id_t'(index));
+    end
+  end
+
   // Checks and updates go out per directory slice, so one slice backing up holds no other.
   logic [N-1:0] check_want   [D];
   logic [N-1:0] update_want  [D];
@@ -352,9 +417,9 @@ module rpf_req_tracker
   logic [N-1:0] check_acc_d  [D];
   logic [N-1:0] update_acc_d [D];
 
-  // Only checks and CompAcks take a bypass, the other outputs tie it off.
+  // Responses, write data and line frees take no bypass.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [D+3:0] bypass_unused;
+  logic [2:0] bypass_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar slice = 0; slice < D; slice++) begin : g_dir
@@ -394,14 +459,14 @@ module rpf_req_tracker
         .i_rst_n         (i_rst_n),
         .i_want          (update_want[slice]),
         .i_payload       (update_payload),
-        .i_bypass_valid  (1'b0),
-        .i_bypass_idx    ('0),
-        .i_bypass_payload('0),
+        .i_bypass_valid  (update_offer[slice]),
+        .i_bypass_idx    (fill_entry),
+        .i_bypass_payload(fill_update),
         .i_ready         (i_dir_update_ready[slice]),
         .o_valid         (o_dir_update_valid[slice]),
         .o_payload       (o_dir_update[slice]),
         .o_load          (update_load_d[slice]),
-        .o_bypass_taken  (bypass_unused[slice]),
+        .o_bypass_taken  (update_direct_d[slice]),
         .o_accept        (update_acc_d[slice])
     );
   end
@@ -423,14 +488,14 @@ module rpf_req_tracker
       .i_rst_n         (i_rst_n),
       .i_want          (tx_want),
       .i_payload       (tx_payload),
-      .i_bypass_valid  (1'b0),
-      .i_bypass_idx    ('0),
-      .i_bypass_payload('0),
+      .i_bypass_valid  (send_offer),
+      .i_bypass_idx    (send_entry),
+      .i_bypass_payload(tx_payload[send_entry]),
       .i_ready         (i_txreq_ready),
       .o_valid         (o_txreq_valid),
       .o_payload       (o_txreq),
       .o_load          (tx_load),
-      .o_bypass_taken  (bypass_unused[D]),
+      .o_bypass_taken  (send_direct_taken),
       .o_accept        (tx_accept)
   );
 
@@ -449,19 +514,20 @@ module rpf_req_tracker
       .o_valid         (o_rsp_valid),
       .o_payload       (o_rsp),
       .o_load          (rsp_load),
-      .o_bypass_taken  (bypass_unused[D+1]),
+      .o_bypass_taken  (bypass_unused[0]),
       .o_accept        (rsp_accept)
   );
 
   // CompAck goes straight out when the slice's acceptance arrives and no other CompAck waits.
-  logic ack_offer;
-  logic ack_direct_taken;
+  logic     ack_offer;
+  logic     ack_direct_taken;
+  trk_ack_t ack_out;
 
   assign ack_offer = i_rsp_done_valid && (entry[i_rsp_done_entry].phase == PH_RESPOND);
 
   rpf_trk_issue #(
       .N(N),
-      .PAYLOAD_T(fab_txn_t)
+      .PAYLOAD_T(trk_ack_t)
   ) u_ack (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -469,14 +535,17 @@ module rpf_req_tracker
       .i_payload       (ack_payload),
       .i_bypass_valid  (ack_offer),
       .i_bypass_idx    (i_rsp_done_entry),
-      .i_bypass_payload(entry[i_rsp_done_entry].dbid),
+      .i_bypass_payload('{dbid: entry[i_rsp_done_entry].dbid, entry: i_rsp_done_entry}),
       .i_ready         (i_ack_ready),
       .o_valid         (o_ack_valid),
-      .o_payload       (o_ack_dbid),
+      .o_payload       (ack_out),
       .o_load          (ack_load),
       .o_bypass_taken  (ack_direct_taken),
       .o_accept        (ack_accept)
   );
+
+  assign o_ack_dbid  = ack_out.dbid;
+  assign o_ack_entry = ack_out.entry;
 
   rpf_trk_issue #(
       .N(N),
@@ -493,7 +562,7 @@ module rpf_req_tracker
       .o_valid         (o_wdata_valid),
       .o_payload       (o_wdata),
       .o_load          (wdata_load),
-      .o_bypass_taken  (bypass_unused[D+2]),
+      .o_bypass_taken  (bypass_unused[1]),
       .o_accept        (wdata_accept)
   );
 
@@ -515,7 +584,7 @@ module rpf_req_tracker
       .o_valid         (o_lb_free_valid),
       .o_payload       (o_lb_free_line),
       .o_load          (line_free_load),
-      .o_bypass_taken  (bypass_unused[D+3]),
+      .o_bypass_taken  (bypass_unused[2]),
       .o_accept        (line_free_accept)
   );
 
@@ -608,7 +677,9 @@ module rpf_req_tracker
         .i_clear_tail    (clear_tail[index]),
         .i_check_load    (check_load[index]),
         .i_update_load   (update_load[index]),
+        .i_update_direct (update_direct[index]),
         .i_tx_load       (tx_load[index]),
+        .i_tx_direct     (send_direct[index]),
         .i_tx_accept     (tx_accept[index]),
         .i_rsp_load      (rsp_load[index]),
         .i_rsp_accept    (rsp_accept[index]),
@@ -616,6 +687,7 @@ module rpf_req_tracker
         .i_ack_direct    (ack_direct_taken),
         .i_ack_load      (ack_load[index]),
         .i_ack_accept    (ack_accept[index]),
+        .i_ack_sent      (i_acked_valid && (i_acked_entry == trk_id_t'(index))),
         .i_wdata_load    (wdata_load[index]),
         .i_wdata_accept  (wdata_accept[index]),
         .i_line_free_load(line_free_load[index]),
@@ -625,6 +697,7 @@ module rpf_req_tracker
         .i_res_state     (res_state[index]),
         .i_lost          (lost_hit[index]),
         .i_wb_taken      (wb_taken_hit[index]),
+        .i_wb_keep_line  (wb_keep_hit[index]),
         .i_tx_block      (tx_block[index]),
         .i_upgrade_block (upgrade_block[index]),
         .i_rxrsp_valid   (rxrsp_take && (i_rxrsp.entry == trk_id_t'(index))),

@@ -22,7 +22,9 @@ module rpf_trk_entry
     // OUTPUT REGISTERS
     input logic i_check_load,
     input logic i_update_load,
+    input logic i_update_direct,
     input logic i_tx_load,
+    input logic i_tx_direct,
     input logic i_tx_accept,
     input logic i_rsp_load,
     input logic i_rsp_accept,
@@ -30,6 +32,7 @@ module rpf_trk_entry
     input logic i_ack_direct,
     input logic i_ack_load,
     input logic i_ack_accept,
+    input logic i_ack_sent,
     input logic i_wdata_load,
     input logic i_wdata_accept,
     input logic i_line_free_load,
@@ -41,6 +44,7 @@ module rpf_trk_entry
     input gstate_e  i_res_state,
     input logic     i_lost,
     input logic     i_wb_taken,
+    input logic     i_wb_keep_line,
     input logic     i_tx_block,
     input logic     i_upgrade_block,
 
@@ -133,6 +137,7 @@ module rpf_trk_entry
     end
     if (i_wb_taken) begin
       entry_upd.wb_taken = 1'b1;
+      entry_upd.wb_keep_line = i_wb_keep_line;
     end
 
     // phase
@@ -164,7 +169,7 @@ module rpf_trk_entry
         end else if (i_res_valid) begin
           unique case (i_res)
             DRES_DONE: begin
-              entry_upd.phase = PH_SEND;
+              entry_upd.phase = i_tx_direct ? PH_TXQ : PH_SEND;
               if (entry_r.kind == KIND_WRITEBACK) begin
                 entry_upd.rsp = RSP_WANT;
               end
@@ -217,7 +222,11 @@ module rpf_trk_entry
         if (i_rxdat_valid) begin
           entry_upd.granted = i_rxdat_state;
           entry_upd.dbid = i_rxdat_dbid;
-          entry_upd.phase = entry_r.timed_out ? PH_ACK : PH_UPDATE;
+          if (entry_r.timed_out) begin
+            entry_upd.phase = PH_ACK;
+          end else begin
+            entry_upd.phase = i_update_direct ? PH_UPDATING : PH_UPDATE;
+          end
         end else if (i_rxrsp_valid) begin
           unique case (i_rxrsp_op)
             FRXRSP_RETRY_ACK: begin
@@ -313,13 +322,22 @@ module rpf_trk_entry
       end
 
       PH_ACK_Q: begin
+        if (i_ack_accept) begin
+          entry_upd.phase = PH_ACK_OUT;
+        end
+      end
+
+      // The transaction ends at the home only when the CompAck has left on TXRSP, so neither the
+      // entry nor the next request of its granule may go on before that.
+      PH_ACK_OUT: begin
         // After a timeout the slice never received the granule, so it goes back to the home.
-        if (i_ack_accept && entry_r.timed_out) begin
+        if (i_ack_sent && entry_r.timed_out) begin
           entry_upd.giveback = 1'b1;
           entry_upd.gb_evict = (entry_r.granted != GS_U) || upgrade;
           entry_upd.wb_taken = 1'b0;
+          entry_upd.wb_keep_line = 1'b0;
           entry_upd.phase = PH_SEND;
-        end else if (i_ack_accept) begin
+        end else if (i_ack_sent) begin
           entry_upd.phase = PH_DONE;
         end
       end
@@ -449,6 +467,7 @@ module rpf_trk_entry
     end
 
     o_view.wdata_valid = !entry_r.wb_taken;
+    o_view.wdata_free = !entry_r.wb_taken || entry_r.wb_keep_line;
 
     o_view.expect_rxdat = entry_r.busy && read_op
         && ((entry_r.phase == PH_TXQ) || (entry_r.phase == PH_HOME));
@@ -469,7 +488,7 @@ module rpf_trk_entry
             || (entry_r.phase == PH_UPDATE) || (entry_r.phase == PH_UPDATING));
     // CompAck still owed counts too, so a recall claim never reaches the home ahead of it
     o_view.rsp_unaccepted = entry_r.busy && ((entry_r.rsp inside {RSP_WANT, RSP_QUEUED, RSP_OUT})
-        || (entry_r.phase inside {PH_ACK, PH_ACK_Q}));
+        || (entry_r.phase inside {PH_ACK, PH_ACK_Q, PH_ACK_OUT}));
     o_view.read_class = entry_r.busy && read_kind;
   end
 
@@ -490,6 +509,19 @@ module rpf_trk_entry
     (!i_tx_accept || (entry_r.phase == PH_TXQ)) && (!i_rsp_accept || (entry_r.rsp == RSP_QUEUED))
     && (!i_ack_accept || (entry_r.phase == PH_ACK_Q))
     && (!i_wdata_accept || (entry_r.phase == PH_WDATA_Q)));
+
+  a_tx_direct_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_direct |-> i_res_valid && (i_res == DRES_DONE) && (entry_r.phase == PH_CHECK) && head
+                    && !bumped_now && (entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE}));
+
+  a_update_direct_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update_direct |-> i_rxdat_valid && (entry_r.phase == PH_HOME) && !entry_r.timed_out);
+
+  a_ack_sent_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_ack_sent |-> entry_r.busy && (entry_r.phase == PH_ACK_OUT));
 
   a_rsp_done_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,23 +24,24 @@ package rpf_trk_pkg;
   } trk_kind_e;
 
   // PHASES
-  typedef enum logic [3:0] {
-    PH_CHAIN    = 4'd0,   // behind its predecessor, or at the head with a check to issue
-    PH_HOLD     = 4'd1,   // check answered wait, checks again on the next tick
-    PH_CHECK    = 4'd2,   // check issued
-    PH_SEND     = 4'd3,   // request wanted on TXREQ
-    PH_TXQ      = 4'd4,   // request in the TXREQ register
-    PH_HOME     = 4'd5,   // request accepted, first response awaited
-    PH_RETRY    = 4'd6,   // held under Retry
-    PH_WDATA    = 4'd7,   // write data wanted
-    PH_WDATA_Q  = 4'd8,   // write data in its register
-    PH_WCOMP    = 4'd9,   // write data sent, Comp awaited
-    PH_UPDATE   = 4'd10,  // completion update wanted
-    PH_UPDATING = 4'd11,  // completion update issued
-    PH_RESPOND  = 4'd12,  // read or upgrade waits for the slice to accept its response
-    PH_ACK      = 4'd13,  // CompAck wanted
-    PH_ACK_Q    = 4'd14,  // CompAck in its register
-    PH_DONE     = 4'd15   // nothing left at the home
+  typedef enum logic [4:0] {
+    PH_CHAIN    = 5'd0,   // behind its predecessor, or at the head with a check to issue
+    PH_HOLD     = 5'd1,   // check answered wait, checks again on the next tick
+    PH_CHECK    = 5'd2,   // check issued
+    PH_SEND     = 5'd3,   // request wanted on TXREQ
+    PH_TXQ      = 5'd4,   // request in the TXREQ register
+    PH_HOME     = 5'd5,   // request accepted, first response awaited
+    PH_RETRY    = 5'd6,   // held under Retry
+    PH_WDATA    = 5'd7,   // write data wanted
+    PH_WDATA_Q  = 5'd8,   // write data in its register
+    PH_WCOMP    = 5'd9,   // write data sent, Comp awaited
+    PH_UPDATE   = 5'd10,  // completion update wanted
+    PH_UPDATING = 5'd11,  // completion update issued
+    PH_RESPOND  = 5'd12,  // read or upgrade waits for the slice to accept its response
+    PH_ACK      = 5'd13,  // CompAck wanted
+    PH_ACK_Q    = 5'd14,  // CompAck in its register
+    PH_ACK_OUT  = 5'd15,  // CompAck queued in the fabric port, not yet on the pins
+    PH_DONE     = 5'd16   // nothing left at the home
   } trk_phase_e;
 
   // Slice response, run beside the phase because a timeout answers early
@@ -70,6 +71,7 @@ package rpf_trk_pkg;
     logic as_ru;  // upgrade went as ReadUnique
     logic sent;  // a TXREQ flit has left
     logic wb_taken;  // a snoop took the write data and its line
+    logic wb_keep_line;  // the snoop sent its own copy, so the line is still ours
     logic timed_out;
     logic giveback;  // Evict or WriteBackFull after a late fill
     logic gb_evict;
@@ -96,6 +98,12 @@ package rpf_trk_pkg;
     logic check_issued;  // check taken straight into its output register
   } trk_alloc_t;
 
+  // CompAck toward the fabric port, which names the entry again when the flit leaves
+  typedef struct packed {
+    fab_txn_t dbid;
+    trk_id_t  entry;
+  } trk_ack_t;
+
   // Issue requests, one bit per output channel
   typedef struct packed {
     logic check;
@@ -118,6 +126,7 @@ package rpf_trk_pkg;
     logic rsp_poison_all;
     logic rsp_free_line;
     logic wdata_valid;
+    logic wdata_free;
     logic expect_rxdat;
     logic expect_comp;
     logic expect_comp_failed;
