@@ -133,7 +133,8 @@ Units
 ``rpf_fabric_port``
    Fabric pins, link credits, RX buffers with parity checks, TX arbitration
    and parity generation, the Retry bank. Toward the tracker: request
-   (``trk_txreq_t``), CompAck (dbid), write data (``fab_wdata_t``; the port
+   (``trk_txreq_t``), CompAck (dbid and entry, with a report of the entry in the cycle
+   the flit is on TXRSP, after which the tracker frees the entry), write data (``fab_wdata_t``; the port
    reads both beats and frees the line when asked), RXRSP (always accepted,
    ``trk_rxrsp_t``, RetryAck included so the tracker marks the entry held),
    fill done (always accepted, ``trk_rxdat_t``, after both beats are in the
