@@ -44,7 +44,7 @@ module tb_recall_engine;
   line_id_t               line_lookup_line;
   logic                   msg_rsp_valid;
   slice_snp_rsp_t         msg_rsp;
-  logic trk_cam_valid;  // the tracker model answers every lookup
+  logic                   trk_cam_valid;  // the tracker model answers every lookup
   granule_t               trk_cam_granule;
   trk_cam_t               trk_cam;
   logic                   trk_lost_valid;
@@ -200,6 +200,7 @@ module tb_recall_engine;
   int set_uniques;
   int late_answers;  // answers to discard after another op ended the granule
   int leaving_views;
+  int released_claim_views;
   int pending_claims[$];  // region * G + granule of claims not yet gone
 
   function automatic void fail(string text);
@@ -357,6 +358,7 @@ module tb_recall_engine;
     int r;
     int g;
     bit leaving_ok;
+    bit claim_open;
     rcl_cam_t c;
     c = cam[d];
     r = region_index(cam_region[d]);
@@ -365,11 +367,33 @@ module tb_recall_engine;
       if (c.hit || c.claimed) fail("lookup hit for a region never recalled");
       return;
     end
-    // A released claim on its way to the tracker may show as held unanswered instead.
-    leaving_ok = (rg_rel_cyc[r] < cyc) && (g_claim_cyc[r][g] < cyc) && !g_taken[r][g] &&
-        (g_claim_end[r][g] >= cyc);
-    if (leaving_ok && c.hit && !c.claimed && c.gstate == GS_U && !c.msg_sent) begin
+    claim_open = (g_claim_cyc[r][g] < cyc) && (g_claim_end[r][g] >= cyc);
+
+    // DIRECTORY RULES ON THIS VIEW
+    // While a claim holds the data, a snoop gets the data or waits and a read waits. A
+    // writeback's check claims only for a live entry, because its command names the entry.
+    if (claim_open) begin
+      if (!(c.hit && (c.claimed || (c.ue ? c.msg_sent : c.gstate != GS_I))))
+        fail($sformatf("snoop would pass a claim (region %0d granule %0d)", r, g));
+      if (!(c.hit && (c.claimed || c.msg_sent)))
+        fail($sformatf("read would pass a claim (region %0d granule %0d)", r, g));
+    end
+    if (c.hit && c.gstate == GS_U && !c.claimed &&
+        !(rg_alloc_cyc[r] < cyc && rg_rel_cyc[r] >= cyc &&
+          (rg_entry[r] < 0 || int'(c.entry) == rg_entry[r])))
+      fail($sformatf(
+           "writeback check would claim for entry %0d, not live for region %0d", c.entry, r));
+
+    // A released claim is shown as claimed until it is armed for the tracker, and then as
+    // held S with its message out.
+    leaving_ok = (rg_rel_cyc[r] < cyc) && claim_open && !g_taken[r][g];
+    if (leaving_ok && c.hit && !c.claimed && c.gstate == GS_S && c.msg_sent) begin
       leaving_views++;
+      return;
+    end
+    if ((rg_rel_cyc[r] < cyc) && claim_open && c.hit && c.claimed && c.gstate == GS_I &&
+        !c.msg_sent && c.claim_line == g_line[r][g]) begin
+      released_claim_views++;
       return;
     end
     if (rg_alloc_cyc[r] < cyc && rg_rel_cyc[r] >= cyc) begin
@@ -544,7 +568,10 @@ module tb_recall_engine;
         if (msg_rsp.dirty) begin
           if (int'(line_lookup_line) >= NUM_LINES || line_free[int'(line_lookup_line)])
             fail($sformatf(
-                 "dirty answer names line %0d not held (region %0d granule %0d state %0d msg %0d valid %0d set_unique %0d home %0d)",
+                 {
+                   "dirty answer names line %0d not held (region %0d granule %0d state %0d ",
+                   "msg %0d valid %0d set_unique %0d home %0d)"
+                 },
                  line_lookup_line,
                  r,
                  g,
@@ -906,6 +933,7 @@ module tb_recall_engine;
     set_uniques = 0;
     late_answers = 0;
     leaving_views = 0;
+    released_claim_views = 0;
     lines_out = 0;
     for (int l = 0; l < NUM_LINES; l++) line_free[l] = 1;
     for (int d = 0; d < D; d++) taken_cand[d] = 0;
@@ -969,13 +997,15 @@ module tb_recall_engine;
     if (evt_count != messages) fail("recall events differ from messages");
     if (claims_made != claims_handed + claims_taken) fail("claims lost");
     if (claims_taken == 0) fail("no claim was taken by a snoop");
-    if (lost_marks == 0 || set_uniques == 0 || late_answers == 0 || leaving_views == 0)
+    if (lost_marks == 0 || set_uniques == 0 || late_answers == 0 || leaving_views == 0 ||
+        released_claim_views == 0)
       fail($sformatf(
-           "a case was not reached: lost %0d, set-unique %0d, late %0d, leaving %0d",
+           "a case was not reached: lost %0d, set-unique %0d, late %0d, leaving %0d, released %0d",
            lost_marks,
            set_uniques,
            late_answers,
-           leaving_views
+           leaving_views,
+           released_claim_views
            ));
     for (int r = 0; r < nreg; r++) begin
       for (int g = 0; g < G; g++) begin
@@ -991,6 +1021,7 @@ module tb_recall_engine;
              nreg, messages, claims_made, claims_taken, ue_worst, seed);
     $display("      lost marks %0d, set-unique %0d, late answers %0d, claims seen leaving %0d",
              lost_marks, set_uniques, late_answers, leaving_views);
+    $display("      claims seen after their release %0d", released_claim_views);
     $finish;
   end
 

@@ -26,9 +26,13 @@ module rpf_rcl_cam
   localparam int unsigned D = NUM_DIR_SLICES;
 
   // The region match is one-hot, so every field is an AND-OR of the matching entry's row, and
-  // each row is first narrowed to the granule asked for. A claim on its way to the tracker
-  // shows as a granule still held unanswered, so no op can take it in the cycle it leaves and
-  // every op meanwhile waits.
+  // each row is first narrowed to the granule asked for.
+  //
+  // A claim outlives the release of its entry, so a claimed granule hits on its own and shows
+  // as claimed, state I. A claim on its way to the tracker can no longer be taken, so it shows
+  // as held S with its message out. Snoops and reads then wait, a writeback finds its data
+  // taken, and no rule makes the directory name the released entry. Held U would make a
+  // writeback's check claim for that entry.
   logic    [E-1:0] hit_vec  [D];
   logic    [G-1:0] cam_cells[D];
   logic    [E-1:0] row_sent [D];
@@ -65,10 +69,10 @@ module rpf_rcl_cam
         end
       end
 
-      o_cam[d].hit = hit || i_leaving[d];
+      o_cam[d].hit = hit || i_claimed[d] || i_leaving[d];
       o_cam[d].entry = entry;
-      o_cam[d].gstate = i_leaving[d] ? GS_U : held;
-      o_cam[d].msg_sent = sent && !i_leaving[d];
+      o_cam[d].gstate = i_leaving[d] ? GS_S : held;
+      o_cam[d].msg_sent = sent || i_leaving[d];
       o_cam[d].ue = ue;
       o_cam[d].claimed = i_claimed[d];
       o_cam[d].claim_line = i_claim_line[d];
@@ -79,6 +83,10 @@ module rpf_rcl_cam
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_region_single :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vec[d]));
+
+    a_claim_not_unique :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_claimed[d] || i_leaving[d] |-> o_cam[d].gstate != GS_U);
   end
 
 endmodule
