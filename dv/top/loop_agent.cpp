@@ -1,0 +1,633 @@
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+
+#include "atomic.h"
+#include "bench.h"
+
+namespace tb {
+
+// Deliberate faults for the checker self-test, chosen with +loop_fault=N:
+// 1 answers every snoop from the directory, 2 sends WriteData valid after a
+// snoop took the data, 3 sends CompAck before the slice accepts the fill,
+// 4 sends a lost CleanUnique unconverted, 5 returns a wrong atomic result,
+// 6 completes releases without waiting for their writes, 7 gives the first
+// RX credits in the cycle initialisation ends instead of two cycles later.
+int loop_fault = 0;
+
+// Ends initialisation two cycles before INIT_CYCLES, so the harness is not
+// tied to the limit.
+constexpr int LOOP_INIT_END = INIT_CYCLES - 2;
+
+// Agent for testing the models without the RTL. Its directory has no capacity
+// limit, so it recalls only for atomics, and it runs every atomic far.
+class LoopAgent : public Dut {
+ public:
+  const char* name() const override { return "loop agent"; }
+  void eval(const AgentIn& in, AgentOut& out) override;
+  void tick() override;
+
+ private:
+  struct Req {
+    int slice = 0, op = 0, txn = 0;
+    u64 granule = 0;
+    Data data;
+    int phase = 0;  // 0 unchecked, 1 at the home, 2 response queued, 3 waiting for the home to finish
+    int tracker = -1;
+    bool lost = false;
+    SReq flit;        // atomic fields
+    u64 ingress = 0;
+    bool performed = false;
+  };
+  struct FenceReq {
+    int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
+    u64 ingress = 0;
+  };
+  struct Tracker {
+    int op = 0;
+    u64 granule = 0;
+    std::shared_ptr<Req> req;
+    int beats = 0;
+    Data fill;
+    int state = 0;
+    int dbid = 0;
+    bool claim_valid = false;
+    bool dbid_seen = false;
+    bool held = false;
+  };
+  struct Snoop {
+    int op = 0, txn = 0;
+    u64 granule = 0;
+    int beats = 0;
+    SSnpRsp first;
+    Data data;
+  };
+
+  AgentIn in_;
+  AgentOut out_;
+  int init_ = 0;
+  std::map<u64, int> dir_;
+  std::map<u64, std::deque<std::shared_ptr<Req>>> chain_;
+  std::map<int, Tracker> trackers_;
+  std::map<int, Snoop> snoops_;  // by snoop tracker 0..31
+  std::deque<int> txreq_q_;      // tracker ids, reissues flagged by held
+  std::deque<FTxRsp> txrsp_q_;
+  std::deque<int> txrsp_ack_;  // tracker freed by each queued CompAck
+  std::deque<FDat> txdat_q_;
+  std::deque<SRsp> srsp_q_[NUM_SLICES];
+  std::deque<SSnp> ssnp_q_[NUM_SLICES];
+  std::map<int, std::shared_ptr<Req>> awaiting_accept_;  // slice*256+txn
+  std::deque<int> held_[3];
+  std::set<int> reissue_;
+  int bank_[3] = {};
+  int tx_credits_[3] = {};
+  int rx_return_[3] = {};
+  int rx_initial_[3] = {};
+  std::vector<u64> deferred_;  // chains to check after a snoop ends
+  std::map<int, u64> recalls_;  // recall message id to granule
+  std::deque<std::shared_ptr<Req>> writes_;  // writebacks and atomics in ingress order
+  std::deque<FenceReq> fences_[16];
+  u64 now_ = 0;
+  SReq wb_first_[NUM_SLICES];
+  SSnpRsp recall_first_[NUM_SLICES];
+  bool wb_half_[NUM_SLICES] = {};
+
+  void do_reset();
+  int alloc_tracker();
+  void check(u64 granule);
+  void snoop_in(const FSnp& flit);
+  void answer_snoop(int id, int state, bool dirty, const Data& data);
+};
+
+std::unique_ptr<Dut> make_loop_agent() { return std::unique_ptr<Dut>(new LoopAgent); }
+
+void LoopAgent::do_reset() {
+  *this = LoopAgent();
+}
+
+int LoopAgent::alloc_tracker() {
+  for (int id = 0; id < NUM_TRACKERS; id++)
+    if (!trackers_.count(id)) return id;
+  return -1;
+}
+
+void LoopAgent::eval(const AgentIn& in, AgentOut& out) {
+  in_ = in;
+  out = AgentOut();
+  if (!in.rst_n || init_ < LOOP_INIT_END) {
+    out_ = out;
+    return;
+  }
+  size_t fences_taken[16] = {};
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    const SReq& flit = in.sreq[slice];
+    bool fence = in.sreq_valid[slice] && flit.op == SREQ_FENCE;
+    out.sreq_ready[slice] = !(fence && fences_[flit.stream].size() + fences_taken[flit.stream] >= 4);
+    if (fence && out.sreq_ready[slice]) fences_taken[flit.stream]++;
+    out.ssnp_rsp_ready[slice] = true;
+    if (!srsp_q_[slice].empty()) {
+      out.srsp_valid[slice] = true;
+      out.srsp[slice] = srsp_q_[slice].front();
+    }
+    if (!ssnp_q_[slice].empty()) {
+      out.ssnp_valid[slice] = true;
+      out.ssnp[slice] = ssnp_q_[slice].front();
+    }
+  }
+  if (!txreq_q_.empty() && tx_credits_[0] > 0) {
+    int id = txreq_q_.front();
+    Tracker& trk = trackers_[id];
+    FReq flit;
+    flit.op = trk.op;
+    flit.txn = id;
+    flit.addr = trk.granule << 6;
+    flit.allow_retry = 1;
+    if (reissue_.count(id)) {
+      flit.allow_retry = 0;
+    } else if (bank_[pcrd_type_of(trk.op)] > 0) {
+      flit.allow_retry = 0;
+    }
+    if (trk.op == FREQ_CLEAN_UNIQUE && trk.req && trk.req->lost && loop_fault != 4) flit.op = FREQ_READ_UNIQUE;
+    if (trk.op == FREQ_ATOMIC) {
+      const SReq& atomic = trk.req->flit;
+      u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
+      flit.addr = atomic.addr;
+      flit.aop = atomic.aop;
+      flit.asize = atomic.asize;
+      flit.operand = atomic.data[0] & mask;
+      flit.compare = atomic.aop == AOP_CAS ? atomic.data[1] & mask : 0;
+    }
+    flit.set_parity();
+    out.txreq_valid = true;
+    out.txreq = flit;
+  }
+  if (!txrsp_q_.empty() && tx_credits_[1] > 0) {
+    out.txrsp_valid = true;
+    out.txrsp = txrsp_q_.front();
+  }
+  if (!txdat_q_.empty() && tx_credits_[2] > 0) {
+    out.txdat_valid = true;
+    out.txdat = txdat_q_.front();
+  }
+  for (int ch = 0; ch < 3; ch++) {
+    static const int initial[3] = {RXSNP_CREDITS, RXRSP_CREDITS, RXDAT_CREDITS};
+    bool credits_open = init_ >= LOOP_INIT_END + 2 || loop_fault == 7;
+    bool give = credits_open && (rx_initial_[ch] < initial[ch] || rx_return_[ch] > 0);
+    (ch == 0 ? out.rxsnp_lcrd : ch == 1 ? out.rxrsp_lcrd : out.rxdat_lcrd) = give;
+  }
+  out_ = out;
+}
+
+void LoopAgent::tick() {
+  const AgentIn& in = in_;
+  const AgentOut& out = out_;
+  if (!in.rst_n) {
+    do_reset();
+    return;
+  }
+  bool credits_in[3] = {in.txreq_lcrd, in.txrsp_lcrd, in.txdat_lcrd};
+  if (init_ < LOOP_INIT_END) {
+    init_++;
+    for (int ch = 0; ch < 3; ch++) tx_credits_[ch] += credits_in[ch];
+    return;
+  }
+  if (init_ < LOOP_INIT_END + 2) init_++;
+
+  // Credits
+  bool given[3] = {out.rxsnp_lcrd, out.rxrsp_lcrd, out.rxdat_lcrd};
+  for (int ch = 0; ch < 3; ch++)
+    if (given[ch]) {
+      static const int initial[3] = {RXSNP_CREDITS, RXRSP_CREDITS, RXDAT_CREDITS};
+      if (rx_initial_[ch] < initial[ch])
+        rx_initial_[ch]++;
+      else
+        rx_return_[ch]--;
+    }
+
+  // TX flits
+  if (out.txreq_valid) {
+    tx_credits_[0]--;
+    int id = txreq_q_.front();
+    txreq_q_.pop_front();
+    Tracker& trk = trackers_[id];
+    if (trk.op == FREQ_CLEAN_UNIQUE && trk.req && trk.req->lost && loop_fault != 4) trk.op = FREQ_READ_UNIQUE;
+    if (reissue_.count(id))
+      reissue_.erase(id);
+    else if (!out.txreq.allow_retry)
+      bank_[pcrd_type_of(trk.op)]--;
+  }
+  if (out.txrsp_valid) {
+    tx_credits_[1]--;
+    if (txrsp_q_.front().op == FTXRSP_COMP_ACK) {
+      u64 granule = trackers_[txrsp_ack_.front()].granule;
+      trackers_.erase(txrsp_ack_.front());
+      txrsp_ack_.pop_front();
+      chain_[granule].pop_front();
+      deferred_.push_back(granule);
+    }
+    txrsp_q_.pop_front();
+  }
+  if (out.txdat_valid) {
+    tx_credits_[2]--;
+    txdat_q_.pop_front();
+  }
+  for (int ch = 0; ch < 3; ch++) tx_credits_[ch] += credits_in[ch];
+
+  // Slice responses and snoop messages
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (out.srsp_valid[slice] && in.srsp_ready[slice]) {
+      SRsp flit = srsp_q_[slice].front();
+      srsp_q_[slice].pop_front();
+      if (flit.last) {
+        auto found = awaiting_accept_.find(slice * 256 + flit.txn);
+        if (found != awaiting_accept_.end()) {
+          auto req = found->second;
+          awaiting_accept_.erase(found);
+          if (req->tracker >= 0) {
+            Tracker& trk = trackers_[req->tracker];
+            FTxRsp ack;
+            ack.op = FTXRSP_COMP_ACK;
+            ack.txn = trk.dbid;
+            ack.set_parity();
+            txrsp_q_.push_back(ack);
+            txrsp_ack_.push_back(req->tracker);
+          }
+        }
+      }
+    }
+    if (out.ssnp_valid[slice] && in.ssnp_ready[slice]) ssnp_q_[slice].pop_front();
+  }
+
+  // Slice requests
+  now_++;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (!in.sreq_valid[slice] || !out.sreq_ready[slice]) continue;
+    const SReq& flit = in.sreq[slice];
+    if (flit.op == SREQ_FENCE) {
+      fences_[flit.stream].push_back({slice, flit.txn, flit.stream, flit.fence_kind, flit.fence_scope, now_});
+      continue;
+    }
+    if (flit.op == SREQ_WRITEBACK && flit.beat == 0) {
+      wb_first_[slice] = flit;
+      wb_half_[slice] = true;
+      continue;
+    }
+    auto req = std::make_shared<Req>();
+    req->slice = slice;
+    req->op = flit.op;
+    req->txn = flit.txn;
+    req->granule = granule_of(flit.addr);
+    req->flit = flit;
+    req->ingress = now_;
+    if (flit.op == SREQ_WRITEBACK) req->flit.stream = wb_first_[slice].stream;
+    if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
+    if (flit.op == SREQ_ATOMIC) {
+      int outstanding = 0;
+      for (const auto& [granule, chain] : chain_)
+        for (const auto& other : chain) outstanding += other->slice == slice && other->op == SREQ_ATOMIC;
+      bool aligned = flit.asize ? (flit.addr & 7) == 0 : (flit.addr & 3) == 0;
+      if (!aligned || flit.aop > AOP_CAS || outstanding >= 4) {
+        SRsp rsp;
+        rsp.op = SRSP_ERROR;
+        rsp.txn = flit.txn;
+        rsp.last = 1;
+        srsp_q_[slice].push_back(rsp);
+        req->performed = true;
+        continue;
+      }
+    }
+    if (flit.op == SREQ_WRITEBACK) {
+      for (int w = 0; w < BEAT_WORDS; w++) {
+        req->data.word[w] = wb_first_[slice].data[w];
+        req->data.word[4 + w] = flit.data[w];
+      }
+      req->data.poison = (wb_first_[slice].poison & 15) | ((flit.poison & 15) << 4);
+      wb_half_[slice] = false;
+    }
+    chain_[req->granule].push_back(req);
+    check(req->granule);
+  }
+
+  // Snoop answers
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (!in.ssnp_rsp_valid[slice]) continue;
+    const SSnpRsp& flit = in.ssnp_rsp[slice];
+    if (flit.id >= 512) {
+      if (flit.dirty && flit.beat == 0) {
+        wb_first_[slice].data[0] = 0;
+        recall_first_[slice] = flit;
+        continue;
+      }
+      u64 granule = recalls_[flit.id];
+      recalls_.erase(flit.id);
+      dir_[granule] = GS_I;
+      if (flit.dirty) {
+        // The recalled data goes home ahead of the atomic that needed it.
+        auto req = std::make_shared<Req>();
+        req->op = SREQ_WRITEBACK;
+        req->granule = granule;
+        req->slice = -1;
+        for (int w = 0; w < BEAT_WORDS; w++) {
+          req->data.word[w] = recall_first_[slice].data[w];
+          req->data.word[4 + w] = flit.data[w];
+        }
+        req->data.poison = (recall_first_[slice].poison & 15) | ((flit.poison & 15) << 4);
+        int id = alloc_tracker();
+        Tracker& trk = trackers_[id];
+        trk.op = FREQ_WRITEBACK;
+        trk.granule = granule;
+        trk.req = req;
+        trk.fill = req->data;
+        trk.claim_valid = true;
+        req->tracker = id;
+        req->phase = 1;
+        chain_[granule].push_front(req);
+        txreq_q_.push_back(id);
+      } else {
+        chain_[granule].front()->phase = 0;
+      }
+      continue;
+    }
+    Snoop& snoop = snoops_[flit.id];
+    if (flit.dirty && flit.beat == 0) {
+      snoop.first = flit;
+      continue;
+    }
+    Data data;
+    if (flit.dirty) {
+      for (int w = 0; w < BEAT_WORDS; w++) {
+        data.word[w] = snoop.first.data[w];
+        data.word[4 + w] = flit.data[w];
+      }
+      data.poison = (snoop.first.poison & 15) | ((flit.poison & 15) << 4);
+    }
+    answer_snoop(flit.id, flit.state, flit.dirty, data);
+  }
+
+  // Fences complete in ingress order per stream
+  while (!writes_.empty() && writes_.front()->performed) writes_.pop_front();
+  for (auto& stream : fences_) {
+    if (stream.empty()) continue;
+    const FenceReq& fence = stream.front();
+    bool covered_done = true;
+    if (fence.kind == 1 && fence.scope == 1 && loop_fault != 6)
+      for (const auto& write : writes_)
+        if (write->flit.stream == fence.stream && write->ingress <= fence.ingress && !write->performed) covered_done = false;
+    if (!covered_done) continue;
+    SRsp rsp;
+    rsp.op = SRSP_FENCE;
+    rsp.txn = fence.txn;
+    rsp.last = 1;
+    srsp_q_[fence.slice].push_back(rsp);
+    stream.pop_front();
+  }
+
+  // Chains that wait for a tracker or a snoop
+  deferred_.clear();
+  for (auto& [granule, chain] : chain_)
+    if (!chain.empty() && chain.front()->phase == 0) deferred_.push_back(granule);
+  for (u64 granule : deferred_) check(granule);
+
+  // Home responses
+  if (in.rxsnp_valid) {
+    rx_return_[0]++;
+    if (in.rxsnp.parity_ok()) snoop_in(in.rxsnp);
+  }
+  if (in.rxrsp_valid) {
+    rx_return_[1]++;
+    const FRxRsp& flit = in.rxrsp;
+    if (flit.parity_ok()) {
+      if (flit.op == FRXRSP_PCRD_GRANT) {
+        if (!held_[flit.pcrd_type].empty()) {
+          int id = held_[flit.pcrd_type].front();
+          held_[flit.pcrd_type].pop_front();
+          reissue_.insert(id);
+          txreq_q_.push_back(id);
+        } else {
+          bank_[flit.pcrd_type]++;
+        }
+      } else if (trackers_.count(flit.txn)) {
+        Tracker& trk = trackers_[flit.txn];
+        if (flit.op == FRXRSP_RETRY_ACK) {
+          held_[flit.pcrd_type].push_back(flit.txn);
+        } else if (flit.op == FRXRSP_COMP_FAILED) {
+          trk.op = FREQ_READ_UNIQUE;
+          txreq_q_.push_back(flit.txn);
+        } else if (flit.op == FRXRSP_DBID_RESP) {
+          trk.dbid_seen = true;
+          for (int beat = 0; beat < 2; beat++) {
+            FDat dat;
+            dat.op = FDAT_WRITE_DATA;
+            dat.txn = flit.dbid;
+            dat.data_valid = trk.claim_valid || loop_fault == 2;
+            dat.beat = beat;
+            if (trk.claim_valid) {
+              dat.poison = (trk.fill.poison >> (4 * beat)) & 15;
+              for (int w = 0; w < BEAT_WORDS; w++) dat.data[w] = trk.fill.word[4 * beat + w];
+            }
+            dat.set_parity();
+            txdat_q_.push_back(dat);
+          }
+          trk.claim_valid = false;
+        } else if (flit.op == FRXRSP_COMP && trk.op == FREQ_CLEAN_UNIQUE) {
+          trk.dbid = flit.dbid;
+          dir_[trk.granule] = GS_U;
+          SRsp rsp;
+          rsp.op = SRSP_COMP;
+          rsp.txn = trk.req->txn;
+          rsp.state = GS_U;
+          rsp.last = 1;
+          srsp_q_[trk.req->slice].push_back(rsp);
+          awaiting_accept_[trk.req->slice * 256 + trk.req->txn] = trk.req;
+        } else if (flit.op == FRXRSP_COMP) {
+          u64 granule = trk.granule;
+          auto req = trk.req;
+          req->performed = true;
+          if (trk.op == FREQ_ATOMIC) {
+            SRsp rsp;
+            rsp.op = SRSP_ATOMIC;
+            rsp.txn = req->txn;
+            rsp.last = 1;
+            rsp.data[0] = flit.result + (loop_fault == 5);
+            rsp.poison = flit.result_poison;
+            srsp_q_[req->slice].push_back(rsp);
+          }
+          trackers_.erase(flit.txn);
+          chain_[granule].pop_front();
+          if (req->slice < 0 && !chain_[granule].empty()) chain_[granule].front()->phase = 0;
+          check(granule);
+        }
+      }
+    }
+  }
+  if (in.rxdat_valid) {
+    rx_return_[2]++;
+    const FDat& flit = in.rxdat;
+    if (flit.hdr_parity_ok() && trackers_.count(flit.txn)) {
+      Tracker& trk = trackers_[flit.txn];
+      int bad = flit.bad_data_words();
+      for (int w = 0; w < BEAT_WORDS; w++) trk.fill.word[4 * flit.beat + w] = flit.data[w];
+      trk.fill.poison |= ((flit.poison | bad) & 15) << (4 * flit.beat);
+      trk.state = flit.state;
+      trk.dbid = flit.dbid;
+      if (++trk.beats == 2) {
+        auto req = trk.req;
+        dir_[trk.granule] = trk.state;
+        for (int beat = 0; beat < 2; beat++) {
+          SRsp rsp;
+          rsp.op = SRSP_DATA;
+          rsp.txn = req->txn;
+          rsp.state = trk.state;
+          rsp.beat = beat;
+          rsp.last = beat;
+          rsp.poison = (trk.fill.poison >> (4 * beat)) & 15;
+          for (int w = 0; w < BEAT_WORDS; w++) rsp.data[w] = trk.fill.word[4 * beat + w];
+          srsp_q_[req->slice].push_back(rsp);
+        }
+        awaiting_accept_[req->slice * 256 + req->txn] = req;
+        if (loop_fault == 3) {
+          FTxRsp ack;
+          ack.op = FTXRSP_COMP_ACK;
+          ack.txn = trk.dbid;
+          ack.set_parity();
+          txrsp_q_.push_back(ack);
+          txrsp_ack_.push_back(req->tracker);
+          req->tracker = -1;
+        }
+      }
+    }
+  }
+}
+
+// Head of a granule chain
+void LoopAgent::check(u64 granule) {
+  auto& chain = chain_[granule];
+  for (const auto& [id, snoop] : snoops_)
+    if (snoop.granule == granule) return;
+  while (!chain.empty() && chain.front()->phase == 0) {
+    auto req = chain.front();
+    int slice = req->slice;
+    int state = dir_[granule];
+    SRsp rsp;
+    rsp.txn = req->txn;
+    rsp.last = 1;
+    if (req->op == SREQ_EVICT || (req->op == SREQ_WRITEBACK && state != GS_U)) {
+      req->performed = true;
+      dir_[granule] = GS_I;
+      rsp.op = req->op == SREQ_EVICT ? SRSP_COMP : SRSP_WB_COMP;
+      srsp_q_[slice].push_back(rsp);
+      chain.pop_front();
+      continue;
+    }
+    if (req->op == SREQ_ATOMIC) {
+      if (state != GS_I) {
+        int id = 512 + gidx_of(granule);
+        while (recalls_.count(id)) id += 32;
+        recalls_[id] = granule;
+        SSnp message;
+        message.op = SSNP_RECALL;
+        message.id = id;
+        message.granule = granule;
+        ssnp_q_[owner_slice(granule)].push_back(message);
+        req->phase = 4;
+        return;
+      }
+      if (req->flit.poison & 3) {
+        rsp.op = SRSP_ATOMIC;
+        rsp.poison = 1;
+        srsp_q_[slice].push_back(rsp);
+        req->performed = true;
+        chain.pop_front();
+        continue;
+      }
+    }
+    int reads = 0;
+    for (const auto& [index, trk] : trackers_) reads += trk.op != FREQ_WRITEBACK;
+    if (req->op != SREQ_WRITEBACK && reads >= 60) return;
+    int id = alloc_tracker();
+    if (id < 0) return;
+    Tracker& trk = trackers_[id];
+    trk.granule = granule;
+    trk.req = req;
+    req->tracker = id;
+    req->phase = 1;
+    if (req->op == SREQ_WRITEBACK) {
+      dir_[granule] = GS_I;
+      trk.op = FREQ_WRITEBACK;
+      trk.fill = req->data;
+      trk.claim_valid = true;
+      rsp.op = SRSP_WB_COMP;
+      srsp_q_[slice].push_back(rsp);
+    } else if (req->op == SREQ_ATOMIC) {
+      trk.op = FREQ_ATOMIC;
+    } else if (req->op == SREQ_CLEAN_UNIQUE) {
+      trk.op = state == GS_S ? FREQ_CLEAN_UNIQUE : FREQ_READ_UNIQUE;
+    } else {
+      trk.op = req->op == SREQ_READ_SHARED ? FREQ_READ_SHARED : FREQ_READ_UNIQUE;
+    }
+    txreq_q_.push_back(id);
+    return;
+  }
+}
+
+void LoopAgent::snoop_in(const FSnp& flit) {
+  u64 granule = flit.granule;
+  int id = -1;
+  for (int slot = 0; slot < 32 && id < 0; slot++)
+    if (!snoops_.count(slot)) id = slot;
+  Snoop& snoop = snoops_[id];
+  snoop.op = flit.op;
+  snoop.txn = flit.txn;
+  snoop.granule = granule;
+  if (dir_[granule] != GS_I && loop_fault != 1) {
+    SSnp message;
+    message.op = flit.op;
+    message.id = id;
+    message.granule = granule;
+    ssnp_q_[owner_slice(granule)].push_back(message);
+    return;
+  }
+  for (auto& [tracker, trk] : trackers_)
+    if (trk.granule == granule && trk.op == FREQ_WRITEBACK && trk.claim_valid && !trk.dbid_seen) {
+      trk.claim_valid = false;
+      if (trk.req) trk.req->performed = true;
+      answer_snoop(id, GS_I, true, trk.fill);
+      return;
+    }
+  answer_snoop(id, GS_I, false, Data());
+}
+
+void LoopAgent::answer_snoop(int id, int state, bool dirty, const Data& data) {
+  Snoop snoop = snoops_[id];
+  snoops_.erase(id);
+  deferred_.push_back(snoop.granule);
+  if (snoop.op != FSNP_SHARED) state = GS_I;
+  dir_[snoop.granule] = state;
+  if (state == GS_I)
+    for (auto& req : chain_[snoop.granule])
+      if (req->op == SREQ_CLEAN_UNIQUE) req->lost = true;
+  if (!dirty) {
+    FTxRsp rsp;
+    rsp.op = FTXRSP_SNP_RESP;
+    rsp.txn = snoop.txn;
+    rsp.state = state;
+    rsp.set_parity();
+    txrsp_q_.push_back(rsp);
+    return;
+  }
+  for (int beat = 0; beat < 2; beat++) {
+    FDat dat;
+    dat.op = FDAT_SNP_RESP_DATA;
+    dat.txn = snoop.txn;
+    dat.state = state;
+    dat.data_valid = 1;
+    dat.beat = beat;
+    dat.poison = (data.poison >> (4 * beat)) & 15;
+    for (int w = 0; w < BEAT_WORDS; w++) dat.data[w] = data.word[4 * beat + w];
+    dat.set_parity();
+    txdat_q_.push_back(dat);
+  }
+}
+
+}  // namespace tb

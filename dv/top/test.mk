@@ -1,0 +1,110 @@
+TESTS += test-top-codec test-top-models test-top
+
+TOP_BUILD := build/top
+TOP_DV := dv/top
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp main.cpp)
+TOP_HDR := $(wildcard $(TOP_DV)/*.h)
+TOP_CXXFLAGS := -std=c++17 -O2
+
+# The top is named on the command line while the shared file list lacks it.
+TOP_RTL_TOP := $(if $(shell grep -s top/rpf_top.sv rtl/rpf.f),,rtl/top/rpf_top.sv)
+TOP_RTL_FILES ?= -F rtl/rpf_sim.f $(TOP_RTL_TOP)
+
+# Until the shared list names every unit, TOP_RTL_ALL=1 builds from every file
+# under rtl/, packages first.
+ifeq ($(TOP_RTL_ALL),1)
+TOP_RTL_PKGS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/common/rpf_secded_pkg.sv \
+	$(filter-out rtl/pkg/% rtl/common/rpf_secded_pkg.sv,$(wildcard rtl/*/*_pkg.sv))
+TOP_RTL_FILES := $(TOP_RTL_PKGS) $(filter-out %_pkg.sv,$(wildcard rtl/*/*.sv))
+endif
+TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv) rtl/rpf.f rtl/rpf_sim.f
+
+TOP_SEEDS := 1 2 3
+TOP_DIRECTED := \
+	snoop_miss snoop_fwd_clean snoop_fwd_clean_unique snoop_fwd_dirty_shared snoop_fwd_dirty_invalid \
+	read_flow upgrade_flow writeback_flow clean_evict_flow evict_to_home \
+	cleanunique_lost_while_held cleanunique_compfailed cleanunique_race_sweep \
+	writeback_snoop_before_check writeback_snoop_before_dbid writeback_snoop_after_dbid evict_then_snoop \
+	recall_victim recall_with_traffic retry_storm \
+	parity_rxdat_data parity_hdr_rxsnp parity_hdr_rxrsp parity_hdr_rxdat \
+	poison_rxdat poison_slice_writeback poison_snoop_answer \
+	reset_mid_traffic access_first_cycle apb_registers apb_first_cycle \
+	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
+	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
+	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
+TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
+
+# Known failures of the design, each matched by the runs it may explain and
+# the first error of such a run
+TOP_KNOWN := $(TOP_DV)/known_issues.tsv
+
+# Extra plusargs for every run (+assert_after_reset=N holds assertions off
+# until N reset edges have passed, for triage only)
+TOP_PLUSARGS :=
+TOP_RUNS := $(foreach test,$(TOP_DIRECTED),$(test):1) \
+	$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS),$(test):$(seed)))
+
+# FLIT LAYOUT
+# The harness packs flits itself, so its layout is held against the package.
+$(TOP_BUILD)/codec_check: $(TOP_DV)/tb_codec.sv $(TOP_DV)/codec_check.cpp $(TOP_DV)/flits.cpp $(TOP_DV)/flits.h \
+		$(TOP_DV)/waivers.vlt rtl/pkg/rpf_pkg.sv
+	@mkdir -p $(TOP_BUILD)
+	verilator --cc --exe --build -j 2 -Wall --top-module tb_codec --Mdir $(TOP_BUILD)/codec -o ../codec_check \
+		-CFLAGS "$(TOP_CXXFLAGS) -I$(CURDIR)/$(TOP_DV)" \
+		$(TOP_DV)/waivers.vlt rtl/pkg/rpf_pkg.sv $(TOP_DV)/tb_codec.sv $(abspath $(TOP_DV)/codec_check.cpp $(TOP_DV)/flits.cpp)
+
+.PHONY: test-top-codec
+test-top-codec: $(TOP_BUILD)/codec_check
+	$(TOP_BUILD)/codec_check
+
+# SELF-TEST OF THE MODELS
+# The behavioural agent has no directory capacity, no registers and no timers,
+# and answers TXRSP in order, so the recall, register and timeout tests and the
+# mixed snoop-latency figure do not apply to it.
+TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
+	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8
+TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
+TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
+	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
+
+$(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
+	@mkdir -p $(TOP_BUILD)
+	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -I$(TOP_DV) -o $@ $(TOP_CPP) $(TOP_DV)/loop_agent.cpp
+
+.PHONY: test-top-models
+test-top-models: $(TOP_BUILD)/tb_models
+	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/tb_models $(TOP_BUILD)/logs_models "$(TOP_MODEL_RUNS)"
+	@set -e; for run in $(TOP_FAULT_RUNS); do \
+		fault=$${run%%:*}; name=$${run#*:}; \
+		if $(TOP_BUILD)/tb_models +test=$$name +loop_fault=$$fault >$(TOP_BUILD)/logs_models/fault$$fault.log 2>&1; then \
+			echo "FAIL planted fault $$fault not caught by $$name"; exit 1; \
+		else echo "PASS planted fault $$fault caught by $$name"; fi; \
+	done
+
+# TOP LEVEL
+# The Verilated top is an archive of its own, so harness edits relink without
+# rebuilding the model. Testbench C++ is compiled apart from it, so -Wall
+# applies to the RTL only. Warnings are printed but do not stop the build,
+# because the lint target gates them.
+TOP_VL_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+TOP_VL_DEFS := -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
+TOP_VL_INC := -isystem $(TOP_VL_ROOT)/include -isystem $(TOP_VL_ROOT)/include/vltstd
+TOP_VFLAGS := --cc --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
+
+$(TOP_BUILD)/obj/libVrpf_top.a: $(TOP_DV)/waivers.vlt $(TOP_RTL_SOURCES)
+	@mkdir -p $(TOP_BUILD)
+	verilator $(TOP_VFLAGS) --top-module rpf_top --Mdir $(TOP_BUILD)/obj $(TOP_DV)/waivers.vlt $(TOP_RTL_FILES)
+
+$(TOP_BUILD)/Vrpf_top: $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
+	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -DTB_RTL $(TOP_VL_DEFS) -I$(TOP_DV) -I$(TOP_BUILD)/obj $(TOP_VL_INC) \
+		-o $@ $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_BUILD)/obj/libverilated.a -pthread
+
+.PHONY: test-top test-top-pending
+test-top: $(TOP_BUILD)/Vrpf_top
+	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs "$(TOP_RUNS)" $(TOP_KNOWN) "$(TOP_PLUSARGS)" figures
+
+test-top-pending: $(TOP_BUILD)/Vrpf_top
+	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs_pending \
+		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)"

@@ -1,0 +1,29 @@
+#pragma once
+
+#include <functional>
+#include <map>
+#include <string>
+
+#include "bench.h"
+
+namespace tb {
+
+struct TestInfo {
+  std::function<void(Bench&)> body;
+  bool pending = false;  // exercises a unit that is specified but not built
+  u64 watchdog = 200000;
+};
+
+std::map<std::string, TestInfo>& test_registry();
+
+struct TestRegistration {
+  TestRegistration(const char* name, std::function<void(Bench&)> body, bool pending = false, u64 watchdog = 200000) {
+    test_registry()[name] = {body, pending, watchdog};
+  }
+};
+
+// Addresses used by the tests
+u64 granule_on(int slice, int region, int index = 0);  // index-th granule of region owned by slice
+u64 region_base(int region);
+
+}  // namespace tb
