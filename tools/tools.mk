@@ -39,6 +39,25 @@ test-poppy: $(addprefix poppy-,$(POPPY_GROUPS))
 poppy-%: FORCE
 	poppy sim $(COMMON_$(shell echo $* | tr a-z A-Z)_SRCS) --top tb_common_$* --seed 1
 
+# TOP-LEVEL TESTS IN POPPY
+# poppy verilate takes the Verilator options of test-top and links the same C++
+# harness, so a top-level test runs unchanged in either simulator.
+TOP_POPPY_DIR := build/top/poppy
+TOP_POPPY_TESTS := snoop_miss read_flow
+
+TESTS += test-top-poppy
+
+$(TOP_POPPY_DIR)/Vrpf_top: $(TOP_DV)/waivers.vlt $(TOP_RTL_SOURCES) $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
+	@mkdir -p $(TOP_POPPY_DIR)
+	poppy verilate $(TOP_VFLAGS) --exe --top-module rpf_top --Mdir $(TOP_POPPY_DIR)/obj -o ../Vrpf_top \
+	  -CFLAGS "$(TOP_CXXFLAGS) -DTB_RTL -I$(CURDIR)/$(TOP_DV)" $(TOP_DV)/waivers.vlt $(TOP_RTL_FILES) \
+	  $(abspath $(TOP_CPP) $(TOP_DV)/dut_vl.cpp) > $(TOP_POPPY_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TOP_POPPY_DIR)/build.log; exit 1; }
+
+.PHONY: test-top-poppy
+test-top-poppy: $(TOP_POPPY_DIR)/Vrpf_top
+	@sh $(TOP_DV)/run_suite.sh $(TOP_POPPY_DIR)/Vrpf_top $(TOP_POPPY_DIR)/logs "$(foreach test,$(TOP_POPPY_TESTS),$(test):1)"
+
 # VERSIONS
 tool-versions:
 	@gatesyn --version
