@@ -7,7 +7,7 @@ The budget review found no fault against the atomic target or against the RAM an
 
 Severity is high for a loss of coherence, data or progress in ordinary operation, and medium for one that needs a rarer condition (an error, a full resource or an adversarial traffic pattern) or that misses a performance target.
 
-None of the covering tests has been written yet. The last column names the test or run that must cover each finding.
+The last column names the tests and runs that cover each finding, and says where one is still missing.
 
 .. list-table::
    :header-rows: 1
@@ -22,94 +22,94 @@ None of the covering tests has been written yet. The last column names the test 
      - Requests were checked only at admission. A slice ReadUnique to A is in flight and an atomic to A chains behind it. When the atomic reaches the head it goes to the home unchecked, while slice 3 now holds A dirty, so there are two unique holders. The same happens to a slice read chained behind an atomic acquisition, and to a read that arrives after a recall has claimed A's dirty data.
      - high
      - Every request is checked when it reaches the head of its granule chain. The check chains it behind claims, makes the atomic unit write its line back, or starts the recall of the granule from its slice.
-     - Top-level directed tests of the three orders, and the order checker on random mixes of slice and atomic traffic to shared granules. Not yet written.
+     - Directory slice unit test (every check result against its model) and tracker unit test (check at the chain head, a claimed writeback ahead of a waiting read). Top-level random tests with the order checker on slice traffic. The atomic orders are not written, because the atomic unit is not built.
    * - DR-02
      - A recall takes an S granule under an outstanding CleanUnique. The home saw no conflict and completes the upgrade without data, so the slice ends up U with no valid data. Holding the recall until the upgrade completes deadlocks against the completion update, which waits for the recall.
      - high
      - A recall holds the message for a granule whose upgrade is at the home. The upgrade's completion update applies inside the recall entry (granule U), and the granule is then recalled as U.
-     - Directed tests of a victim recall, a UE recall and an atomic-triggered recall each meeting a CleanUnique at the home. Rumur message model. Not yet written.
+     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``. The UE and atomic variants are not written.
    * - DR-03
      - A timeout freed a writeback's ID. A late DBIDResp finds no data, so the home waits forever and serialises the granule behind it. A late CompData is never acknowledged. Requests held under Retry time out and leak IDs.
      - high
      - A timed-out entry keeps its line and its duties at the home. A late DBIDResp gets the data, and a late CompData gets CompAck followed by a WriteBackFull or Evict. Time under Retry does not count.
-     - Directed tests with the home slower than the timeout for a writeback and for a read, and with a long Retry hold. Not yet written.
+     - Tracker unit test (timeouts with late DBIDResp and CompData, a Retry hold longer than the timeout) and top-level ``tracker_timeout_shared``, ``tracker_timeout_unique`` and ``tracker_timeout_upgrade``.
    * - DR-04
      - A header parity error on RXSNP drops the snoop before a tracker exists, so nothing times out and the home hangs.
      - medium
      - An RX header parity error is fatal and contained. The flit is dropped, its credit returned, the error logged and the interrupt raised. Recovery is a reset with the link, and no timeout recovery is claimed.
-     - Directed test per RX channel checking the fatal status, the returned credit and the interrupt. Not yet written.
+     - Fabric port unit test (header errors dropped with the credit returned) and top-level ``parity_hdr_rxsnp``, ``parity_hdr_rxrsp`` and ``parity_hdr_rxdat``.
    * - DR-05
      - The agent reset alone in mid-traffic erases inclusion while slices still hold dirty lines and the home still holds old credits and transactions.
      - high
      - The agent's reset goes with the invalidation of the slices' coherent state and a link reset of the home. The specification states this and what a reset of the agent alone would break.
-     - Reset in mid-traffic with the slice and home models reset together, and a first access in the cycle after initialisation. Not yet written.
+     - Top-level ``reset_mid_traffic``, ``random_reset``, ``access_first_cycle`` and ``apb_first_cycle``, and the reset tests of the fabric port, line buffer, tracker and crossbar unit tests.
    * - DR-06
      - A recall overtakes a fill response. The slice answers the recall I before it accepts the queued fill, the region is released, and the slice then installs the granule untracked. A CPU read gets stale data and the dirty writeback is dropped.
      - high
      - A recall message waits while its granule has a response that its slice has not yet accepted.
-     - Directed test with a fill held back by slice backpressure while its region is victimised, and random runs with response backpressure. Not yet written.
+     - Recall engine unit test (each hold condition) and top-level ``recall_victim`` and ``random_recall`` with response backpressure.
    * - DR-07
      - A snoop reaches an atomic line that is still being acquired. The snoop waits on the line, the line on the home's ReadUnique, and the home on the snoop, which is a deadlock. Without the wait, an unfilled line is returned as dirty data.
      - high
      - A line counts as held only from its CompData until it is given up. A snoop during the acquisition is answered as for a read in flight and is no loss.
-     - Directed test of a CPU store and GPU atomics to one address with the home ordering the CPU first, and Retry during the acquisition. Not yet written.
+     - Not written: the atomic unit is not built. The top-level pending tests ``atomic_near_add`` and ``atomic_far_mode`` are ready for it.
    * - DR-08
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
      - Writes are stamped and counted at the ingress handshake. A writeback that takes over a stamped write's data inherits the stamp. A write taken by a snoop is performed when the snoop's answer leaves.
-     - Directed tests of a write queued behind reads on one port with a release on an idle port, and of a recall taking a stamped writeback's data. Not yet written.
+     - Not written: the fence engine is not built. The top-level pending test ``fence_release`` is ready for it.
    * - DR-09
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium
      - A recall reserve of at least one line per directory slice that only recall data uses.
-     - Stress test with every tracker, fill line and recall slot in use and the slices withholding answers. Not yet written.
+     - Line buffer unit test (the snoop and recall reserves are never taken by other classes). The full stress test is not written.
    * - DR-10
      - Victim choice (popcount and an 8-way minimum) and the P3 write and bypass do not fit one 3,125 ps stage (about 3.3 to 3.9 ns).
      - high
      - Popcount in P1 on the raw data, minimum in P2, and P3 applies a registered victim. The bypass substitutes the count of the way being written.
-     - Synthesis and timing at the slow corner, and a directory slice unit test of back-to-back allocations in one set. Not yet run or written.
+     - ``make synth-unit UNIT=rpf_dir_slice`` meets 3,125 ps (see the synthesis notes), and the directory slice unit test covers back-to-back operations of every pair of kinds in one set.
    * - DR-11
      - Steady read streaming evicts a line for every fill. Clean Evicts sent to the home held trackers for the home latency, needing about 100 trackers against 64 and giving 58% of the data channel.
      - high
      - A clean eviction completes at the directory with no home transaction. The home may snoop the granule later and is answered I. ``CONFIG.EVICT_TO_HOME`` sends Evicts to the home instead.
-     - Read bandwidth measurement with slice models that evict clean lines, and a test with ``EVICT_TO_HOME`` set. Not yet written.
+     - Top-level ``perf_read_bw`` (0.873 of the RX data channel, a miss against 0.90, listed as a known issue) and ``evict_to_home``.
    * - DR-12
      - UE recovery was gated on tracker entries for the recall writebacks. With reads holding the shared trackers, 32 dirty granules take about 330 cycles.
      - high
      - The region returns to service when every granule has answered and every dirty granule is claimed in a recall line. The writebacks follow as entries free. An injection is followed at once by a scrub read.
-     - UE recovery measurement with all 32 granules dirty under concurrent read load. Not yet written.
+     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation). The top-level measurement ``ue_recovery_target`` is pending, because the RAS unit is not built.
    * - DR-13
      - TXRSP has no slack at one snoop per cycle. A forwarded answer or a CompAck either pushes every later miss past 8 cycles or starves forever. Scrub pre-empting P0 has the same effect.
      - medium
      - Directory answers have top priority on TXRSP, and scrub only takes free arbiter slots. As settled in the specification, the agent withholds all RXSNP credit returns while another TXRSP flit has waited ``STARVE_LIMIT`` cycles. The plan withheld one credit per waiting flit, which opens no slot when the credit loop with the home is shorter than eight cycles. The home grants TXRSP credits covering its round trip.
-     - Snoop latency measurement with mixed forwarded and missing snoops and reads in flight. Not yet written.
+     - Fabric port unit test (TXRSP priority and withholding) and top-level ``perf_snoop_miss`` (7 cycles) and ``perf_snoop_miss_mixed`` (13 cycles, a miss listed as a known issue).
    * - R2-1
      - A victim recall sends ``SSNP_RECALL`` for G to slice 2, which holds G S and has a CleanUnique for G not yet checked. The upgrade is checked after the message left and goes to the home as CleanUnique. The slice answers the recall I, then receives ``SRSP_COMP`` and holds G U with no data.
      - high
      - An upgrade whose check finds that a recall message for its granule has already gone to the slice is sent as ReadUnique. Its fill waits for that recall to end.
-     - Directed test of a CleanUnique checked just after the recall message for its granule, and the Rumur message model. Not yet written.
+     - Directory slice unit test (a CleanUnique check meeting a recall entry converts, against its model). A top-level directed test is not written.
    * - R2-2
      - The atomic unit's acquisition of G is at the head of G's chain and a slice CleanUnique for G is chained behind it. The acquisition's check starts a recall of G from the slice. If that recall waited for every outstanding upgrade, it would wait for the CleanUnique, which waits for the acquisition, which waits for the recall. Waiting for a request held under Retry also ties the recall to the home's grant policy.
      - high
      - A recall may take a granule whose CleanUnique is still chained or held under Retry. The upgrade is marked lost and later sent as ReadUnique. A recall message waits only for an upgrade that is at the home.
-     - Directed tests of a recall meeting a chained CleanUnique and a CleanUnique held under Retry. Not yet written.
+     - Recall engine unit test (the lost mark for an unsent upgrade) and tracker unit test (an upgrade lost while held under Retry). The atomic variant is not written.
    * - R2-3
      - Slice 4 holds G U and dirty when an atomic to G is in far mode. The home does not snoop the agent for the agent's own request, so it performs the atomic on the stale memory value, and slice 4's later writeback overwrites the result. The update is lost and two sides held G unique.
      - high
      - The check of a far atomic recalls the granule from its slice. The atomic goes to the home only after any dirty data has been written back, as for an acquisition.
-     - Directed test of far atomics to a granule held dirty by its slice, and the order checker on random atomic and slice traffic. Not yet written.
+     - Not written: the atomic unit is not built.
    * - R2-4
      - A stream of slice writebacks keeps all four reserved tracker entries busy. Claimed recall writebacks never get an entry, the recall lines stay full, the next victim recall cannot send its messages for dirty granules, and reads that need its way replay forever.
      - medium
      - Of the four entries reserved for writebacks and Evicts, one is reserved further for claimed recall and atomic-unit writebacks. These never wait behind another request, so the entry always frees.
-     - Stress test with slice writebacks saturating the reserved entries during back-to-back victim recalls. Not yet written.
+     - Tracker unit test (the last free entry is kept for claimed writebacks, checked by its assertions). The saturation stress test is not written.
    * - R2-5
      - Snoops arrive one per cycle for regions of one directory slice. Snoop lookups win its arbiter every cycle, a completion update never issues, the fill never reaches its slice and the read's CompAck is never sent.
      - medium
      - A state update, request check, recall operation, scrub or injection read that has waited ``STARVE_LIMIT`` (16) cycles at its arbiter makes the agent withhold all RXSNP credit returns until it has been served. Snoops then stop within eight more. Every snoop is answered within ``2R + 520`` cycles when the slices answer within ``R``.
-     - Snoop flood to one directory slice with reads and recalls in flight, checking progress and the answer bound. Not yet written.
+     - Directory slice unit test (starvation raises ``o_starve``), fabric port unit test (snoops stop within eight once a slice starves) and the Rumur arbiter model.
    * - R2-6
      - With one request per granule per slice, eight slices issuing atomics to one address have at most eight outstanding. With a round trip of about 16 cycles through ingress, admission, execution and the response, that is at most one atomic every two cycles, and any bubble misses the target.
      - medium
      - A slice may have several atomics to one granule outstanding, at most four per slice, and the agent executes them in port order.
-     - Atomic throughput measurement with eight slices and four atomics each outstanding to one address, and a protocol-error test of a fifth atomic. Not yet written.
+     - Not written: the atomic unit is not built. The top-level pending test ``perf_atomic_rate`` is ready for it.
