@@ -235,7 +235,9 @@ directory's results.
      * - ``RCMD_TAKEN``
        - claim cleared
      * - ``RCMD_RELEASE``
-       - the whole entry cleared
+       - the entry cleared, except a claim not yet taken, which still shows
+         as hit and claimed with its line and state I until its
+         ``RCMD_TAKEN`` or its hand-off to the tracker
 
 - Atomic checks follow the read rule for now. The interface has no way yet
   for a slice to start a single-granule recall, which the atomic unit will

@@ -196,6 +196,15 @@ module tb_dir_slice;
   bit                m_rcl_queued      [NUM_RECALL] [GRANULES_PER_REGION];
   bit                m_rcl_release     [NUM_RECALL];
   int unsigned       recalls_allocated;
+
+  // Claims of released entries, until taken by a snoop or handed to the tracker. The cycle of
+  // the last RCMD_TAKEN of each is kept as well, and the hand-off is held while the tracker is
+  // full.
+  line_id_t          m_orphan_line     [ granule_t];
+  int unsigned       m_orphan_handoff  [ granule_t];
+  int unsigned       m_orphan_taken    [ granule_t];
+  bit                handoff_hold;
+  int unsigned       claims_handed;
   int unsigned       ue_handoffs;
 
   function automatic int find_recall(region_t region);
@@ -239,6 +248,9 @@ module tb_dir_slice;
       m_ue_handed[slot] = 0;
     end
     m_trk.delete();
+    m_orphan_line.delete();
+    m_orphan_handoff.delete();
+    m_orphan_taken.delete();
     for (int entry = 0; entry < NUM_RECALL; entry++) begin
       m_rcl_used[entry] = 0;
       m_rcl_release[entry] = 0;
@@ -421,6 +433,8 @@ module tb_dir_slice;
     bit unknown;
     logic [1:0] dir_gs;
     int recall;
+    bit orphan;
+    bit taken_now;
     bit rcl_hit;
     logic [1:0] rcl_gs;
     bit rcl_msg;
@@ -468,15 +482,20 @@ module tb_dir_slice;
     unknown = hit_ue || (quarantined && hit_way < 0);
     dir_gs = unknown ? GS_U : (hit_way >= 0 ? m_gs[set][hit_way][gidx] : GS_I);
 
+    // An orphan claim hits on its own, as claimed with state I and no entry. The P2 merge of an
+    // RCMD_TAKEN clears only the claim, so the op right behind the snoop that took an orphan
+    // claim still sees the hit.
     recall = find_recall(region);
-    rcl_hit = recall >= 0;
-    rcl_gs = rcl_hit ? m_rcl_gs[recall][gidx] : GS_I;
-    rcl_msg = rcl_hit && m_rcl_msg[recall][gidx];
-    rcl_claimed = rcl_hit && m_rcl_claimed[recall][gidx];
-    rcl_line = rcl_claimed ? m_rcl_line[recall][gidx] : '0;
-    rcl_ue = rcl_hit && m_rcl_ue[recall];
-    fresh = rcl_hit && m_rcl_since[recall] == when;
-    rcl_entry = rcl_hit ? rcl_id_t'(recall) : '0;
+    orphan = m_orphan_line.exists(op.granule);
+    taken_now = m_orphan_taken.exists(op.granule) && m_orphan_taken[op.granule] == when;
+    rcl_hit = recall >= 0 || orphan || taken_now;
+    rcl_gs = (recall >= 0) ? m_rcl_gs[recall][gidx] : GS_I;
+    rcl_msg = recall >= 0 && m_rcl_msg[recall][gidx];
+    rcl_claimed = orphan || (recall >= 0 && m_rcl_claimed[recall][gidx]);
+    rcl_line = orphan ? m_orphan_line[op.granule] : rcl_claimed ? m_rcl_line[recall][gidx] : '0;
+    rcl_ue = recall >= 0 && m_rcl_ue[recall];
+    fresh = recall >= 0 && m_rcl_since[recall] == when;
+    rcl_entry = (recall >= 0) ? rcl_id_t'(recall) : '0;
     if (fresh) rcl_entry = '0;
 
     trk = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
@@ -863,6 +882,12 @@ module tb_dir_slice;
         m_rcl_queued[op.tag[RCL_ID_W-1:0]][gidx] = 0;
       end
     end
+    if (command.cmd == RCMD_TAKEN && m_orphan_line.exists(command.granule)) begin
+      m_orphan_line.delete(command.granule);
+      m_orphan_handoff.delete(command.granule);
+      m_orphan_taken[command.granule] = now;
+      return;
+    end
     if (entry < 0) begin
       return;
     end
@@ -884,6 +909,15 @@ module tb_dir_slice;
       RCMD_RELEASE: begin
         m_rcl_used[entry] = 0;
         m_rcl_release[entry] = 0;
+        for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+          if (m_rcl_claimed[entry][granule]) begin
+            granule_t name;
+            name = granule_join(m_rcl_region[entry], gidx_t'(granule));
+            m_orphan_line[name] = m_rcl_line[entry][granule];
+            m_orphan_handoff[name] = now + 3 + rnd(4);
+            m_rcl_claimed[entry][granule] = 0;
+          end
+        end
       end
       default: begin
       end
@@ -1053,6 +1087,33 @@ module tb_dir_slice;
     end
   endfunction
 
+  // The recall engine hands an orphan claim to the tracker as a claimed writeback a few cycles
+  // after the release. It waits while the granule is in the pipeline, so that every lookup made
+  // before the hand-off is answered and decided on the same side of it.
+  function automatic void claim_handoff_step();
+    granule_t leaving[$];
+    foreach (m_orphan_line[name]) begin
+      bit chained;
+      chained = m_trk.exists(name) && m_trk[name].wb_claimed;
+      if (!handoff_hold && !chained && !granule_busy(name) && cycle >= m_orphan_handoff[name]) begin
+        leaving.push_back(name);
+      end
+    end
+    foreach (leaving[index]) begin
+      trk_row_t row;
+      granule_t name;
+      name = leaving[index];
+      row = m_trk.exists(name) ? m_trk[name] : '0;
+      row.wb_claimed = 1;
+      row.wb_entry = trk_id_t'(rnd(64));
+      row.wb_line = m_orphan_line[name];
+      m_trk[name] = row;
+      m_orphan_line.delete(name);
+      m_orphan_handoff.delete(name);
+      claims_handed++;
+    end
+  endfunction
+
   // INJECTION
   inj_t inj_next;
 
@@ -1132,6 +1193,7 @@ module tb_dir_slice;
     begin
       trk_row_t row;
       int entry;
+      granule_t orphan;
       row = m_trk.exists(trk_cam_granule) ? m_trk[trk_cam_granule] : '0;
       trk_cam = '0;
       trk_cam.any = chance(50);
@@ -1154,6 +1216,12 @@ module tb_dir_slice;
         rcl_cam.ue = m_rcl_ue[entry];
       end else begin
         rcl_cam.claim_line = line_id_t'(rnd(96));
+      end
+      orphan = granule_join(rcl_cam_region, rcl_cam_gidx);
+      if (m_orphan_line.exists(orphan)) begin
+        rcl_cam.hit = 1;
+        rcl_cam.claimed = 1;
+        rcl_cam.claim_line = m_orphan_line[orphan];
       end
     end
 
@@ -1470,6 +1538,7 @@ module tb_dir_slice;
         sample ();
         if (recall_active) recall_engine_step();
         if (tracker_active) tracker_step();
+        claim_handoff_step();
       end
       if (cycle >= WATCHDOG_CYCLES) begin
         $display("FAIL watchdog at cycle %0d", cycle);
@@ -2328,6 +2397,165 @@ module tb_dir_slice;
     slot_always = 0;
   endtask
 
+  // A claim outlives the release of its recall entry. Each follower meets the release at P3.
+  // The region was a victim, so the directory no longer holds it and only the claim keeps the
+  // snoop and the read off the stale state.
+  task automatic test_orphan_claim();
+    phase = "orphan claim";
+    quiet_config();
+    for (int distance = 1; distance <= 3; distance++) begin
+      for (int follower = 0; follower < 4; follower++) begin
+        region_t    region;
+        granule_t   granule;
+        line_id_t   line;
+        rcl_alloc_t alloc;
+        int         entry;
+        dir_op_t    release_op;
+        dir_op_t    second;
+        dir_res_t   got;
+        string      what;
+        region = make_region(860 + 4 * distance + follower, 123);
+        granule = granule_join(region, 5'd7);
+        line = line_id_t'(50 + 4 * distance + follower);
+
+        // recall entry of the victim, its answer claimed
+        entry = -1;
+        for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+          if (!m_rcl_used[candidate]) entry = candidate;
+        end
+        check(entry >= 0, "no free recall entry");
+        if (entry < 0) continue;
+        alloc = '0;
+        alloc.region = region;
+        alloc.gstates[2*7+:2] = GS_U;
+        recall_alloc(rcl_id_t'(entry), alloc, cycle);
+        m_rcl_msg[entry][7] = 1;
+        begin
+          dir_op_t answer;
+          answer = recall_outcome_op(region, 7, entry, 1);
+          answer.line = line;
+          push(answer, 0);
+        end
+        drain(100);
+        check(last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_CLAIM, "dirty answer not claimed");
+
+        // release and the follower at the given distance
+        release_op = make_op(DOP_RCL_RELEASE, region, 0);
+        release_op.tag = 8'(entry);
+        case (follower)
+          0: second = lookup_op(region, 7, FSNP_UNIQUE);
+          1: second = check_op(region, 7, DREQ_READ_SHARED);
+          2: second = check_op(region, 7, DREQ_WRITEBACK);
+          default: second = complete_op(region, 7, GS_U);
+        endcase
+        pair_seen[5][kind_of(second.opc)][distance-1] = 0;
+        issue_pair(release_op, second, distance, got);
+        what = $sformatf("follower %0d at distance %0d", follower, distance);
+        check(pair_seen[5][kind_of(second.opc)][distance-1], {"release pair not met: ", what});
+        case (follower)
+          0: begin
+            bit taken;
+            taken = last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_TAKEN
+                && last_rcl_cmd.granule == granule;
+            check(got.res == DRES_TAKE_DATA && got.line == line && taken, {
+                  "snoop did not take the released claim: ", what});
+            check(!m_orphan_line.exists(granule), {"claim kept after the snoop took it: ", what});
+          end
+          1: check(got.res == DRES_WAIT, {"read did not wait for the released claim: ", what});
+          2: check(got.res == DRES_WB_TAKEN, {"writeback of a claimed granule: ", what});
+          default: check(got.res == DRES_REPLAY, {"completion over the released claim: ", what});
+        endcase
+
+        // the tracker takes a claim left behind, and its writeback then leaves
+        run(12);
+        check(!m_orphan_line.exists(granule), {"claim never handed to the tracker: ", what});
+        if (follower != 0) begin
+          trk_row_t row;
+          row = m_trk.exists(granule) ? m_trk[granule] : '0;
+          check(row.wb_claimed && row.wb_line == line, {"tracker holds no claim: ", what});
+        end
+        if (m_trk.exists(granule)) m_trk[granule].wb_claimed = 0;
+        push(lookup_op(region, 7, FSNP_SHARED), 0);
+        drain(100);
+        expect_last(DRES_ANSWER_DIR, {"snoop after the claimed writeback left: ", what});
+      end
+    end
+    orphan_meets_victim();
+  endtask
+
+  // The region of a claim still waiting for the tracker is allocated again and becomes the
+  // victim of the next allocation. A snoop right behind that allocation must still take the data.
+  task automatic orphan_meets_victim();
+    slot_always = 1;
+    for (int distance = 1; distance <= 3; distance++) begin
+      int unsigned set;
+      region_t     region;
+      granule_t    granule;
+      line_id_t    line;
+      rcl_alloc_t  alloc;
+      int          entry;
+      dir_op_t     answer;
+      dir_op_t     release_op;
+      dir_op_t     allocation;
+      dir_res_t    got;
+      string       what;
+      set = 124 + distance;
+      region = make_region(880 + distance, set);
+      granule = granule_join(region, 5'd9);
+      line = line_id_t'(80 + distance);
+      what = $sformatf("distance %0d", distance);
+
+      // orphan claim on granule 9, held while the tracker is full
+      entry = -1;
+      for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+        if (!m_rcl_used[candidate]) entry = candidate;
+      end
+      check(entry >= 0, "no free recall entry");
+      if (entry < 0) continue;
+      alloc = '0;
+      alloc.region = region;
+      alloc.gstates[2*9+:2] = GS_U;
+      recall_alloc(rcl_id_t'(entry), alloc, cycle);
+      m_rcl_msg[entry][9] = 1;
+      answer = recall_outcome_op(region, 9, entry, 1);
+      answer.line = line;
+      push(answer, 0);
+      drain(100);
+      handoff_hold = 1;
+      release_op = make_op(DOP_RCL_RELEASE, region, 0);
+      release_op.tag = 8'(entry);
+      push(release_op, 0);
+      drain(100);
+      check(m_orphan_line.exists(granule), {"no orphan claim: ", what});
+
+      // the region comes back with one granule, the rest of the set with two each
+      push(complete_op(region, 4, GS_S), 0);
+      for (int tag = 1; tag < NUM_WAYS; tag++) begin
+        push(complete_op(make_region(880 + 10 * tag + distance, set), 1, GS_S), 0);
+        push(complete_op(make_region(880 + 10 * tag + distance, set), 2, GS_S), 0);
+      end
+      drain(300);
+      check(choose_victim(set) == way_of(region), {"region is not the victim: ", what});
+
+      pair_seen[3][0][distance-1] = 0;
+      allocation = complete_op(make_region(990 + distance, set), 3, GS_U);
+      issue_pair(allocation, lookup_op(region, 9, FSNP_UNIQUE), distance, got);
+      check(pair_seen[3][0][distance-1], {"victim pair not met: ", what});
+      check(find_recall(region) >= 0, {"region not recalled: ", what});
+      check(got.res == DRES_TAKE_DATA && got.line == line, {
+            "snoop behind the victim allocation missed the orphan claim: ", what});
+
+      // the new recall ends
+      handoff_hold  = 0;
+      recall_active = 1;
+      for (int spin = 0; spin < 2000 && find_recall(region) >= 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+      check(find_recall(region) < 0, {"recall of the region did not end: ", what});
+    end
+    slot_always = 0;
+  endtask
+
   // Times one op against the paced scrub walk, which reads one set a cycle at interval 1 while
   // no other source is valid. The walk pointer is read only to time the stimulus.
   task automatic scrub_pair(dir_op_t op, bit scrub_first, int unsigned distance);
@@ -2511,6 +2739,7 @@ module tb_dir_slice;
     slot_block = 0;
     slot_always = 0;
     poke_now = 0;
+    handoff_hold = 0;
     recall_active = 0;
     tracker_active = 0;
     in_reset = 1;
@@ -2537,6 +2766,7 @@ module tb_dir_slice;
     test_scrub_pairs();
     test_upgrade_lost();
     test_read_waits_recall();
+    test_orphan_claim();
     test_scrub_meets_ops();
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
@@ -2559,6 +2789,7 @@ module tb_dir_slice;
     $display(
         "dir_slice: %0d checks, %0d operations, %0d victims, %0d uncorrectable hand-offs, %0d injections landed, %0d error reports, %0d cycles",
         checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
+    $display("dir_slice: %0d orphan claims handed to the tracker", claims_handed);
     foreach (failure_kinds[kind]) begin
       $display("  %0d x %s", failure_kinds[kind], kind);
     end

@@ -399,6 +399,8 @@ module rpf_dir_slice
     end
   end
 
+  // A claim of a released entry is keyed by granule and stays visible through an allocation or a
+  // release of its region at P3.
   always_comb begin
     rcl_merged = i_rcl_cam;
     rcl_fresh  = 1'b0;
@@ -408,8 +410,8 @@ module rpf_dir_slice
           entry: '0,
           gstate: gstate_at(o_rcl_alloc.gstates, gidx_of_granule(p2_r.op.granule)),
           msg_sent: 1'b0,
-          claimed: 1'b0,
-          claim_line: '0,
+          claimed: i_rcl_cam.claimed,
+          claim_line: i_rcl_cam.claim_line,
           ue: o_rcl_alloc.ue
       };
       rcl_fresh = 1'b1;
@@ -420,8 +422,18 @@ module rpf_dir_slice
             p2_r.op.granule
         )) begin
       if (decision.rcl_cmd.cmd == RCMD_RELEASE) begin
-        rcl_merged = '0;
-        rcl_fresh  = 1'b0;
+        // Hiding the claim here would let a snoop answer I from the directory while the recall
+        // line still holds the dirty data.
+        rcl_merged = '{
+            hit: i_rcl_cam.claimed,
+            entry: '0,
+            gstate: GS_I,
+            msg_sent: 1'b0,
+            claimed: i_rcl_cam.claimed,
+            claim_line: i_rcl_cam.claim_line,
+            ue: 1'b0
+        };
+        rcl_fresh = 1'b0;
       end else if (p3_same_granule) begin
         unique case (decision.rcl_cmd.cmd)
           RCMD_GONE_CLEAN: begin
