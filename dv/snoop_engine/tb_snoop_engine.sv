@@ -639,6 +639,33 @@ module tb_snoop_engine;
     if (snoop_lines_out != 0) fail($sformatf("%0d snoop lines not returned", snoop_lines_out));
   endtask
 
+  // Forwarded answers that become ready while misses arrive one per cycle. Every cycle of the
+  // response register then carries a directory answer, so only the first forwarded answer to
+  // starve may take one of them and the others wait for the end of the stream.
+  task automatic run_forwards_in_miss_stream();
+    int first_id;
+    int stream_end;
+    int escaped;
+    first_id = next_id;
+    set_mix(0, 0, 100, 0, 0);
+    slice_lat_max = 4;
+    gen_budget = 4;
+    while (gen_budget > 0 || gen_q.size() > 0) @(posedge clk);
+    set_mix(100, 0, 0, 0, 0);
+    check_miss_bound = 1;
+    max_miss_latency = 0;
+    run_phase("forwards in a miss stream", 300, 4000);
+    check_miss_bound = 0;
+    stream_end = sn[first_id+4+299].acc_cyc;
+    escaped = 0;
+    for (int id = first_id; id < first_id + 4; id++) begin
+      if (!sn[id].responded) fail($sformatf("forwarded snoop %0d never answered", id));
+      else if (sn[id].resp_cyc < stream_end) escaped++;
+    end
+    if (escaped != 1)
+      fail($sformatf("%0d forwarded answers went ahead of the miss stream, expected 1", escaped));
+  endtask
+
   function automatic void set_mix(int miss, int take, int fwd_s, int fwd_u, int fwd_ue);
     mix_pct[0] = miss;
     mix_pct[1] = take;
@@ -692,6 +719,8 @@ module tb_snoop_engine;
     check_miss_exact = 1;
     run_phase("miss stream", 300, 2000);
     check_miss_exact = 0;
+
+    run_forwards_in_miss_stream();
 
     // Every kind, waits on recalls, back-pressure everywhere
     set_mix(30, 10, 25, 25, 10);

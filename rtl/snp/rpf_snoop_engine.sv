@@ -250,8 +250,11 @@ module rpf_snoop_engine
   assign direct_txn = answer_txn[direct_dslice];
 
   // TXRSP
-  // Directory answers go first. A forwarded answer takes the register when none waits, or
-  // after it has waited the starvation limit, which costs the directory answers one cycle.
+  // Directory answers always go first, and a forwarded answer takes a cycle that none of them
+  // needs. A forwarded answer that has waited the starvation limit may take one cycle from them,
+  // so that the fabric port sees it waiting and withholds RXSNP credits. This is allowed again
+  // only after a cycle with nothing to send, because every cycle taken from a stream of
+  // directory answers delays all of the answers behind it until the stream pauses.
   logic               txrsp_valid_r;
   snp_txrsp_t         txrsp_r;
   logic               txrsp_free;
@@ -265,6 +268,8 @@ module rpf_snoop_engine
   logic       [  7:0] fwd_wait_nxt;
   logic       [  7:0] starve_limit;
   logic               fwd_urgent;
+  logic               fwd_escape_r;  // a starving forwarded answer may take a cycle
+  logic               dir_idle;
   logic               sel_fwd;
   logic               sel_pend_dir;
   logic               sel_direct;
@@ -274,12 +279,20 @@ module rpf_snoop_engine
   assign rsp_dir_vec = rsp_pend_r & rsp_dir_r;
   assign rsp_fwd_vec = rsp_pend_r & ~rsp_dir_r;
 
-  rpf_pick_first #(
+  // Round robin, so a directory answer held back once cannot be passed by later ones for good
+  rpf_rr_arb #(
       .N(T)
-  ) u_pick_rsp_dir (
-      .i_vec  (rsp_dir_vec),
-      .o_idx  (rsp_dir_idx),
-      .o_valid(rsp_dir_any)
+  ) u_arb_rsp_dir (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (rsp_dir_vec),
+      .i_advance    (sel_pend_dir),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The index is enough.
+      .o_grant      (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_grant_idx  (rsp_dir_idx),
+      .o_grant_valid(rsp_dir_any)
   );
 
   rpf_rr_arb #(
@@ -300,7 +313,8 @@ module rpf_snoop_engine
   assign starve_limit = (i_cfg.starve_limit == '0) ? 8'd1 : i_cfg.starve_limit;
   assign fwd_urgent = (fwd_wait_r >= starve_limit);
   assign txrsp_free = !txrsp_valid_r || i_txrsp_ready;
-  assign sel_fwd = txrsp_free && rsp_fwd_any && (fwd_urgent || (!rsp_dir_any && !direct_any));
+  assign dir_idle = !rsp_dir_any && !direct_any;
+  assign sel_fwd = txrsp_free && rsp_fwd_any && (dir_idle || (fwd_urgent && fwd_escape_r));
   assign sel_pend_dir = txrsp_free && !sel_fwd && rsp_dir_any;
   assign sel_direct = txrsp_free && !sel_fwd && !rsp_dir_any && direct_any;
   assign rsp_load_pend = sel_fwd || sel_pend_dir;
@@ -344,9 +358,15 @@ module rpf_snoop_engine
     if (!i_rst_n) begin
       txrsp_valid_r <= 1'b0;
       fwd_wait_r <= '0;
+      fwd_escape_r <= 1'b1;
     end else begin
       txrsp_valid_r <= (txrsp_valid_r && !i_txrsp_ready) || sel_direct || rsp_load_pend;
       fwd_wait_r <= fwd_wait_nxt;
+      if (txrsp_free && dir_idle && !rsp_fwd_any) begin
+        fwd_escape_r <= 1'b1;
+      end else if (sel_fwd && !dir_idle) begin
+        fwd_escape_r <= 1'b0;
+      end
     end
   end
 
@@ -915,6 +935,11 @@ module rpf_snoop_engine
     o_txrsp_valid && !i_txrsp_ready |=> o_txrsp_valid && $stable(
       o_txrsp
   ));
+
+  // A forwarded answer goes ahead of a directory answer only once it starves.
+  a_dir_answer_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sel_fwd && !dir_idle |-> fwd_urgent && fwd_escape_r);
 
   a_txdat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
