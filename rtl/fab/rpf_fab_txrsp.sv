@@ -59,7 +59,7 @@ module rpf_fab_txrsp
   logic                                 push;
   logic                                 pop;
   logic                                 ack_direct;
-  logic                                 ack_first_r;
+  logic                                 ack_room;
   txrsp_entry_t                         push_entry;
   starve_t                              push_age;
   logic         [TXRSP_QUEUE_DEPTH-1:0] slot_valid_r;
@@ -72,8 +72,11 @@ module rpf_fab_txrsp
   starve_t                              fwd_age_r;
   starve_t                              ack_age_r;
 
-  assign push_fwd   = fwd_valid && (!i_trk_ack_valid || !ack_first_r);
-  assign push_ack   = i_trk_ack_valid && (!fwd_valid || ack_first_r);
+  // A CompAck never takes the last free slot, so a forwarded snoop answer never waits on the
+  // request channel. A waiting CompAck relies on the RXSNP hold-back instead.
+  assign ack_room   = !slot_valid_r[tail_r] && !slot_valid_r[slot_step(tail_r)];
+  assign push_fwd   = fwd_valid;
+  assign push_ack   = i_trk_ack_valid && ack_room && !fwd_valid;
   assign push_ready = !slot_valid_r[tail_r];
   assign push       = i_enable && push_ready && (push_fwd || push_ack) && !ack_direct;
   assign head_valid = slot_valid_r[head_r];
@@ -92,14 +95,10 @@ module rpf_fab_txrsp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ack_first_r  <= 1'b0;
       slot_valid_r <= '0;
       head_r       <= '0;
       tail_r       <= '0;
     end else begin
-      if (push || ack_direct) begin
-        ack_first_r <= push_fwd;
-      end
       if (push) begin
         tail_r <= slot_step(tail_r);
       end

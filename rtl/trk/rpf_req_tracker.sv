@@ -308,7 +308,7 @@ module rpf_req_tracker
           snp_op: FSNP_SHARED,
           state: GS_I,
           dirty: 1'b0,
-          line: '0
+          line: entry[index].line
       };
       update_payload[index] = check_payload[index];
       update_payload[index].opc = DOP_COMPLETE;

@@ -227,7 +227,7 @@ module rpf_trk_admit
         snp_op: FSNP_SHARED,
         state: GS_I,
         dirty: 1'b0,
-        line: '0
+        line: i_adm.wb_line
     };
     for (int unsigned slice = 0; slice < D; slice++) begin
       adm_check_offer[slice] = adm_fire && !adm_info.has_prev
