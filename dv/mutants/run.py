@@ -47,6 +47,19 @@ def read_waivers():
     return waivers
 
 
+def locate(lines, row):
+    """The line of the row, or the nearest line with the same code if edits moved it."""
+    def code_of(text):
+        return text.partition("//")[0].strip()
+
+    if row["line"] <= len(lines) and code_of(lines[row["line"] - 1]) == row["old"]:
+        return row["line"]
+    matches = [number for number, text in enumerate(lines, start=1) if code_of(text) == row["old"]]
+    if not matches:
+        return None
+    return min(matches, key=lambda number: abs(number - row["line"]))
+
+
 def prepare(row):
     copy = WORK / row["id"]
     if copy.exists():
@@ -60,12 +73,13 @@ def prepare(row):
             shutil.copy2(source, copy / name)
     target = copy / row["file"]
     lines = target.read_text().split("\n")
-    text = lines[row["line"] - 1]
-    code, sep, comment = text.partition("//")
-    if code.strip() != row["old"]:
+    number = locate(lines, row)
+    if number is None:
         return None
+    text = lines[number - 1]
+    code, sep, comment = text.partition("//")
     indent = code[: len(code) - len(code.lstrip())]
-    lines[row["line"] - 1] = indent + row["new"] + (" " + sep + comment if sep else "")
+    lines[number - 1] = indent + row["new"] + (" " + sep + comment if sep else "")
     target.write_text("\n".join(lines))
     return copy
 
