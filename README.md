@@ -1,0 +1,105 @@
+# Raasay-PF
+
+Raasay-PF is a region-granularity probe filter and system-coherence agent between the eight L2
+slices of a GPU and the coherent fabric of a CPU-GPU SoC. It keeps an inclusive, SECDED-protected
+directory of 4,096 regions of 2 KB, answers fabric snoops from it when no slice can hold the
+granule, forwards them to the one slice that can, and carries the slices' coherent misses,
+upgrades, writebacks and clean evictions to the home. One clock (320 MHz target on ASAP7) and one
+synchronous active-low reset drive the block.
+
+```
+             8 L2 slice ports (request, response, snoop, snoop response)
+                                     |
+                           +-------------------+
+                           |  rpf_slice_xbar   |----------------------+
+                           +-------------------+                      |
+                             |         |      ^                       |
+                 admission   |         |      | snoops, recalls       |
+                             v         |      |                       v
+   +----------------+   +------------------+  |  +----------------+  +-----------------+
+   | rpf_dir_slice  |<->| rpf_req_tracker  |  +--| rpf_snoop_eng. |  | rpf_line_buffer |
+   | x4, P0..P3,    |   | 64 entries       |  |  | 32 trackers    |  | 96 x 64 B       |
+   | SECDED, victim |<->+------------------+  |  +----------------+  +-----------------+
+   |                |<----------------------------------+   ^                 ^
+   |                |<->+-------------------+ |              |                 |
+   +----------------+   | rpf_recall_engine |-+              |                 |
+                        | 16 regions        |                |                 |
+                        +-------------------+                |                 |
+                             |                               |                 |
+                        +---------------------------------------------------------+
+                        |  rpf_fabric_port: credits, Retry bank, parity, poison   |
+                        +---------------------------------------------------------+
+                                     |
+                  fabric TXREQ, TXRSP, TXDAT / RXSNP, RXRSP, RXDAT
+   rpf_regs: APB4 registers, first-error capture, counters, injection, interrupt
+```
+
+## Documents
+
+- `doc/interface.rst`: ports, protocols, ordering rules, invariants, errors, registers and
+  performance targets. Verification works from this document.
+- `doc/design.rst` and `doc/units.rst`: the microarchitecture and the channels between units.
+- `doc/design_review.rst`: the plan's review findings with their fixes and covering tests.
+- `doc/protocol_model.rst`: the Rumur models and what they found.
+- `syn/README.rst`: synthesis results per unit.
+- `sw/rpf_regs.h`: the register map for software.
+- `tools/README.rst`: which tool runs each step, and their versions.
+
+## Use
+
+| command | what it does |
+|---|---|
+| `make test` | every unit and top-level test; this is the test command CI runs |
+| `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
+| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
+| `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make model` | the protocol models, outside CI |
+| `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
+
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants` and
+`make test`.
+
+## Features that work
+
+- Eight slice ports with the owning-port check, ingress queues, writeback data into the line
+  buffer at ingress, round-robin admission with per-port order, response and snoop egress.
+- ReadShared, ReadUnique, CleanUnique (with conversion to ReadUnique when its copy is lost),
+  WriteBackFull (claimed at the directory, taken by a snoop before DBIDResp) and clean-eviction
+  notices, with Evict to the home as an option.
+- Fabric snoops answered from the directory or forwarded to the owning slice, with dirty data
+  collected and returned.
+- Four directory slices with a four-stage pipeline, hazard bypass, SECDED on every codeword,
+  two tag copies, victim choice by fewest present granules with a pseudo-LRU tie break, scrub,
+  injection and initialisation.
+- The recall engine: 16 region recalls with claims of dirty data and hand-off of the claimed
+  writebacks.
+- The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
+  grants, TXRSP priority for directory answers and RXSNP credit withholding.
+- APB4 registers, first-error capture, counters, injection and interrupt.
+
+## Measured results
+
+| target (from the requirements) | figure | measured by |
+|---|---|---|
+| directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
+| coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
+| eight slices, one address, an atomic every two cycles | not measured: the atomic unit is not built | |
+| uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
+| 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
+
+Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
+
+## Known issues
+
+| issue | reason |
+|---|---|
+| Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
+| Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
+| Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
+| Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
+| `CNT_DIR_CE` and `CNT_DIR_UE` count one event when two directory slices report in the same cycle | The four slices' pulses are merged before the counter |
+| `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
+| Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
+| Poison arriving from the home is counted but not logged in the first-error capture | Not built |
+| Unit testbenches were written by the units' designers | Their models are not independent of the RTL; the top-level testbench is, and it works from the specification only |
