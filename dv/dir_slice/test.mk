@@ -12,6 +12,7 @@ DIR_SLICE_SOURCES := dv/dir_slice/tb_dir_slice.vlt rtl/pkg/rpf_pkg.sv rtl/pkg/rp
 
 .PHONY: test-dir-slice
 test-dir-slice:
+	@mkdir -p $(DIR_SLICE_BUILD)/obj
 	verilator $(DIR_SLICE_FLAGS) -j 0 -Mdir $(DIR_SLICE_BUILD)/obj -o tb_dir_slice \
 		-MAKEFLAGS "$(DIR_SLICE_CFLAGS)" $(DIR_SLICE_SOURCES)
 	$(DIR_SLICE_BUILD)/obj/tb_dir_slice +verilator+rand+reset+2 +verilator+seed+1 +first=1 +seeds=6

@@ -20,7 +20,9 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
 COPIED = ["Makefile", "rtl", "dv", "tools", ".rules.verible_lint"]
-BUILD_ERROR = re.compile(r"%Error: Exiting due to|%Error-[A-Z]|: error: |Cannot find file")
+BUILD_ERROR = re.compile(
+    r"%Error: Exiting due to|%Error-[A-Z]|: error: |Cannot find file|Can't write file|No such file or directory"
+)
 WALL_LIMIT_S = 600
 
 
