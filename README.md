@@ -102,4 +102,4 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
-| Unit testbenches were written by the units' designers | Their models are not independent of the RTL; the top-level testbench is, and it works from the specification only |
+| The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
