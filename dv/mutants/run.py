@@ -67,6 +67,8 @@ def prepare(row):
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
+    # The unit test recipes expect the build folder that the top Makefile creates.
+    (copy / "build").mkdir()
     for name in COPIED:
         source = ROOT / name
         if source.is_dir():
