@@ -92,8 +92,6 @@ def run_one(row):
     copy = prepare(row)
     if copy is None:
         return row, "line-gone", ""
-    outcome = "survived"
-    logs = []
     for test in row["tests"]:
         try:
             result = subprocess.run(
@@ -104,14 +102,10 @@ def run_one(row):
             )
         except subprocess.TimeoutExpired:
             return row, "wall-timeout", test
-        log = result.stdout + result.stderr
-        logs.append(log)
         if result.returncode != 0:
-            outcome = "no-build" if BUILD_ERROR.search(log) else "killed"
-            if outcome == "killed":
-                return row, outcome, test
-            return row, outcome, test
-    return row, outcome, ""
+            log = result.stdout + result.stderr
+            return row, "no-build" if BUILD_ERROR.search(log) else "killed", test
+    return row, "survived", ""
 
 
 def main():
@@ -137,8 +131,7 @@ def main():
             elif outcome != "killed":
                 failures += 1
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{test}{note}")
-    killed = len(rows) - failures
-    print(f"{killed} passed, {failures} failed")
+    print(f"{len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 
