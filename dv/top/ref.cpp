@@ -64,6 +64,10 @@ void Ref::sreq(int slice, const SReq& flit) {
     write.accepted = env_.cycle;
     write.granule = granule;
     write.performed = !req.had_data;
+    if (write.performed) {
+      write.performed_cycle = env_.cycle;
+      write.performed_by = BY_ACCEPTANCE;
+    }
     writes_.push_back(write);
     if (req.had_data) wb_claims_[granule]++;
     state.wb_pending = true;
@@ -194,7 +198,8 @@ void Ref::srsp_offered(int slice, const SRsp* flit) {
   offered_granule_[slice] = -1;
   if (!flit) return;
   auto fence = fence_open_.find(slice * 256 + flit->txn);
-  if (fence != fence_open_.end() && flit->op == SRSP_FENCE) fences_[fence->second].offered = true;
+  if (fence != fence_open_.end() && flit->op == SRSP_FENCE && !fences_[fence->second].offered)
+    fence_offered(fences_[fence->second]);
   auto found = slice_reqs_.find(slice * 256 + flit->txn);
   if (found != slice_reqs_.end()) offered_granule_[slice] = long(found->second.granule);
 }
@@ -612,6 +617,7 @@ void Ref::check_snoop_answer(int id, bool with_data, int state, const Data* data
     shadow.dirty_pending = false;
   } else if (with_data) {
     data_sent(granule, *data, "SnpRespData");
+    performed(granule, env_.cycle + 1, BY_SNOOP);
   }
 
   if (cfg.snoop_bound && env_.cycle - snoop.cycle > u64(cfg.snoop_bound))
@@ -633,7 +639,6 @@ void Ref::check_snoop_answer(int id, bool with_data, int state, const Data* data
 
 void Ref::data_sent(u64 granule, const Data& data, const char* what) {
   Granule& state = g(granule);
-  performed(granule, env_.cycle + 1);
   if (!has_latest(granule))
     env_.error("ref: %s for granule %" PRIx64 " that was never written", what, granule);
   else if (settled(granule) && data != latest_[granule])
@@ -689,7 +694,7 @@ void Ref::rxrsp(const FRxRsp& flit) {
           atomic.far_poison = flit.result_poison;
           far_open_.erase(flit.txn);
         }
-        if (txn.op == FREQ_WRITEBACK) performed(txn.granule, env_.cycle);
+        if (txn.op == FREQ_WRITEBACK) performed(txn.granule, env_.cycle, BY_COMP);
         if (txn.op == FREQ_WRITEBACK || txn.op == FREQ_EVICT) state.home_state = GS_I;
         if (state.home_active == flit.txn) state.home_active = -1;
         home_txns_.erase(found);
@@ -771,7 +776,7 @@ void Ref::sreq_other(int slice, const SReq& flit) {
   int key = slice * 256 + flit.txn;
   if (flit.op == SREQ_FENCE) {
     int open = 0;
-    for (const Fence& fence : fences_) open += !fence.offered && fence.stream == flit.stream;
+    for (const Fence& fence : fences_) open += !fence.offered && !fence.done && fence.stream == flit.stream;
     if (open >= 4) env_.error("ref: fifth fence of stream %d accepted", flit.stream);
     Fence fence;
     fence.slice = slice;
@@ -782,6 +787,7 @@ void Ref::sreq_other(int slice, const SReq& flit) {
     fence.accepted = env_.cycle;
     fence_open_[key] = int(fences_.size());
     fences_.push_back(fence);
+    fence_stats.accepted++;
     return;
   }
   if (flit.op != SREQ_ATOMIC) {
@@ -841,17 +847,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   if (fence_it != fence_open_.end()) {
     Fence& fence = fences_[fence_it->second];
     if (flit.op != SRSP_FENCE || !one_flit) env_.error("ref: fence txn %d answered %s", flit.txn, srsp_name(flit.op));
-    for (const Fence& earlier : fences_) {
-      bool before = earlier.accepted < fence.accepted || (earlier.accepted == fence.accepted && earlier.slice < fence.slice);
-      if (&earlier != &fence && earlier.stream == fence.stream && before && !earlier.done)
-        env_.error("ref: fence of stream %d completed before an earlier fence of the stream", fence.stream);
-    }
-    if (fence.kind == 1 && fence.scope == 1)
-      for (const Write& write : writes_)
-        if (write.stream == fence.stream && write.accepted <= fence.accepted && !write.performed && write.atomic < 0)
-          env_.error("ref: release on stream %d completed before the write to granule %" PRIx64 " accepted in cycle %" PRIu64
-                     " was performed",
-                     fence.stream, write.granule, write.accepted);
+    if (!fence.offered) fence_offered(fence);
     fence.done = true;
     fence.done_cycle = env_.cycle;
     fence_open_.erase(fence_it);
@@ -903,14 +899,81 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
     unsettled_.erase(granule);
   }
   for (Write& write : writes_)
-    if (write.atomic == int(&atomic - &atomics_[0])) write.performed = true;
+    if (write.atomic == int(&atomic - &atomics_[0]) && !write.performed) {
+      write.performed = true;
+      write.performed_cycle = env_.cycle;
+      write.performed_by = BY_ATOMIC;
+    }
+  if (atomic.far && atomic.behind_release)
+    env_.error("ref: atomic to %" PRIx64 " went to the home after a release covering it had completed", atomic.addr);
   return true;
 }
 
-// Writes to a granule accepted before the given cycle count as performed.
-void Ref::performed(u64 granule, u64 before) {
+// Writes to a granule accepted before the given cycle count as performed. The
+// home keeps one transaction per granule, so a Comp or SnpRespData of the
+// granule carries the data of every such write.
+void Ref::performed(u64 granule, u64 before, int by) {
   for (Write& write : writes_)
-    if (write.granule == granule && write.accepted < before && write.atomic < 0) write.performed = true;
+    if (write.granule == granule && write.accepted < before && write.atomic < 0 && !write.performed) {
+      write.performed = true;
+      write.performed_cycle = env_.cycle;
+      write.performed_by = by;
+    }
+}
+
+// The first cycle SRSP_FENCE is valid counts as the completion. Anything that
+// performs a write in that cycle comes too late, because outputs are registered.
+void Ref::fence_offered(Fence& fence) {
+  fence.offered = true;
+  fence.offered_cycle = env_.cycle;
+  fence_stats.completed++;
+  auto before = [](const Fence& first, const Fence& second) {
+    return first.accepted < second.accepted || (first.accepted == second.accepted && first.slice < second.slice);
+  };
+  for (const Fence& earlier : fences_)
+    if (&earlier != &fence && earlier.stream == fence.stream && before(earlier, fence) && !earlier.offered && !earlier.done)
+      env_.error("ref: fence of stream %d from slice %d completed before the fence from slice %d accepted in cycle %" PRIu64,
+                 fence.stream, fence.slice, earlier.slice, earlier.accepted);
+  if (fence.kind != 1 || fence.scope != 1) return;
+
+  bool waited = false, same_cycle = false;
+  u64 last = 0;
+  int last_by = BY_NONE;
+  for (const Write& write : writes_) {
+    if (write.stream != fence.stream) continue;
+    if (write.accepted > fence.accepted) {
+      fence_stats.later_write_open += !write.performed && write.atomic < 0;
+      continue;
+    }
+    if (write.atomic >= 0) {
+      // A near atomic is performed at its execution, which the ports do not
+      // show, so only the far path is held to the release.
+      Atomic& atomic = atomics_[write.atomic];
+      if (atomic.far && !atomic.far_done && !atomic.answered)
+        env_.error("ref: release on stream %d completed before the Comp of a far atomic to %" PRIx64, fence.stream, atomic.addr);
+      else if (!atomic.far && !atomic.answered)
+        atomic.behind_release = true;
+      continue;
+    }
+    if (!write.performed) {
+      env_.error("ref: release on stream %d completed before the write to granule %" PRIx64 " accepted in cycle %" PRIu64
+                 " was performed",
+                 fence.stream, write.granule, write.accepted);
+      continue;
+    }
+    if (write.performed_cycle >= fence.accepted && write.performed_by != BY_ACCEPTANCE) {
+      waited = true;
+      if (write.performed_cycle >= last) {
+        last = write.performed_cycle;
+        last_by = write.performed_by;
+      }
+      same_cycle = same_cycle || write.accepted == fence.accepted;
+    }
+  }
+  fence_stats.releases_waiting += waited;
+  fence_stats.waited_comp += waited && last_by == BY_COMP;
+  fence_stats.waited_snoop += waited && last_by == BY_SNOOP;
+  fence_stats.same_cycle_cover += same_cycle;
 }
 
 void Ref::check_atomic_order() {
@@ -974,9 +1037,18 @@ void Ref::reset() {
   atomic_pending_.clear();
   unsettled_.clear();
   words_.clear();
+  for (auto& [key, index] : fence_open_) {
+    fences_[index].done = true;
+    fence_stats.dropped++;
+  }
   fence_open_.clear();
   error_expected_.clear();
-  for (Write& write : writes_) write.performed = true;
+  for (Write& write : writes_)
+    if (!write.performed) {
+      write.performed = true;
+      write.performed_cycle = env_.cycle;
+      write.performed_by = BY_RESET;
+    }
 }
 
 void Ref::end_of_cycle() {

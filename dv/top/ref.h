@@ -69,6 +69,16 @@ class Ref {
 
   // MEASUREMENTS
   std::vector<int> snoop_latency;  // RXSNP flit to first answer flit
+  struct FenceStats {
+    int accepted = 0;
+    int completed = 0;
+    int dropped = 0;             // open at a reset
+    int releases_waiting = 0;    // system releases that covered a write not yet performed
+    int waited_comp = 0;         // ... whose last covered write was performed by a Comp
+    int waited_snoop = 0;        // ... by a SnpRespData
+    int later_write_open = 0;    // release completed while a later write of its stream was outstanding
+    int same_cycle_cover = 0;    // release covering a write accepted in its own cycle on another port
+  } fence_stats;
   std::vector<bool> snoop_forwarded;
   std::vector<u64> snoop_granule;
   int srsp_data_count = 0;
@@ -138,6 +148,7 @@ class Ref {
     bool answered = false;
     bool far = false;
     bool far_done = false;
+    bool behind_release = false;  // not yet sent far when a release covering it completed
     u64 far_result = 0;
     int far_poison = 0;
     u64 result = 0;
@@ -146,15 +157,19 @@ class Ref {
   struct Fence {
     int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
     u64 accepted = 0;
-    bool offered = false;  // SRSP_FENCE valid at the port
-    bool done = false;
+    bool offered = false;  // SRSP_FENCE valid at the port, which counts as its completion
+    u64 offered_cycle = 0;
+    bool done = false;     // SRSP_FENCE taken by the slice, or dropped by a reset
     u64 done_cycle = 0;
   };
+  enum PerformedBy { BY_NONE, BY_ACCEPTANCE, BY_COMP, BY_SNOOP, BY_ATOMIC, BY_RESET };
   struct Write {
     int stream = 0;
     u64 accepted = 0;
     u64 granule = 0;
     bool performed = false;
+    u64 performed_cycle = 0;
+    int performed_by = BY_NONE;
     int atomic = -1;  // index into atomics_ for an atomic
   };
   struct WordValue {
@@ -176,7 +191,8 @@ class Ref {
   std::map<int, u64> error_expected_;  // slice*256+txn of requests that must get SRSP_ERROR
   void sreq_other(int slice, const SReq& flit);
   bool srsp_other(int slice, const SRsp& flit);
-  void performed(u64 granule, u64 before);
+  void performed(u64 granule, u64 before, int by);
+  void fence_offered(Fence& fence);
 
   struct Granule {
     int slice_state = GS_I;  // shadow of the owning slice
