@@ -44,6 +44,7 @@ void Home::reset() {
   snoops_.clear();
   rxsnp_q_.clear();
   rxrsp_q_.clear();
+  late_comps_.clear();
   rxdat_q_.clear();
   raw_snoops_.clear();
   grants_due_.clear();
@@ -79,7 +80,7 @@ void Home::reset() {
 int Home::rx_credits(int channel) const { return rx_credits_[channel]; }
 
 bool Home::idle() const {
-  return txns_.empty() && snoops_.empty() && rxsnp_q_.empty() && rxrsp_q_.empty() && rxdat_q_.empty() &&
+  return txns_.empty() && snoops_.empty() && rxsnp_q_.empty() && rxrsp_q_.empty() && late_comps_.empty() && rxdat_q_.empty() &&
          raw_snoops_.empty() && held_[0].empty() && held_[1].empty() && held_[2].empty() && grants_due_.empty();
 }
 
@@ -151,6 +152,12 @@ void Home::step() {
       raw_snoops_.pop_front();
       send_snoop(op, granule, -1);
     }
+  }
+
+  // Writeback Comps whose delay has run out
+  while (!late_comps_.empty() && late_comps_.begin()->first <= now) {
+    send_rsp(late_comps_.begin()->second);
+    late_comps_.erase(late_comps_.begin());
   }
 
   // Credit grants for Retry-held requests
@@ -229,6 +236,7 @@ void Home::advance(Line& state, u64 granule) {
   }
 
   // Agent request after the home latency
+  if (txn.op == FREQ_WRITEBACK && cfg.hold_write && cfg.hold_write(granule)) return;
   FRxRsp rsp;
   rsp.txn = txn.who;
   env_.note("home: agent %s txn %d granule %" PRIx64, freq_name(txn.op), txn.who, granule);
@@ -644,7 +652,11 @@ void Home::receive_txdat(const FDat& flit) {
   FRxRsp comp;
   comp.op = FRXRSP_COMP;
   comp.txn = txn.who;
-  send_rsp(comp, 2);
+  // A long delay must not hold up the flits queued behind the Comp.
+  if (cfg.write_comp_delay <= 2)
+    send_rsp(comp, 2);
+  else
+    late_comps_.insert({env_.cycle + u64(cfg.write_comp_delay), comp});
   finish(found->second);
 }
 

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 #include <vector>
@@ -39,6 +40,8 @@ class Home {
     double poison_prob = 0;       // CompData word poisoned
     double data_parity_prob = 0;  // CompData word with a wrong parity bit
     bool hold_credits[3] = {};    // return no TX credits on TXREQ, TXRSP, TXDAT
+    int write_comp_delay = 2;     // cycles from the last WriteData beat to Comp
+    std::function<bool(u64)> hold_write;  // keeps an agent writeback of the granule waiting while true
   } cfg;
 
   Home(Env& env, Ref& ref) : env_(env), ref_(ref) {}
@@ -126,6 +129,7 @@ class Home {
   std::set<int> free_snoop_ids_;
   std::deque<Timed<FSnp>> rxsnp_q_;
   std::deque<Timed<FRxRsp>> rxrsp_q_;
+  std::multimap<u64, FRxRsp> late_comps_;  // writeback Comps held for write_comp_delay
   std::deque<Timed<FDat>> rxdat_q_;
   std::deque<std::pair<int, u64>> raw_snoops_;
   int rx_credits_[3] = {};
