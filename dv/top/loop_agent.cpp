@@ -13,7 +13,13 @@ namespace tb {
 // snoop took the data, 3 sends CompAck before the slice accepts the fill,
 // 4 sends a lost CleanUnique unconverted, 5 returns a wrong atomic result,
 // 6 completes releases without waiting for their writes, 7 gives the first
-// RX credits in the cycle initialisation ends instead of two cycles later.
+// RX credits in the cycle initialisation ends instead of two cycles later,
+// 8 counts a writeback whose data a recall took as performed at its own
+// completion, 9 stamps writes at admission instead of the ingress handshake,
+// 10 leaves a write accepted in the release's own cycle uncovered, 11 accepts
+// a fifth fence of a stream, 12 completes acquires and device-scope releases
+// ahead of earlier fences of their stream, 13 completes fences of all streams
+// in one order, 14 makes a release wait for later writes of its stream too.
 int loop_fault = 0;
 
 // Ends initialisation two cycles before INIT_CYCLES, so the harness is not
@@ -39,6 +45,7 @@ class LoopAgent : public Dut {
     SReq flit;        // atomic fields
     u64 ingress = 0;
     bool performed = false;
+    std::vector<std::shared_ptr<Req>> inherited;  // writes whose data this writeback took over
   };
   struct FenceReq {
     int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
@@ -75,6 +82,15 @@ class LoopAgent : public Dut {
   std::deque<FTxRsp> txrsp_q_;
   std::deque<int> txrsp_ack_;  // tracker freed by each queued CompAck
   std::deque<FDat> txdat_q_;
+  std::deque<u64> txdat_granule_;  // granule of each snoop data flit, NO_GRANULE for WriteData
+  std::map<u64, int> snoop_data_out_;  // SnpRespData queued and not yet sent, per granule
+  std::map<u64, std::vector<std::shared_ptr<Req>>> after_snoop_data_;
+  std::map<u64, std::shared_ptr<Req>> recall_writeback_;  // recall writeback waiting for its Comp
+  std::deque<std::shared_ptr<Req>> port_q_[NUM_SLICES];  // accepted, not yet admitted
+  int pending_reads_ = 0;  // read-class requests admitted without a tracker
+  u64 wb_ingress_[NUM_SLICES] = {};
+  int fences_open_[16] = {};  // accepted, SRSP_FENCE not yet taken
+  std::map<int, int> fence_stream_;  // slice*256+txn to stream
   std::deque<SRsp> srsp_q_[NUM_SLICES];
   std::deque<SSnp> ssnp_q_[NUM_SLICES];
   std::map<int, std::shared_ptr<Req>> awaiting_accept_;  // slice*256+txn
@@ -98,6 +114,12 @@ class LoopAgent : public Dut {
   void check(u64 granule);
   void snoop_in(const FSnp& flit);
   void answer_snoop(int id, int state, bool dirty, const Data& data);
+  void perform(const std::shared_ptr<Req>& req);
+  void perform_after_snoop_data(u64 granule, const std::shared_ptr<Req>& req);
+  bool lost_write(const std::shared_ptr<Req>& req);
+  int reads_in_use() const;
+  static bool read_class(int op) { return op != SREQ_WRITEBACK && op != SREQ_EVICT; }
+  static constexpr u64 NO_GRANULE = ~0ull;
 };
 
 std::unique_ptr<Dut> make_loop_agent() { return std::unique_ptr<Dut>(new LoopAgent); }
@@ -123,7 +145,7 @@ void LoopAgent::eval(const AgentIn& in, AgentOut& out) {
   for (int slice = 0; slice < NUM_SLICES; slice++) {
     const SReq& flit = in.sreq[slice];
     bool fence = in.sreq_valid[slice] && flit.op == SREQ_FENCE;
-    out.sreq_ready[slice] = !(fence && fences_[flit.stream].size() + fences_taken[flit.stream] >= 4);
+    out.sreq_ready[slice] = !(fence && fences_open_[flit.stream] + fences_taken[flit.stream] >= 4 && loop_fault != 11);
     if (fence && out.sreq_ready[slice]) fences_taken[flit.stream]++;
     out.ssnp_rsp_ready[slice] = true;
     if (!srsp_q_[slice].empty()) {
@@ -230,7 +252,13 @@ void LoopAgent::tick() {
   }
   if (out.txdat_valid) {
     tx_credits_[2]--;
+    u64 granule = txdat_granule_.front();
+    if (granule != NO_GRANULE && out.txdat.beat == 1 && --snoop_data_out_[granule] == 0) {
+      for (const auto& req : after_snoop_data_[granule]) perform(req);
+      after_snoop_data_.erase(granule);
+    }
     txdat_q_.pop_front();
+    txdat_granule_.pop_front();
   }
   for (int ch = 0; ch < 3; ch++) tx_credits_[ch] += credits_in[ch];
 
@@ -239,6 +267,10 @@ void LoopAgent::tick() {
     if (out.srsp_valid[slice] && in.srsp_ready[slice]) {
       SRsp flit = srsp_q_[slice].front();
       srsp_q_[slice].pop_front();
+      if (flit.op == SRSP_FENCE) {
+        fences_open_[fence_stream_[slice * 256 + flit.txn]]--;
+        fence_stream_.erase(slice * 256 + flit.txn);
+      }
       if (flit.last) {
         auto found = awaiting_accept_.find(slice * 256 + flit.txn);
         if (found != awaiting_accept_.end()) {
@@ -266,11 +298,14 @@ void LoopAgent::tick() {
     const SReq& flit = in.sreq[slice];
     if (flit.op == SREQ_FENCE) {
       fences_[flit.stream].push_back({slice, flit.txn, flit.stream, flit.fence_kind, flit.fence_scope, now_});
+      fences_open_[flit.stream]++;
+      fence_stream_[slice * 256 + flit.txn] = flit.stream;
       continue;
     }
     if (flit.op == SREQ_WRITEBACK && flit.beat == 0) {
       wb_first_[slice] = flit;
       wb_half_[slice] = true;
+      wb_ingress_[slice] = now_;
       continue;
     }
     auto req = std::make_shared<Req>();
@@ -279,7 +314,7 @@ void LoopAgent::tick() {
     req->txn = flit.txn;
     req->granule = granule_of(flit.addr);
     req->flit = flit;
-    req->ingress = now_;
+    req->ingress = flit.op == SREQ_WRITEBACK ? wb_ingress_[slice] : now_;
     if (flit.op == SREQ_WRITEBACK) req->flit.stream = wb_first_[slice].stream;
     if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
     if (flit.op == SREQ_ATOMIC) {
@@ -305,6 +340,18 @@ void LoopAgent::tick() {
       req->data.poison = (wb_first_[slice].poison & 15) | ((flit.poison & 15) << 4);
       wb_half_[slice] = false;
     }
+    port_q_[slice].push_back(req);
+  }
+
+  // Admission, in port order, a read-class request only while one of the 60
+  // read-class entries is free
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (port_q_[slice].empty()) continue;
+    auto req = port_q_[slice].front();
+    if (read_class(req->op) && reads_in_use() >= 60) continue;
+    port_q_[slice].pop_front();
+    if (read_class(req->op)) pending_reads_++;
+    if (loop_fault == 9) req->ingress = now_;
     chain_[req->granule].push_back(req);
     check(req->granule);
   }
@@ -342,7 +389,26 @@ void LoopAgent::tick() {
         trk.claim_valid = true;
         req->tracker = id;
         req->phase = 1;
-        chain_[granule].push_front(req);
+        // A slice writeback still waiting in the chain has lost its data to
+        // the recall. It completes now and is performed at the recall's Comp.
+        auto& chain = chain_[granule];
+        for (auto it = chain.begin(); it != chain.end();)
+          if ((*it)->op == SREQ_WRITEBACK && (*it)->slice >= 0 && (*it)->phase == 0) {
+            SRsp rsp;
+            rsp.op = SRSP_WB_COMP;
+            rsp.txn = (*it)->txn;
+            rsp.last = 1;
+            srsp_q_[(*it)->slice].push_back(rsp);
+            if (loop_fault == 8)
+              (*it)->performed = true;
+            else
+              req->inherited.push_back(*it);
+            it = chain.erase(it);
+          } else {
+            ++it;
+          }
+        recall_writeback_[granule] = req;
+        chain.push_front(req);
         txreq_q_.push_back(id);
       } else {
         chain_[granule].front()->phase = 0;
@@ -367,20 +433,36 @@ void LoopAgent::tick() {
 
   // Fences complete in ingress order per stream
   while (!writes_.empty() && writes_.front()->performed) writes_.pop_front();
+  auto older = [](const FenceReq& first, const FenceReq& second) {
+    return first.ingress < second.ingress || (first.ingress == second.ingress && first.slice < second.slice);
+  };
+  const FenceReq* oldest = nullptr;
+  for (auto& stream : fences_)
+    if (!stream.empty() && (!oldest || older(stream.front(), *oldest))) oldest = &stream.front();
   for (auto& stream : fences_) {
-    if (stream.empty()) continue;
-    const FenceReq& fence = stream.front();
-    bool covered_done = true;
-    if (fence.kind == 1 && fence.scope == 1 && loop_fault != 6)
-      for (const auto& write : writes_)
-        if (write->flit.stream == fence.stream && write->ingress <= fence.ingress && !write->performed) covered_done = false;
-    if (!covered_done) continue;
-    SRsp rsp;
-    rsp.op = SRSP_FENCE;
-    rsp.txn = fence.txn;
-    rsp.last = 1;
-    srsp_q_[fence.slice].push_back(rsp);
-    stream.pop_front();
+    for (auto fence_it = stream.begin(); fence_it != stream.end();) {
+      const FenceReq& fence = *fence_it;
+      bool head = fence_it == stream.begin();
+      bool release = fence.kind == 1 && fence.scope == 1;
+      bool ready = head ? (loop_fault != 13 || &fence == oldest) : (loop_fault == 12 && !release);
+      if (ready && release && loop_fault != 6)
+        for (const auto& write : writes_) {
+          bool covered = loop_fault == 10 ? write->ingress < fence.ingress : write->ingress <= fence.ingress;
+          if (write->flit.stream == fence.stream && (covered || loop_fault == 14) && !write->performed) ready = false;
+        }
+      if (!ready) {
+        if (loop_fault != 12) break;
+        ++fence_it;
+        continue;
+      }
+      SRsp rsp;
+      rsp.op = SRSP_FENCE;
+      rsp.txn = fence.txn;
+      rsp.last = 1;
+      srsp_q_[fence.slice].push_back(rsp);
+      fence_it = stream.erase(fence_it);
+      if (loop_fault != 12) break;
+    }
   }
 
   // Chains that wait for a tracker or a snoop
@@ -428,6 +510,7 @@ void LoopAgent::tick() {
             }
             dat.set_parity();
             txdat_q_.push_back(dat);
+            txdat_granule_.push_back(NO_GRANULE);
           }
           trk.claim_valid = false;
         } else if (flit.op == FRXRSP_COMP && trk.op == FREQ_CLEAN_UNIQUE) {
@@ -443,7 +526,8 @@ void LoopAgent::tick() {
         } else if (flit.op == FRXRSP_COMP) {
           u64 granule = trk.granule;
           auto req = trk.req;
-          req->performed = true;
+          perform(req);
+          if (recall_writeback_.count(granule) && recall_writeback_[granule] == req) recall_writeback_.erase(granule);
           if (trk.op == FREQ_ATOMIC) {
             SRsp rsp;
             rsp.op = SRSP_ATOMIC;
@@ -513,7 +597,7 @@ void LoopAgent::check(u64 granule) {
     rsp.txn = req->txn;
     rsp.last = 1;
     if (req->op == SREQ_EVICT || (req->op == SREQ_WRITEBACK && state != GS_U)) {
-      req->performed = true;
+      if (req->op == SREQ_EVICT || !lost_write(req)) req->performed = true;
       dir_[granule] = GS_I;
       rsp.op = req->op == SREQ_EVICT ? SRSP_COMP : SRSP_WB_COMP;
       srsp_q_[slice].push_back(rsp);
@@ -538,6 +622,7 @@ void LoopAgent::check(u64 granule) {
         rsp.poison = 1;
         srsp_q_[slice].push_back(rsp);
         req->performed = true;
+        pending_reads_--;
         chain.pop_front();
         continue;
       }
@@ -552,6 +637,7 @@ void LoopAgent::check(u64 granule) {
     trk.req = req;
     req->tracker = id;
     req->phase = 1;
+    if (read_class(req->op)) pending_reads_--;
     if (req->op == SREQ_WRITEBACK) {
       dir_[granule] = GS_I;
       trk.op = FREQ_WRITEBACK;
@@ -591,8 +677,8 @@ void LoopAgent::snoop_in(const FSnp& flit) {
   for (auto& [tracker, trk] : trackers_)
     if (trk.granule == granule && trk.op == FREQ_WRITEBACK && trk.claim_valid && !trk.dbid_seen) {
       trk.claim_valid = false;
-      if (trk.req) trk.req->performed = true;
       answer_snoop(id, GS_I, true, trk.fill);
+      if (trk.req) perform_after_snoop_data(granule, trk.req);
       return;
     }
   answer_snoop(id, GS_I, false, Data());
@@ -627,7 +713,44 @@ void LoopAgent::answer_snoop(int id, int state, bool dirty, const Data& data) {
     for (int w = 0; w < BEAT_WORDS; w++) dat.data[w] = data.word[4 * beat + w];
     dat.set_parity();
     txdat_q_.push_back(dat);
+    txdat_granule_.push_back(snoop.granule);
   }
+  snoop_data_out_[snoop.granule]++;
+}
+
+// FENCE BOOKKEEPING
+void LoopAgent::perform(const std::shared_ptr<Req>& req) {
+  req->performed = true;
+  for (const auto& write : req->inherited) write->performed = true;
+}
+
+void LoopAgent::perform_after_snoop_data(u64 granule, const std::shared_ptr<Req>& req) {
+  if (snoop_data_out_[granule] > 0)
+    after_snoop_data_[granule].push_back(req);
+  else
+    perform(req);
+}
+
+// A writeback checked after its data left. Returns true when the write is
+// performed later, by the snoop data still queued or by the recall's Comp.
+bool LoopAgent::lost_write(const std::shared_ptr<Req>& req) {
+  u64 granule = req->granule;
+  auto recall = recall_writeback_.find(granule);
+  if (recall != recall_writeback_.end() && loop_fault != 8) {
+    recall->second->inherited.push_back(req);
+    return true;
+  }
+  if (snoop_data_out_[granule] > 0) {
+    after_snoop_data_[granule].push_back(req);
+    return true;
+  }
+  return false;
+}
+
+int LoopAgent::reads_in_use() const {
+  int reads = pending_reads_;
+  for (const auto& [id, trk] : trackers_) reads += trk.op != FREQ_WRITEBACK;
+  return reads;
 }
 
 }  // namespace tb
