@@ -156,8 +156,10 @@ void Home::step() {
 
   // Writeback Comps whose delay has run out
   while (!late_comps_.empty() && late_comps_.begin()->first <= now) {
-    send_rsp(late_comps_.begin()->second);
+    auto [comp, id] = late_comps_.begin()->second;
     late_comps_.erase(late_comps_.begin());
+    send_rsp(comp);
+    finish(id);
   }
 
   // Credit grants for Retry-held requests
@@ -652,11 +654,13 @@ void Home::receive_txdat(const FDat& flit) {
   FRxRsp comp;
   comp.op = FRXRSP_COMP;
   comp.txn = txn.who;
-  // A long delay must not hold up the flits queued behind the Comp.
-  if (cfg.write_comp_delay <= 2)
-    send_rsp(comp, 2);
-  else
-    late_comps_.insert({env_.cycle + u64(cfg.write_comp_delay), comp});
+  // A long delay must not hold up the flits queued behind the Comp, and the
+  // transaction keeps its granule until the Comp is sent.
+  if (cfg.write_comp_delay > 2) {
+    late_comps_.insert({env_.cycle + u64(cfg.write_comp_delay), {comp, found->second}});
+    return;
+  }
+  send_rsp(comp, 2);
   finish(found->second);
 }
 

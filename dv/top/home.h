@@ -129,7 +129,7 @@ class Home {
   std::set<int> free_snoop_ids_;
   std::deque<Timed<FSnp>> rxsnp_q_;
   std::deque<Timed<FRxRsp>> rxrsp_q_;
-  std::multimap<u64, FRxRsp> late_comps_;  // writeback Comps held for write_comp_delay
+  std::multimap<u64, std::pair<FRxRsp, int>> late_comps_;  // writeback Comps held for write_comp_delay, with their txn
   std::deque<Timed<FDat>> rxdat_q_;
   std::deque<std::pair<int, u64>> raw_snoops_;
   int rx_credits_[3] = {};
