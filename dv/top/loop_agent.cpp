@@ -88,7 +88,7 @@ class LoopAgent : public Dut {
   std::map<u64, std::shared_ptr<Req>> recall_writeback_;  // recall writeback waiting for its Comp
   std::deque<std::shared_ptr<Req>> port_q_[NUM_SLICES];  // accepted, not yet admitted
   int pending_reads_ = 0;  // read-class requests admitted without a tracker
-  u64 wb_ingress_[NUM_SLICES] = {};
+  std::shared_ptr<Req> wb_req_[NUM_SLICES];  // writeback between its two beats
   int fences_open_[16] = {};  // accepted, SRSP_FENCE not yet taken
   std::map<int, int> fence_stream_;  // slice*256+txn to stream
   std::deque<SRsp> srsp_q_[NUM_SLICES];
@@ -302,21 +302,25 @@ void LoopAgent::tick() {
       fence_stream_[slice * 256 + flit.txn] = flit.stream;
       continue;
     }
+    bool second_beat = flit.op == SREQ_WRITEBACK && flit.beat == 1 && wb_req_[slice];
+    auto req = second_beat ? wb_req_[slice] : std::make_shared<Req>();
+    if (!second_beat) {
+      req->slice = slice;
+      req->op = flit.op;
+      req->txn = flit.txn;
+      req->granule = granule_of(flit.addr);
+      req->flit = flit;
+      req->ingress = now_;
+      if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
+    }
+    // A writeback is stamped at its beat 0 and admitted with its beat 1.
     if (flit.op == SREQ_WRITEBACK && flit.beat == 0) {
       wb_first_[slice] = flit;
       wb_half_[slice] = true;
-      wb_ingress_[slice] = now_;
+      wb_req_[slice] = req;
       continue;
     }
-    auto req = std::make_shared<Req>();
-    req->slice = slice;
-    req->op = flit.op;
-    req->txn = flit.txn;
-    req->granule = granule_of(flit.addr);
-    req->flit = flit;
-    req->ingress = flit.op == SREQ_WRITEBACK ? wb_ingress_[slice] : now_;
-    if (flit.op == SREQ_WRITEBACK) req->flit.stream = wb_first_[slice].stream;
-    if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
+    wb_req_[slice] = nullptr;
     if (flit.op == SREQ_ATOMIC) {
       int outstanding = 0;
       for (const auto& [granule, chain] : chain_)

@@ -930,10 +930,20 @@ void Ref::fence_offered(Fence& fence) {
   auto before = [](const Fence& first, const Fence& second) {
     return first.accepted < second.accepted || (first.accepted == second.accepted && first.slice < second.slice);
   };
-  for (const Fence& earlier : fences_)
-    if (&earlier != &fence && earlier.stream == fence.stream && before(earlier, fence) && !earlier.offered && !earlier.done)
-      env_.error("ref: fence of stream %d from slice %d completed before the fence from slice %d accepted in cycle %" PRIu64,
-                 fence.stream, fence.slice, earlier.slice, earlier.accepted);
+  // A completion may wait at its port behind other responses, so the order of
+  // SRSP_FENCE flits across ports is only counted. What must hold is that no
+  // fence completes before the writes covered by an earlier release of its
+  // stream have been performed.
+  for (const Fence& earlier : fences_) {
+    if (&earlier == &fence || earlier.stream != fence.stream || !before(earlier, fence) || earlier.done) continue;
+    fence_stats.order_inversions += !earlier.offered;
+    if (earlier.kind != 1 || earlier.scope != 1 || earlier.offered) continue;
+    for (const Write& write : writes_)
+      if (write.stream == fence.stream && write.accepted <= earlier.accepted && write.atomic < 0 && !write.performed)
+        env_.error("ref: fence of stream %d from slice %d completed before the earlier release from slice %d, whose write "
+                   "to granule %" PRIx64 " is not performed",
+                   fence.stream, fence.slice, earlier.slice, write.granule);
+  }
   if (fence.kind != 1 || fence.scope != 1) return;
 
   bool waited = false, same_cycle = false;

@@ -78,6 +78,7 @@ class Ref {
     int waited_snoop = 0;        // ... by a SnpRespData
     int later_write_open = 0;    // release completed while a later write of its stream was outstanding
     int same_cycle_cover = 0;    // release covering a write accepted in its own cycle on another port
+    int order_inversions = 0;    // SRSP_FENCE valid while an earlier fence of the stream had none yet
   } fence_stats;
   std::vector<bool> snoop_forwarded;
   std::vector<u64> snoop_granule;
