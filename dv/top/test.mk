@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_fence.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -33,7 +33,11 @@ TOP_DIRECTED := \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
+TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
+	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset \
+	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
+	$(TOP_FENCE)
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -64,10 +68,13 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
-	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 fence_recall_victim
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
-	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
+	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \
+	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
+	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \
+	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset
 
 $(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
 	@mkdir -p $(TOP_BUILD)

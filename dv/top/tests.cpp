@@ -14,11 +14,11 @@ std::map<std::string, TestInfo>& test_registry() {
 }
 
 // ADDRESSES
-static u64 region_number(int region) { return 0x12000 + u64(region); }
+u64 region_number(int region) { return 0x12000 + u64(region); }
 
 u64 region_base(int region) { return region_number(region) << 11; }
 
-static u64 granule_in(u64 region, int slice, int index) {
+u64 granule_in(u64 region, int slice, int index) {
   int found = 0;
   for (int gidx = 0; gidx < 32; gidx++) {
     u64 granule = (region << 5) | u64(gidx);
@@ -30,7 +30,7 @@ static u64 granule_in(u64 region, int slice, int index) {
 u64 granule_on(int slice, int region, int index) { return granule_in(region_number(region), slice, index); }
 
 // Regions that share one directory set and directory slice
-static std::vector<u64> conflict_regions(int set, int count) {
+std::vector<u64> conflict_regions(int set, int count) {
   std::vector<u64> regions;
   int dslice = -1;
   for (u64 tag = 0x300; int(regions.size()) < count; tag++) {
@@ -42,12 +42,12 @@ static std::vector<u64> conflict_regions(int set, int count) {
 }
 
 // HELPERS
-static void start(Bench& b) {
+void start(Bench& b) {
   b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
   b.run(INIT_CYCLES + 24);
 }
 
-static void issue(Bench& b, int slice, int op, u64 granule) {
+void issue(Bench& b, int slice, int op, u64 granule) {
   Slice& s = *b.slices[slice];
   bool ok = false;
   switch (op) {
@@ -62,7 +62,7 @@ static void issue(Bench& b, int slice, int op, u64 granule) {
                 gstate_name(s.state(granule)));
 }
 
-static bool settle(Bench& b, int limit = 5000) { return b.drain(limit); }
+bool settle(Bench& b, int limit) { return b.drain(limit); }
 
 static void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
@@ -1002,12 +1002,12 @@ static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
 
 // PENDING: FENCE ENGINE
 // Writebacks on stream 3 from seven ports, then a system release on stream 3
-// from the eighth, with a slow home so the releases wait for Comp.
+// from the eighth, with a slow home and a late Comp so the releases wait for
+// Comp, not for WriteData. The other fence tests are in tests_fence.cpp.
 static TestRegistration fence_release("fence_release", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.snoop_bound = 0;
-  b.home.cfg.latency = 300;
   std::vector<u64> granules;
   for (int slice = 0; slice < 7; slice++) {
     b.slices[slice]->cfg.write_stream = 3;
@@ -1015,22 +1015,24 @@ static TestRegistration fence_release("fence_release", [](Bench& b) {
     issue(b, slice, SREQ_READ_UNIQUE, granules.back());
   }
   settle(b);
+  b.home.cfg.latency = 300;
+  b.home.cfg.write_comp_delay = 120;
   for (int round = 0; round < 3; round++) {
     for (int slice = 0; slice < 7; slice++) {
       b.slices[slice]->store(granules[slice]);
       b.slices[slice]->writeback(granules[slice]);
     }
     b.run(2);
-    b.slices[7]->fence(3, 1, 1);  // release, system scope
-    b.slices[7]->fence(3, 0, 1);  // acquire
-    b.slices[6]->fence(4, 1, 0);  // release, device scope
+    if (!b.slices[7]->fence(3, 1, 1) || !b.slices[7]->fence(3, 0, 1) || !b.slices[6]->fence(4, 1, 0))
+      b.env.error("test: a slice could not queue its fence");
     settle(b, 20000);
     for (int slice = 0; slice < 7; slice++) issue(b, slice, SREQ_READ_UNIQUE, granules[slice]);
     settle(b);
   }
-  // A fifth fence of a stream waits for one of four to complete
-  for (int count = 0; count < 6; count++) b.slices[count % 2]->fence(9, 0, 0);
-  settle(b);
+  printf("fence_release: %d releases waited for a write (%d on Comp), %d fences completed\n",
+         b.ref.fence_stats.releases_waiting, b.ref.fence_stats.waited_comp, b.ref.fence_stats.completed);
+  if (b.ref.fence_stats.waited_comp < 3) b.env.error("test: only %d of 3 releases waited for a Comp", b.ref.fence_stats.waited_comp);
+  if (b.ref.fence_stats.completed != 9) b.env.error("test: %d of 9 fences completed", b.ref.fence_stats.completed);
   b.flush_and_check();
 }, true);
 
