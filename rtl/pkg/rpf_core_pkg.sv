@@ -344,4 +344,22 @@ package rpf_core_pkg;
     logic [71:0] mask;
   } inj_t;
 
+  // FENCES AND ONE-FLIT RESPONSES
+  // Up to four releases of a stream are open beside its current epoch, so
+  // epoch numbers modulo eight never alias.
+  localparam int unsigned FENCE_EPOCH_W = 3;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [FENCE_EPOCH_W-1:0] epoch;
+  } fence_stamp_t;
+
+  typedef struct packed {
+    slice_id_t port;
+    srsp_op_e op;
+    logic [SLICE_TXN_W-1:0] txn;
+    logic [63:0] data;
+    logic poison;
+  } srsp_short_t;
+
 endpackage
