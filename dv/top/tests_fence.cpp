@@ -333,65 +333,65 @@ TestRegistration fence_recall_victim("fence_recall_victim", [](Bench& b) {
 
 // WRITE QUEUED BEHIND READS
 // Six ports take all 60 read-class entries with slow reads. Port 2 then sends
-// two reads and a writeback, which waits behind them at its port, and port 5,
-// idle, sends a release in the same cycle as the writeback's handshake or
-// three cycles after it.
+// two reads and a writeback, which waits behind them at its port, and an idle
+// port sends a release in the same cycle as the writeback's handshake (port 5,
+// then port 0, below the writer) or three cycles after it (port 5).
 TestRegistration fence_queued_write("fence_queued_write", [](Bench& b) {
   fence_start(b);
   FenceLog log;
   watch(b, log);
   const int readers[] = {0, 1, 3, 4, 6, 7};
   u64 queued_for = 0;
-  for (int variant = 0; variant < 2; variant++) {
+  for (int variant = 0; variant < 3; variant++) {
+    int releaser = variant == 2 ? 0 : 5;
+    bool same_cycle = variant != 1;
     u64 granule = granule_on(2, 70, variant);
+    u64 first_read = granule_on(2, 75 + variant * 4, 0), last_read = granule_on(2, 75 + variant * 4, 1);
     make_dirty(b, 2, granule);
     b.home.cfg.latency = 500;
     for (int slice : readers)
-      for (int index = 0; index < 10; index++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + variant * 4 + index / 4, index % 4));
+      for (int index = 0; index < 10; index++)
+        issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + variant * 4 + index / 4, index % 4));
     int sent = 0;
     auto previous = b.monitor;
     u64 write_accepted = 0, write_sent = 0;
-    bool unheld = false;
-    b.slices[5]->cfg.hold_requests = true;
-    fence(b, 5, 9, RELEASE, SYSTEM);
     b.monitor = [&](const AgentIn& in, const AgentOut& out) {
       if (previous) previous(in, out);
       if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) sent++;
       if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == granule) write_sent = b.env.cycle;
       if (!in.sreq_valid[2] || !out.sreq_ready[2]) return;
       const SReq& flit = in.sreq[2];
-      // The release is let go so that it is presented together with the
-      // writeback's beat 0, or three cycles after that beat's handshake.
-      bool last_read = flit.op == SREQ_READ_SHARED && granule_of(flit.addr) == granule_on(2, 71, variant * 2 + 1);
       if (flit.op == SREQ_WRITEBACK && flit.beat == 0) write_accepted = b.env.cycle;
-      if (variant == 0 && last_read && !unheld) {
-        b.slices[5]->cfg.hold_requests = false;
-        unheld = true;
-      }
+      // Let the release go with the last read's handshake, so that it is
+      // presented together with the writeback's beat 0.
+      if (same_cycle && flit.op == SREQ_READ_SHARED && granule_of(flit.addr) == last_read)
+        b.slices[releaser]->cfg.hold_requests = false;
     };
     b.run_until([&] { return sent >= 60; }, 3000, "60 reads at the home");
-    issue(b, 2, SREQ_READ_SHARED, granule_on(2, 71, variant * 2));
-    issue(b, 2, SREQ_READ_SHARED, granule_on(2, 71, variant * 2 + 1));
+    b.slices[releaser]->cfg.hold_requests = true;
+    fence(b, releaser, 9, RELEASE, SYSTEM);
+    issue(b, 2, SREQ_READ_SHARED, first_read);
+    issue(b, 2, SREQ_READ_SHARED, last_read);
     write_back(b, 2, granule, 9);
-    if (variant == 1) {
+    if (!same_cycle) {
       b.run_until([&] { return write_accepted != 0; }, 2000, "writeback handshake");
       b.run(3);
-      b.slices[5]->cfg.hold_requests = false;
+      b.slices[releaser]->cfg.hold_requests = false;
     }
     settle(b, 20000);
     b.monitor = previous;
-    b.slices[5]->cfg.hold_requests = false;
+    b.slices[releaser]->cfg.hold_requests = false;
     const FenceSeen* release = nullptr;
     for (const FenceSeen& seen : log.fences)
-      if (seen.slice == 5 && seen.stream == 9 && seen.accepted >= write_accepted - 4) release = &seen;
-    if (release && write_sent > release->accepted) queued_for += write_sent - release->accepted;
-    printf("fence_queued_write variant %d: writeback accepted in cycle %" PRIu64 ", sent in %" PRIu64 ", release accepted in %" PRIu64
-           ", completed in %" PRIu64 "\n",
-           variant, write_accepted, write_sent, release ? release->accepted : 0, release ? release->offered : 0);
+      if (seen.slice == releaser && seen.stream == 9 && seen.accepted + 4 >= write_accepted) release = &seen;
+    if (release && write_sent > release->accepted) queued_for = std::max(queued_for, write_sent - release->accepted);
+    printf("fence_queued_write variant %d: writeback accepted in cycle %" PRIu64 ", sent in %" PRIu64
+           ", release from port %d accepted in %" PRIu64 ", completed in %" PRIu64 "\n",
+           variant, write_accepted, write_sent, releaser, release ? release->accepted : 0, release ? release->offered : 0);
     b.home.cfg.latency = 96;
   }
   require(b, b.ref.fence_stats.same_cycle_cover >= 1, "a release covering a write accepted in its own cycle");
-  require(b, b.ref.fence_stats.releases_waiting == 2, "both releases waited for the queued write");
+  require(b, b.ref.fence_stats.releases_waiting == 3, "every release waited for the queued write");
   require(b, queued_for >= 200, "the writeback left its port queue long after the release");
   b.flush_and_check(80000);
 }, true, 400000);
