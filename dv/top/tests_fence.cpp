@@ -24,7 +24,6 @@ struct FenceSeen {
 struct FenceLog {
   std::vector<FenceSeen> fences;
   std::vector<u64> write_accepted[16];  // beat-0 handshakes of writebacks, per stream
-  std::vector<u64> write_granule[16];
   int held_fifth = 0;  // cycles a fence waited at its port while four of its stream were open
   int retry_writes = 0;
 
@@ -50,9 +49,13 @@ void watch(Bench& b, FenceLog& log) {
   b.monitor = [&b, &log, previous](const AgentIn& in, const AgentOut& out) {
     if (previous) previous(in, out);
     for (int slice = 0; slice < NUM_SLICES; slice++) {
+      // The newest fence with the txn, as a reset can leave older ones open
       if (out.srsp_valid[slice] && out.srsp[slice].op == SRSP_FENCE)
-        for (FenceSeen& fence : log.fences)
-          if (fence.slice == slice && fence.txn == out.srsp[slice].txn && !fence.offered) fence.offered = b.env.cycle;
+        for (auto fence = log.fences.rbegin(); fence != log.fences.rend(); ++fence)
+          if (fence->slice == slice && fence->txn == out.srsp[slice].txn) {
+            if (!fence->offered) fence->offered = b.env.cycle;
+            break;
+          }
       if (!in.sreq_valid[slice]) continue;
       const SReq& flit = in.sreq[slice];
       if (flit.op == SREQ_FENCE && !out.sreq_ready[slice] && log.open(flit.stream) >= 4) log.held_fifth++;
@@ -69,7 +72,6 @@ void watch(Bench& b, FenceLog& log) {
       }
       if (flit.op == SREQ_WRITEBACK && flit.beat == 0) {
         log.write_accepted[flit.stream].push_back(b.env.cycle);
-        log.write_granule[flit.stream].push_back(granule_of(flit.addr));
       }
     }
     if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_RETRY_ACK && in.rxrsp.pcrd_type == PCRD_WRITE) log.retry_writes++;
