@@ -921,6 +921,8 @@ void Ref::performed(u64 granule, u64 before, int by) {
     }
 }
 
+void Ref::writes_timed_out(u64 granule) { performed(granule, env_.cycle + 1, BY_TIMEOUT); }
+
 // The first cycle SRSP_FENCE is valid counts as the completion. Anything that
 // performs a write in that cycle comes too late, because outputs are registered.
 void Ref::fence_offered(Fence& fence) {

@@ -64,6 +64,7 @@ class Ref {
   void end_of_cycle();
   void final_checks();  // after drain and flush
   void check_atomic_order();  // ADD atomics with one-bit operands form one sequential order
+  void writes_timed_out(u64 granule);  // the writeback's tracker timeout may have fired, so its writes are performed
   bool quiet() const;   // nothing outstanding anywhere
   std::string pending_summary() const;
 
@@ -163,7 +164,7 @@ class Ref {
     bool done = false;     // SRSP_FENCE taken by the slice, or dropped by a reset
     u64 done_cycle = 0;
   };
-  enum PerformedBy { BY_NONE, BY_ACCEPTANCE, BY_COMP, BY_SNOOP, BY_ATOMIC, BY_RESET };
+  enum PerformedBy { BY_NONE, BY_ACCEPTANCE, BY_COMP, BY_SNOOP, BY_ATOMIC, BY_RESET, BY_TIMEOUT };
   struct Write {
     int stream = 0;
     u64 accepted = 0;

@@ -34,7 +34,7 @@ TOP_DIRECTED := \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
-	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset \
+	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
 	$(TOP_FENCE)
@@ -68,7 +68,7 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
-	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 fence_recall_victim
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 fence_recall_victim fence_write_timeout
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
 	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \

@@ -658,6 +658,48 @@ TestRegistration fence_reset("fence_reset", [](Bench& b) {
   b.flush_and_check();
 }, true);
 
+// WRITE WHOSE TRACKER TIMES OUT
+// The home holds a writeback before DBIDResp until the release covering it
+// has completed. With a threshold of 16 the tracker timeout fires 240 to 272
+// cycles after the WriteBackFull flit, and the write is performed then, so
+// the release may not complete before cycle 240 and must complete after it.
+TestRegistration fence_write_timeout("fence_write_timeout", [](Bench& b) {
+  fence_start(b);
+  b.ref.cfg.timeouts = true;
+  b.ref.cfg.snoop_bound = 0;
+  FenceLog log;
+  watch(b, log);
+  const int threshold = 16;
+  b.apb_write(0x028, threshold);
+  u64 granule = granule_on(5, 108);
+  make_dirty(b, 5, granule);
+  auto hold = std::make_shared<WriteHold>();
+  hold->granules.insert(granule);
+  hold_writes(b, hold);
+  u64 sent = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (!sent && out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == granule) sent = b.env.cycle;
+  };
+  write_back(b, 5, granule, 12);
+  wait_writes(b, log, 12, 1);
+  fence(b, 1, 12, RELEASE, SYSTEM);
+  b.run_until([&] { return sent != 0; }, 2000, "WriteBackFull sent");
+  u64 earliest = sent + 16 * threshold - 16;
+  b.run_until([&] { return b.env.cycle >= earliest; }, 2000, "earliest timeout");
+  b.ref.writes_timed_out(granule);
+  b.run_until([&] { return log.all_done(); }, 2000, "release completing after the writeback's timeout");
+  const FenceSeen* release = log.find(1, 12, RELEASE);
+  printf("fence_write_timeout: WriteBackFull in cycle %" PRIu64 ", release completed %" PRIu64 " cycles later\n", sent,
+         release && release->offered ? release->offered - sent : 0);
+  hold->active = false;
+  settle(b, 5000);
+  b.monitor = previous;
+  b.apb_write(0x028, 0x100);
+  b.flush_and_check();
+}, true);
+
 // RANDOM MIXES
 struct FenceMix {
   int cycles = 20000;
