@@ -697,6 +697,119 @@ static void snoop_latency_target(Bench& b, bool mixed) {
 static TestRegistration perf_snoop_miss("perf_snoop_miss", [](Bench& b) { snoop_latency_target(b, false); });
 static TestRegistration perf_snoop_miss_mixed("perf_snoop_miss_mixed", [](Bench& b) { snoop_latency_target(b, true); });
 
+// READ LIFETIME
+// Port events of one ReadShared, linked by slice txn, tracker index and dbid
+struct ReadTrace {
+  u64 request = 0;
+  u64 txreq = 0;
+  u64 first_beat = 0;
+  u64 response = 0;
+  u64 accepted = 0;
+  u64 ack = 0;
+};
+
+class ReadLifetime {
+ public:
+  void observe(u64 cycle, const AgentIn& in, const AgentOut& out) {
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (in.sreq_valid[slice] && out.sreq_ready[slice] && in.sreq[slice].op == SREQ_READ_SHARED) {
+        size_t index = traces_.size();
+        traces_.push_back(ReadTrace());
+        traces_[index].request = cycle;
+        by_granule_[granule_of(in.sreq[slice].addr)] = index;
+        by_slice_txn_[slice * 256 + in.sreq[slice].txn] = index;
+      }
+      const SRsp& rsp = out.srsp[slice];
+      auto found = by_slice_txn_.find(slice * 256 + rsp.txn);
+      if (out.srsp_valid[slice] && rsp.op == SRSP_DATA && found != by_slice_txn_.end()) {
+        ReadTrace& trace = traces_[found->second];
+        if (!trace.response) trace.response = cycle;
+        if (in.srsp_ready[slice] && rsp.last) {
+          trace.accepted = cycle;
+          by_slice_txn_.erase(found);
+        }
+      }
+    }
+
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) {
+      auto found = by_granule_.find(granule_of(out.txreq.addr));
+      if (found != by_granule_.end()) {
+        traces_[found->second].txreq = cycle;
+        by_entry_[out.txreq.txn] = found->second;
+        by_granule_.erase(found);
+      }
+    }
+
+    if (in.rxdat_valid && in.rxdat.op == FDAT_COMP_DATA) {
+      auto found = by_entry_.find(in.rxdat.txn);
+      if (found != by_entry_.end()) {
+        ReadTrace& trace = traces_[found->second];
+        if (!trace.first_beat) trace.first_beat = cycle;
+        by_dbid_[in.rxdat.dbid] = found->second;
+      }
+    }
+
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK) {
+      auto found = by_dbid_.find(out.txrsp.txn);
+      if (found != by_dbid_.end()) {
+        size_t index = found->second;
+        traces_[index].ack = cycle;
+        by_dbid_.erase(found);
+        for (auto entry = by_entry_.begin(); entry != by_entry_.end(); ++entry)
+          if (entry->second == index) {
+            by_entry_.erase(entry);
+            break;
+          }
+      }
+    }
+  }
+
+  // Means over the reads whose TXREQ flit is inside the window. Admission and
+  // the completion update do not show at the ports, so the first segment
+  // includes the wait in the ingress queue, and the update is inside the third.
+  // The entries left over hold reads before their TXREQ flit, or are idle.
+  void print(u64 begin, u64 end, int read_entries) const {
+    double sum[6] = {};
+    u64 count = 0, acks = 0;
+    for (const ReadTrace& trace : traces_) {
+      if (trace.ack >= begin && trace.ack < end) acks++;
+      if (trace.txreq < begin || trace.txreq >= end || !trace.ack) continue;
+      sum[0] += double(trace.txreq - trace.request);
+      sum[1] += double(trace.first_beat - trace.txreq);
+      sum[2] += double(trace.response - trace.first_beat);
+      sum[3] += double(trace.accepted - trace.response);
+      sum[4] += double(trace.ack - trace.accepted);
+      sum[5] += double(trace.ack - trace.txreq);
+      count++;
+    }
+    if (!count || !acks) {
+      printf("  read lifetime: no complete read in the window\n");
+      return;
+    }
+    static const char* const names[6] = {
+        "request handshake to TXREQ flit (ingress wait, admission, check)",
+        "TXREQ flit to first CompData beat",
+        "first CompData beat to first SRSP_DATA beat (fill, completion update, egress)",
+        "first SRSP_DATA beat to acceptance of the last",
+        "acceptance to CompAck on TXRSP",
+        "TXREQ flit to CompAck",
+    };
+    printf("  read lifetime at the ports, mean cycles over %" PRIu64 " reads:\n", count);
+    for (int segment = 0; segment < 6; segment++) printf("    %-80s %6.1f\n", names[segment], sum[segment] / double(count));
+    // Each cycle of lifetime holds this many entries at the measured rate.
+    double rate = double(acks) / double(end - begin);
+    printf("  CompAcks per cycle %.3f, so %.1f read entries cover TXREQ flit to CompAck and %.1f remain for the rest\n",
+           rate, rate * sum[5] / double(count), double(read_entries) - rate * sum[5] / double(count));
+  }
+
+ private:
+  std::vector<ReadTrace> traces_;
+  std::map<u64, size_t> by_granule_;
+  std::map<int, size_t> by_slice_txn_;
+  std::map<int, size_t> by_entry_;
+  std::map<int, size_t> by_dbid_;
+};
+
 // ReadShared streams from all slices with clean evictions at capacity
 static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
   start(b);
@@ -717,10 +830,12 @@ static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
     s.cfg.sequential = true;
   }
   u64 first = 0;
+  ReadLifetime lifetime;
   auto previous = b.monitor;
   b.monitor = [&](const AgentIn& in, const AgentOut& out) {
     for (int slice = 0; slice < NUM_SLICES && !first; slice++)
       if (in.sreq_valid[slice] && out.sreq_ready[slice]) first = b.env.cycle;
+    lifetime.observe(b.env.cycle, in, out);
   };
   b.run(12500);
   b.monitor = previous;
@@ -738,6 +853,8 @@ static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
   }
   printf("  RXDAT beats waiting for a credit in %" PRIu64 " cycles, %.1f agent transactions open at the home on average\n",
          starved, samples ? double(open_sum) / double(samples) : 0.0);
+  const int read_entries = 60;  // tracker entries open to reads
+  lifetime.print(begin, end, read_entries);
   if (!first || share < 0.90) b.env.error("test: coherent read bandwidth %.3f, the specification's limit is 0.90", share);
   b.flush_and_check(80000);
 }, false, 300000);
