@@ -20,10 +20,24 @@ Every counterexample is also a directed test description in
 Results
 -------
 
-The figures are from one run of ``make -f dv/model/model.mk model`` on a
-shared 8-core machine with other jobs running, which took 4.5 minutes in all.
-Wall times vary with the load. Earlier runs of the same region and pipeline
-models took 182 s and 142 s.
+The pipeline and arbiter figures are from one run of
+``make -f dv/model/model.mk model`` on a shared 8-core machine with other jobs
+running, which took 4.5 minutes in all. Wall times vary with the load.
+Earlier runs of the same region and pipeline models took 182 s and 142 s.
+
+The messages model was changed for the shorter read lifetime (see the
+microarchitecture note, Read lifetime), and its three configurations were
+run again with ``make model MODELS="rpf_messages rpf_messages_retry
+rpf_messages_region" RUMUR_FLAGS="--deadlock-detection stuck --threads 2"``,
+which limits the verifier to two threads on the shared machine. The
+region configuration then ran past the 300 s limit of the target, so it was
+rerun to its end without the limit, and its figures below come from that
+run. With the verifier's default thread count it took 65 s before the
+change, but that was not measured after it. The pipeline and arbiter models
+did not change and were not run again. Before the change the three
+configurations had 419,392, 39,960 and 8,610,676 states. ``make model-stated``
+was run with the same two-thread setting and passed: each of its three
+copies fails with its recorded error.
 
 .. list-table::
    :header-rows: 1
@@ -36,21 +50,21 @@ models took 182 s and 142 s.
      - result
    * - ``rpf_messages``
      - granule 0 with stores, upgrades and the atomic line, region recall
-     - 419,392
-     - 1,533,664
-     - 1 s
+     - 434,080
+     - 1,595,708
+     - 13 s, two threads
      - no error, every cover point hit
    * - ``rpf_messages_retry``
      - granule 0 with stores, upgrades and Retry, no atomics
-     - 39,960
-     - 124,718
-     - below 1 s
+     - 39,080
+     - 122,060
+     - 1 s, two threads
      - no error, every cover point hit
    * - ``rpf_messages_region``
      - both granules active, no atomics, no Retry
-     - 8,610,676
-     - 42,668,128
-     - 65 s
+     - 8,609,480
+     - 42,596,654
+     - 323 s, two threads, over the limit
      - no error, every cover point hit
    * - ``rpf_pipeline``
      - one directory slice, P0 to P3, with a two-entry write history, one
@@ -68,8 +82,9 @@ models took 182 s and 142 s.
 
 ``make -f dv/model/model.mk model-stated`` builds copies of the pipeline and
 arbiter models with our fixes taken out, as the architecture states them, and
-passes only if each fails with its recorded error. These copies are
-deliberate faults.
+a copy of the messages model without the snoop hold of the shorter read
+lifetime, and passes only if each fails with its recorded error. These copies
+are deliberate faults.
 
 Messages model
 --------------
@@ -89,7 +104,12 @@ Contents:
 - Agent: directory state per granule, region valid and under recall, recall
   state per granule (pending, sent, done), per-granule chain of up to four
   entries with the check at the head, claims, snoop lookup and outcome,
-  completion updates, CompAck after the slice accepts, CleanUnique conversion.
+  completion updates, CleanUnique conversion. A slice response is held apart
+  from its entry until the slice accepts it, so the entry goes on at once:
+  CompAck of a read or upgrade may leave before the acceptance, and an Evict
+  or writeback completion frees its entry. A snoop that would be forwarded
+  waits while its granule has a response the slice has not accepted
+  (``FILL_HOLDS_SNOOP``).
 - Atomic unit: one line for granule 0, a queue of up to two atomics (rule 6 is
   the queue count), acquisition by ReadUnique, CompAck after the head atomic,
   loss on a snoop, far mode after two consecutive losses, far atomics through
@@ -124,7 +144,8 @@ Checks:
   into a recall entry, writeback data taken by a snoop, a writeback completed
   unsent, a recall claim, a snoop during acquisition, a line loss, a line
   writeback for a slice request, a far atomic at the home, a recall of both
-  granules and a request held under Retry. A point whose feature is left out of
+  granules, a request held under Retry, a CompAck sent before the slice
+  accepted its fill, and a snoop held by such a fill. A point whose feature is left out of
   a configuration counts as hit there.
 
 The settled rules appear as follows. Rule 1 is part of the upgrade's check.
@@ -156,6 +177,14 @@ Left out, to stay within the five-minute limit:
   granule).
 - Victim choice. A region recall may start at any time while the region is
   valid, which covers victim recalls and UE recalls.
+- The timing of the shorter read lifetime. CompData is one message, so the
+  completion update started on the first beat, and a timeout between the
+  beats, are not modelled. The response is handed to the slice port at the
+  update and CompAck may leave at once, which allows more orders than the
+  design, where CompAck waits for the hand-off. The response slots are
+  unbounded (one per granule), so their fallback when full is not modelled.
+  The snoop hold is a guard on the lookup, where the design retries the
+  lookup.
 
 Pipeline model
 --------------
@@ -285,6 +314,14 @@ Each was found by a run, fixed in the model by the rule given, and rerun.
        has higher priority, so the operation waits without bound.
      - An operation past the threshold goes ahead of every other non-snoop
        source, oldest first. Snoops keep their priority.
+   * - ``model_cex_9``
+     - With CompAck sent before the slice accepts its fill, the home sends
+       SnpUnique for a CPU write. The snoop is forwarded ahead of the fill,
+       the slice answers I, the outcome sets the granule I, and the slice
+       then installs the fill untracked, which breaks inclusion. Found by the
+       copy without the hold, before any RTL of the change.
+     - A snoop that would be forwarded waits while the slice has not
+       accepted a response for its granule.
 
 Decisions
 ---------
@@ -311,6 +348,9 @@ specification. The fixes of the counterexamples above are not repeated here.
   a claim has been placed ahead of it.
 - A snoop lookup waits while a recall message for its granule is outstanding
   and then uses the recall's outcome.
+- A snoop that the directory answers is not held by a pending response. An
+  Evict or writeback completion still waiting for the slice leaves the
+  granule I, so such a snoop is answered from the directory at once.
 - A recall message also waits while a forwarded snoop for its granule is
   outstanding, because a slice has at most one snoop or recall per granule.
 - A snoop taking a held atomic line counts as a loss only if atomics are still

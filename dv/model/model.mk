@@ -55,10 +55,15 @@ $(MODEL_DIR)/stated_arbiter.m: dv/model/rpf_arbiter.m | $(MODEL_DIR)
 	sed 's/^  ESCALATE: true;/  ESCALATE: false;/' $< > $@
 	! cmp -s $< $@
 
-model-stated: $(MODEL_DIR)/stated_pipeline $(MODEL_DIR)/stated_arbiter
+$(MODEL_DIR)/stated_messages.m: dv/model/rpf_messages.m | $(MODEL_DIR)
+	sed 's/^  FILL_HOLDS_SNOOP: true;/  FILL_HOLDS_SNOOP: false;/' $< > $@
+	! cmp -s $< $@
+
+model-stated: $(MODEL_DIR)/stated_pipeline $(MODEL_DIR)/stated_arbiter $(MODEL_DIR)/stated_messages
 	@set -e; \
 	check() { timeout $(MODEL_LIMIT) $(MODEL_DIR)/$$1 > $(MODEL_DIR)/$$1.log 2>&1 || true; \
 	  grep -q "$$2" $(MODEL_DIR)/$$1.log || { echo "$$1: expected error not found"; exit 1; }; \
 	  echo "$$1: fails as expected ($$2)"; }; \
 	check stated_pipeline "P3 sees a stale directory row"; \
-	check stated_arbiter "no operation waits past the bound"
+	check stated_arbiter "no operation waits past the bound"; \
+	check stated_messages 'invariant "inclusion" failed'

@@ -10,6 +10,7 @@ const
   ATOMICS: true;        -- slices send system atomics to granule 0
   RETRY: false;         -- the home may answer Retry
   SECOND_GRANULE: false; -- slice 1 and the CPU use granule 1
+  FILL_HOLDS_SNOOP: true; -- a snoop waits while its granule has a response the slice has not accepted
 
 -- TYPES
 type
@@ -41,7 +42,6 @@ type
     EP_RETRY,     -- held under Retry
     EP_FILL,      -- completion received, update pending
     EP_EXECUTE,   -- acquisition filled, head atomic not yet run
-    EP_RESPOND,   -- response waits for the slice
     EP_ACK,       -- CompAck to send
     EP_DATA       -- DBIDResp received, write data to send
   };
@@ -82,6 +82,7 @@ var
   -- slices and their port
   slice: array[granule_t] of slice_t;
   sreq: array[granule_t] of record op: sreq_op_t; value: value_t; end;
+  -- a response handed to the slice port and not yet accepted, kept apart from its entry
   srsp: array[granule_t] of record op: srsp_op_t; state: gstate_t; value: value_t; end;
   ssnp: array[granule_t] of snoop_op_t;
   ssnp_rsp: array[granule_t] of snoop_rsp_t;
@@ -255,6 +256,12 @@ begin
   return recall[g] = RC_PENDING | recall[g] = RC_SENT;
 end;
 
+-- a snoop lookup now would send the snoop to the slice
+function snoop_forwards(g: granule_t): boolean;
+begin
+  return !claimed_writeback(g) & !(g = FULL_GRANULE & line = LINE_HELD) & dir[g] != GS_I;
+end;
+
 procedure end_granule_recall(g: granule_t);
 begin
   if region_recall then recall[g] := RC_DONE; else recall[g] := RC_NONE; endif;
@@ -415,9 +422,6 @@ endrule;
 rule "slice accepts response"
   srsp[g].op != SRSP_NONE
 ==>
-  if chain_len[g] = 0 then error "slice response without a tracker entry"; endif;
-  if chain[g][0].phase != EP_RESPOND then error "slice response from an entry not responding"; endif;
-
   switch srsp[g].op
   case SRSP_DATA:
     if !(slice[g].pending = SREQ_READ_SHARED | slice[g].pending = SREQ_READ_UNIQUE | slice[g].pending = SREQ_CLEAN_UNIQUE) then
@@ -427,22 +431,17 @@ rule "slice accepts response"
     slice[g].state := srsp[g].state;
     slice[g].value := srsp[g].value;
     slice[g].dirty := false;
-    chain[g][0].phase := EP_ACK;
   case SRSP_COMP:
     if slice[g].pending = SREQ_CLEAN_UNIQUE then
       if slice[g].state != GS_S then error "upgrade granted without data to a slice that lost its copy"; endif;
       slice[g].state := GS_U;
-      chain[g][0].phase := EP_ACK;
-    elsif slice[g].pending = SREQ_EVICT then
-      pop_head(g);
-    else
+    elsif slice[g].pending != SREQ_EVICT then
       error "Comp with no upgrade or eviction outstanding";
     endif;
   case SRSP_WB_COMP:
     if slice[g].pending != SREQ_WRITEBACK then error "writeback completion with no writeback outstanding"; endif;
     slice[g].wb_full := false;
     undefine slice[g].wb_value;
-    pop_head(g);
   endswitch;
   slice[g].pending := SREQ_NONE;
   srsp[g].op := SRSP_NONE;
@@ -542,7 +541,7 @@ rule "check at chain head"
     else
       if srsp[g].op != SRSP_NONE then error "response slot busy at writeback check"; endif;
       srsp[g].op := SRSP_WB_COMP;
-      chain[g][0].phase := EP_RESPOND;
+      pop_head(g);
     endif;
 
   case EK_EVICT:
@@ -553,7 +552,7 @@ rule "check at chain head"
     else
       if srsp[g].op != SRSP_NONE then error "response slot busy at eviction check"; endif;
       srsp[g].op := SRSP_COMP;
-      chain[g][0].phase := EP_RESPOND;
+      pop_head(g);
     endif;
 
   case EK_ACQUIRE, EK_FAR_ATOMIC:
@@ -644,7 +643,7 @@ rule "agent takes home response"
     case EK_EVICT:
       if srsp[g].op != SRSP_NONE then error "response slot busy at eviction completion"; endif;
       srsp[g].op := SRSP_COMP;
-      chain[g][0].phase := EP_RESPOND;
+      pop_head(g);
     case EK_FAR_ATOMIC:
       queue := queue - 1;
       if queue = 0 then far_mode := false; losses := 0; endif;
@@ -671,7 +670,8 @@ rule "agent takes home response"
 endrule;
 
 -- Completion update at P3. A read or a lost upgrade waits for a region
--- recall, a granted upgrade applies into the recall entry.
+-- recall, a granted upgrade applies into the recall entry. The response goes
+-- to the slice port at once, and CompAck does not wait for its acceptance.
 rule "completion update"
   chain_len[g] > 0 & chain[g][0].phase = EP_FILL & srsp[g].op = SRSP_NONE
   & (!region_recall | (chain[g][0].kind = EK_CLEAN_UNIQUE & !chain[g][0].lost))
@@ -685,7 +685,7 @@ rule "completion update"
     srsp[g].state := chain[g][0].granted;
     srsp[g].value := chain[g][0].value;
   endif;
-  chain[g][0].phase := EP_RESPOND;
+  chain[g][0].phase := EP_ACK;
 endrule;
 
 rule "send CompAck"
@@ -705,7 +705,7 @@ rule "send write data"
   case EK_WRITEBACK:
     if srsp[g].op != SRSP_NONE then error "response slot busy at writeback completion"; endif;
     srsp[g].op := SRSP_WB_COMP;
-    chain[g][0].phase := EP_RESPOND;
+    pop_head(g);
   case EK_LINE_WRITEBACK:
     line := LINE_NONE;
     pop_head(g);
@@ -715,8 +715,12 @@ rule "send write data"
 endrule;
 
 -- AGENT: FABRIC SNOOPS
+-- CompAck leaves before the slice accepts its response, so the home may snoop
+-- the granule meanwhile. A snoop that would go to the slice waits until the
+-- slice has accepted that response.
 rule "snoop lookup"
   rxsnp[g] != SNP_NONE & !snoop_forwarded[g] & !txsnp_rsp[g].valid & recall[g] != RC_SENT
+  & !(FILL_HOLDS_SNOOP & srsp[g].op != SRSP_NONE & snoop_forwards(g))
 ==>
   if claimed_writeback(g) then
     txsnp_rsp[g].valid := true;
@@ -1074,15 +1078,12 @@ cover "upgrade sent as ReadUnique"
   exists i: chain_index_t do i < chain_len[FULL_GRANULE] & chain[FULL_GRANULE][i].kind = EK_CLEAN_UNIQUE
     & chain[FULL_GRANULE][i].lost & chain[FULL_GRANULE][i].phase = EP_SENT endexists;
 cover "upgrade granted into a recall entry"
-  region_recall & exists i: chain_index_t do i < chain_len[FULL_GRANULE]
-    & chain[FULL_GRANULE][i].kind = EK_CLEAN_UNIQUE & !chain[FULL_GRANULE][i].lost
-    & chain[FULL_GRANULE][i].phase = EP_RESPOND endexists;
+  region_recall & srsp[FULL_GRANULE].op = SRSP_COMP & slice[FULL_GRANULE].pending = SREQ_CLEAN_UNIQUE;
 cover "writeback data taken by a snoop"
   exists i: chain_index_t do i < chain_len[FULL_GRANULE] & chain[FULL_GRANULE][i].kind = EK_WRITEBACK
     & chain[FULL_GRANULE][i].taken endexists;
 cover "writeback completed unsent"
-  exists i: chain_index_t do i < chain_len[FULL_GRANULE] & chain[FULL_GRANULE][i].kind = EK_WRITEBACK
-    & chain[FULL_GRANULE][i].phase = EP_RESPOND & txdat[FULL_GRANULE].op = FTX_NONE & home[FULL_GRANULE].phase != HOME_WAIT_DATA endexists;
+  srsp[FULL_GRANULE].op = SRSP_WB_COMP & !slice[FULL_GRANULE].wb_full;
 cover "recall claimed dirty data"
   exists i: chain_index_t do i < chain_len[FULL_GRANULE] & chain[FULL_GRANULE][i].kind = EK_CLAIMED_WRITEBACK endexists;
 cover "snoop during acquisition"
@@ -1096,5 +1097,10 @@ cover "far atomic at the home"
   !ATOMICS | (txreq[FULL_GRANULE].op = FREQ_ATOMIC);
 cover "region recall with both granules"
   !SECOND_GRANULE | (recall[0] != RC_NONE & recall[1] != RC_NONE);
+cover "CompAck sent before the slice accepted its fill"
+  srsp[FULL_GRANULE].op = SRSP_DATA & home[FULL_GRANULE].phase != HOME_WAIT_ACK
+  & !exists i: chain_index_t do i < chain_len[FULL_GRANULE] & chain[FULL_GRANULE][i].phase = EP_ACK endexists;
+cover "snoop held by an unaccepted fill"
+  srsp[FULL_GRANULE].op = SRSP_DATA & rxsnp[FULL_GRANULE] != SNP_NONE & !snoop_forwarded[FULL_GRANULE];
 cover "held under Retry"
   !RETRY | (chain_len[FULL_GRANULE] > 0 & chain[FULL_GRANULE][0].phase = EP_RETRY);
