@@ -197,3 +197,340 @@ Budgets
      - injection, immediate scrub read, hand-off to the recall engine, 32
        recall messages at one per cycle over eight slices, 64 data beats
        into recall lines, claims at P3
+
+Read lifetime
+-------------
+
+This section is a proposal for the next change of the request tracker. The
+RTL described above does not implement it yet.
+
+A read holds its tracker entry from admission until its CompAck is on the
+TXRSP pins. Reads, upgrades and clean evictions together may hold 63 entries,
+and reads alone 60. At the target of 0.45 granules per cycle the two limits
+allow:
+
+- 60 / 0.45 = 133 cycles per read;
+- 63 / 0.45 = 140 cycles per read and its clean eviction together, because
+  in the streaming case every fill is followed by an Evict, and the Evict
+  holds a writeback-class entry until its slice accepts ``SRSP_COMP``.
+
+We propose a lifetime of about 112 cycles for a read and 6 for an Evict,
+which needs 51 and 3 entries.
+
+Where the cycles go now
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``perf_read_bw`` (``make test-top``) measures 0.873 of the RX data channel
+and prints the segments of a read that the ports show. The inside of the
+tracker was seen in one extra run of the same test with a bind probe that
+printed every phase change of the tracker entries. The probe is not kept in
+the project and has no make target. Its figures are marked below.
+
+.. list-table:: Read today, admission in cycle 0, means over one run
+   :header-rows: 1
+
+   * - segment
+     - cycles
+     - seen at
+   * - admission to TXREQ flit (check at P0 to P3, TXREQ register, pin
+       register)
+     - 6
+     - probe
+   * - TXREQ flit to first CompData beat (96 at the home, the rest waiting
+       for the RX data channel)
+     - 98.6
+     - ports
+   * - first CompData beat to the completion update at P3 (second beat, RX
+       buffer, line write, fill report, P0 to P3)
+     - 8
+     - probe
+   * - P3 to the first ``SRSP_DATA`` beat on the slice port
+     - 6.3
+     - ports and probe
+   * - first ``SRSP_DATA`` beat to the acceptance of the last
+     - 2.5
+     - ports
+   * - acceptance to CompAck on TXRSP (done report, CompAck register, TXRSP
+       register)
+     - 5.0
+     - ports
+   * - admission to CompAck
+     - 126.4
+     -
+
+The entry is freed at the end of the CompAck cycle, so a read holds it for
+about 127 cycles, and the probe counted 126.6 busy cycles per read. An Evict
+holds its entry for 14.8 cycles, most of them waiting for the slice to accept
+``SRSP_COMP`` and for the done report.
+
+The probe also showed that the read class is not what stops admission. Reads
+held 55.7 entries on average and reached 60 in under 1% of the cycles. Reads
+and Evicts together held 61.8 on average, against the 63 that admission
+allows them, so admission stalls on the shared limit. At the measured rate of
+0.437 reads per cycle, 127 + 15 = 142 cycles need 62 entries. Dividing 60
+entries by the rate gives about 137 cycles per read and suggests 18 cycles
+from admission to TXREQ, but that assumes a full read class.
+
+Proposed lifetime
+~~~~~~~~~~~~~~~~~
+
+We make four changes:
+
+- The check result of a read loads the fabric port's TXREQ pin register
+  directly, when a TXREQ credit is held and no request waits in the
+  tracker's TXREQ register. AllowRetry and its parity bit are folded in at
+  the load. Otherwise the request takes the tracker's TXREQ register as now
+  and loses the cycle.
+- The completion update starts from the first CompData beat to reach the head
+  of the RX buffer, whichever beat it is. The beat's header gives the granted
+  state and the dbid, and the existing lookup of the fill line by entry
+  already reads the head. The fill report after both beats stays, and the
+  response waits for it.
+- When the update returns done, the response is loaded into the response
+  register and handed to the crossbar as soon as both beats are in the line.
+  At the hand-off the entry gives its response to a table of 16 response
+  slots in the tracker, which keeps the granule until the crossbar reports
+  the slice's acceptance of the last flit. The done report names the slot.
+  If no slot is free the entry keeps the response itself, as now.
+- CompAck is offered to the fabric port in the cycle of the hand-off and no
+  longer waits for the slice's acceptance. The entry is freed at the end of
+  the CompAck cycle, as now.
+
+An Evict, a writeback completion and an upgrade's ``SRSP_COMP`` are handed
+over the same way, so an Evict that does not go to the home frees its entry
+at the hand-off.
+
+.. list-table:: Proposed read, admission in cycle 0
+   :header-rows: 1
+
+   * - event
+     - cycle
+   * - check at P0 to P3
+     - 1 to 4
+   * - TXREQ flit
+     - 5
+   * - first CompData beat, F = 5 + 96 + 2.6 (RX data channel wait as
+       measured at 0.873)
+     - F = 103.6
+   * - beat at the head of the RX buffer, update loaded
+     - F + 1
+   * - update at P0 to P3
+     - F + 2 to F + 5
+   * - response handed to the crossbar (the second beat is in the line by
+       F + 4 when the beats arrive back to back), CompAck offered
+     - F + 6
+   * - CompAck on TXRSP, entry freed at the end of the cycle
+     - F + 7 = 110.6
+
+.. list-table:: Entries at 0.45 granules per cycle
+   :header-rows: 1
+
+   * - class
+     - lifetime now
+     - proposed
+     - entries now
+     - entries proposed
+     - limit
+   * - read
+     - 127
+     - 112
+     - 57.2
+     - 50.4
+     - 60
+   * - read and its Evict
+     - 142
+     - 118
+     - 63.9
+     - 53.1
+     - 63
+   * - response slots
+     - 
+     - about 11 per response
+     - 
+     - about 9
+     - 16
+
+The lifetimes now are measured, the proposed ones are computed from the RTL
+paths and from the measured RX data channel wait, and none of them has been
+run. At 0.9 of the channel the wait for the RX data channel grows. A queue
+estimate for one server at 0.9 load gives about 4.5 cycles instead of 2.6,
+which makes the read 114 cycles and 51 entries. Every cycle added to a read
+costs 0.45 entries.
+
+The fill line is freed when the crossbar reads its second beat for the slice.
+That is about 120 cycles after admission now and about 4 fewer after the
+change, which at 0.45 granules per cycle holds 54 and 52 of the 84 lines that
+fills may use.
+
+The completion update still comes before the fill is sent. A fill accepted
+by the slice before P3 has recorded it could be installed untracked: the
+update of a region under recall replays, and the recall sends no message for
+a granule that the directory shows I, so the region is released while the
+slice holds the granule. Sending the fill in parallel with CompAck instead
+gives the same saving for the entry, because the entry no longer waits for
+the fill.
+
+Rules at the ports
+~~~~~~~~~~~~~~~~~~
+
+The change needs these rules in the interface specification (Transactions,
+Slice rules, Snoop and slice requests, Free orders, Snoop answer bound,
+Timeouts), where they are written as a proposed change. The RTL of today
+keeps them in ordinary operation, because its CompAck follows the
+acceptance. It breaks the snoop rule in two rare cases, which the change
+removes: a snoop that the home ordered before a timed-out request meets the
+poisoned response, and a snoop to a region under uncorrectable-error
+recovery meets an Evict or writeback completion. Both are forwarded at once
+today.
+
+- CompAck of a read or upgrade follows both CompData beats (or the Comp) and
+  the completion update. Its order against the slice's acceptance of the
+  response is free.
+- A snoop message for a granule, like a recall message, is not sent while a
+  response for that granule to the same slice waits to be accepted.
+- The home rule that it sends no snoop for a granule until CompAck no longer
+  covers the slice's acceptance, so the agent holds such a snoop itself. At
+  its lookup, a snoop that would be forwarded while the tracker shows a
+  response for the granule not yet accepted gets ``DRES_WAIT``, and the
+  snoop engine looks it up again after its retry delay. A snoop that the
+  directory answers is never held, because a pending Evict or writeback
+  completion leaves the granule I.
+- The snoop answer bound gains the assumption that every slice holds
+  ``i_srsp_ready`` high, and a term for the wait of a snoop on such a
+  response. CompAck leaves only after the hand-off, so the response is
+  already in its port's egress. At most 11 beats are ahead of it there
+  (three queued responses, the stage and the output buffer), each waits at
+  most eight cycles for the shared line-buffer read port, and the done
+  report and one retry of the lookup follow, about 128 cycles in all. The
+  tracker lifetime ``T`` becomes ``384 + R`` and the bound ``2R + 776``.
+
+The timer of a read still runs until its last CompData beat, so it can fire
+after the update has set the granule at the slice. The slice then gets
+``SRSP_DATA`` I with every word poisoned while the directory keeps the
+granted state, so later snoops are forwarded and the slice answers I. The
+timeout table says the directory does not record such a read, which changes
+to "does not record it unless the timeout falls between the two CompData
+beats".
+
+Races through the new lifetime
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Snoop meeting the fill. Slice 0 owns A and reads it shared.
+
+#. CompData A arrives. The update sets A to S at slice 0 at P3, the response
+   is handed to port 0 and takes a response slot, and CompAck leaves.
+#. The home now sends SnpUnique A. Its lookup finds A S at slice 0 and the
+   response slot for A still busy, so P3 answers ``DRES_WAIT``.
+#. Slice 0 accepts the last beat of ``SRSP_DATA``. The crossbar reports it
+   and the slot is freed.
+#. The next lookup forwards the snoop. Slice 0 received the fill before the
+   snoop, so it answers from S, keeps I, and the outcome sets A to I.
+
+Without step 2 the snoop reaches slice 0 before the fill, slice 0 answers I,
+A becomes I, and slice 0 then installs the fill untracked. The messages model
+finds this case when the hold is taken out (``model_cex_9``).
+
+A snoop that the home ordered before the read is unchanged. The home holds
+the read's CompData until the snoop is answered, so the snoop is answered
+from the state before the read.
+
+Recall meeting the fill. Region R holding A is chosen as a victim.
+
+#. If the update of A reaches P3 while R is under recall, it replays, and no
+   response or CompAck is produced until the recall ends. The update's start
+   on the first beat changes nothing here.
+#. If the recall entry is created after the update, it holds A in the
+   granted state. The recall message for A asks the tracker, which reports
+   the busy response slot of A, and the message waits as it does today
+   (design review, DR-06).
+#. Slice 0 accepts the fill and the slot is freed. The message goes, and
+   slice 0 answers from the granted state.
+
+The recall engine's rule that its hold conditions cannot newly arise once
+the recall entry exists still holds, because no update applies into a
+region under recall except an upgrade's, which produces ``SRSP_COMP``.
+
+Reset. The tracker, its response slots, the crossbar's egress queues and
+done reports, and the fabric port's registers are all reset at the same edge,
+and the slices and the home are reset with the agent. No slot outlives the
+response it covers, and the first access after reset finds every slot free.
+
+Timeout. The read's timer runs from its TXREQ flit to its last CompData beat.
+
+#. Before the first beat nothing has changed: the slice gets ``SRSP_DATA`` I
+   poisoned, and a late CompData is acknowledged and given back as today.
+#. Between the beats the update may already have set the granule at the
+   slice. The entry sends the poisoned response at once and keeps the
+   directory as it is. The home sends no snoop for the granule before
+   CompAck. When the second beat comes, CompAck goes and the entry gives the
+   granule back with Evict (S) or WriteBackFull (U). A later snoop finds the
+   granted state in the directory, waits until the slice has accepted the
+   poisoned response, is forwarded, and the slice answers I.
+#. After the second beat the timer has stopped, and nothing can fire.
+
+CleanUnique that loses its copy. An upgrade that is marked lost before its
+Comp is unchanged. It goes as ReadUnique and follows the read's lifetime.
+After the Comp, the update sets A to U, ``SRSP_COMP`` is handed over and
+CompAck leaves. A SnpUnique for A now waits for the slot as in the first
+race. Slice 0 accepts ``SRSP_COMP`` and holds U, then receives the snoop and
+gives up U with any data. A CompFailed needs no CompAck, and the ReadUnique
+that follows on the same entry has the read's lifetime. If the Comp arrives
+while R is under recall, the update applies in the recall entry as now, and
+the recall message waits for the slot in the same way.
+
+Retry. A RetryAck comes before any data, so the read is held with its entry
+as now and no update has started. The reissue after the PCrdGrant leaves
+from the TXREQ register with AllowRetry 0. The direct load from a check
+result asks the Retry bank in the same way, so a new request spends a banked
+grant and goes with AllowRetry 0 as now. A check result that finds the
+register busy or no TXREQ credit leaves its entry waiting to send, as a
+check result does today when it cannot take the register.
+
+Changes by unit
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - change
+   * - request tracker
+     - a direct TXREQ offer from the check result, update offered from the
+       first beat,
+       a "filled" flag that gates the response, the response loaded from the
+       update result, 16 response slots with a granule match on every lookup
+       port (``rsp_unaccepted``), CompAck gated by the hand-off, an Evict
+       freed at the hand-off
+   * - fabric port
+     - the TXREQ pin register loaded from the direct offer, with the credit
+       and the Retry bank decided in the same cycle, and a first-beat report
+       from the RX buffer head, which bypasses the other beat of the entry
+       when it is still in the line write stage
+   * - slice crossbar
+     - the done report carries the response slot, one bit wider than an
+       entry number
+   * - directory slice
+     - a snoop lookup that would be forwarded gets ``DRES_WAIT`` while the
+       tracker reports ``rsp_unaccepted`` for its granule
+   * - snoop engine, recall engine
+     - none. The snoop engine retries on ``DRES_WAIT`` as it does for
+       recalls, and the recall engine reads the same lookup field as now
+
+Open points for review
+~~~~~~~~~~~~~~~~~~~~~~
+
+- The snoop answer bound grows from ``2R + 520`` to ``2R + 776`` and needs
+  ``i_srsp_ready`` held high. A wake-up of the held snoop on the done report
+  and a read of both beats in one line-buffer access would bring the term
+  under the old margin of 47 cycles.
+- The crossbar's one line-buffer read port serves 0.9 beats per cycle at the
+  target. Its queue now delays only the fill, but a full egress queue delays
+  the hand-off, and so CompAck and the entry.
+- The path from P3 through the tracker's match into the fabric port's TXREQ
+  pin register, with the parity fold, must fit one cycle. The tracker misses the clock on
+  the unbuffered netlist today.
+- A timeout between the beats leaves the directory over the slice's state
+  until the next change of the granule. Clearing it with an update would
+  keep the timeout table as it stands.
+- The 16 response slots are sized from a mean of about 9. A run of the
+  changed RTL should record their occupancy.

@@ -100,7 +100,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | issue | reason |
 |---|---|
 | Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
+| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
 | Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
