@@ -299,7 +299,7 @@ The agent relies on the slices to keep these rules. A request is outstanding fro
 The agent keeps these rules towards the slices:
 
 - At most one snoop or recall message per granule is outstanding at a slice, from the message's transfer until the last flit of its answer.
-- A recall message for a granule is not sent while a response for that granule to the same slice is waiting to be accepted.
+- A snoop or recall message for a granule is not sent while a response for that granule to the same slice is waiting to be accepted.
 - Snoop messages to a slice have priority over recall messages to it, and recall messages to one slice are sent in the order the recall engine issues them.
 
 The agent checks a subset of the slice rules and reports a violation as a slice protocol error (see `Errors`_). A violation it does not check leaves the agent's behaviour unspecified.
@@ -472,15 +472,17 @@ Transactions
 ====================  ========================  =====================================================================
 Agent request         Home answers              Agent then sends
 ====================  ========================  =====================================================================
-ReadShared            CompData x2 (S or U)      CompAck (``txn`` = ``dbid``) after the slice accepted the last beat of ``SRSP_DATA``
-ReadUnique            CompData x2 (U)           CompAck after the slice accepted ``SRSP_DATA``, or for an acquisition after the first atomic executed
-CleanUnique           Comp (``dbid``)           CompAck after the slice accepted ``SRSP_COMP``
+ReadShared            CompData x2 (S or U)      CompAck (``txn`` = ``dbid``) after both beats and the completion update
+ReadUnique            CompData x2 (U)           CompAck after both beats and the completion update, or for an acquisition after the first atomic executed
+CleanUnique           Comp (``dbid``)           CompAck after the completion update
 CleanUnique           CompFailed                ReadUnique on the same entry, then as above
 WriteBackFull         DBIDResp (``dbid``)       WriteData x2 (``txn`` = ``dbid``), then waits for Comp
 Evict                 Comp                      nothing
 Atomic                Comp (``result``)         nothing
 any, AllowRetry 1     RetryAck (``pcrd_type``)  the same request again after a PCrdGrant of that type, AllowRetry 0
 ====================  ========================  =====================================================================
+
+CompAck of a read or upgrade does not wait for the slice to accept ``SRSP_DATA`` or ``SRSP_COMP``, and may leave before or after that acceptance. The home may snoop the granule once CompAck has left, so the agent itself holds a snoop that meets such a response (see `Snoop and slice requests`_).
 
 The home answers ReadShared with CompData of state S or U, and ReadUnique with state U. The two CompData beats of one transaction may arrive in either order and interleaved with beats of other transactions. The agent sends the two beats of a TXDAT granule in order, beat 0 then beat 1, with no other TXDAT flit between them. A converted CleanUnique is sent as a new ReadUnique flit with AllowRetry 1 (or 0 when it spends a banked grant).
 
@@ -543,7 +545,7 @@ Request flow
 
 A coherent request is admitted into a tracker entry, which for a read or upgrade comes with a reserved fill line, and joins the chain of its granule (see `Tracker chains`_). When it reaches the head of the chain it is checked against the directory, the recall entries, the claims on dirty data and the atomic lines, and then:
 
-- a ReadShared or ReadUnique goes to the home. Its CompData lands in the fill line, and the completion update sets the granule's state at the slice (allocating the region if it misses) before ``SRSP_DATA`` is sent. CompAck follows the slice's acceptance of the last beat;
+- a ReadShared or ReadUnique goes to the home. Its CompData lands in the fill line, and the completion update sets the granule's state at the slice (allocating the region if it misses) before ``SRSP_DATA`` is sent. CompAck follows both CompData beats and the completion update, without waiting for the slice to accept the response;
 - a CleanUnique that finds the granule S at the slice goes to the home as CleanUnique. One that finds it I, because a snoop or recall has taken the copy, goes as ReadUnique;
 - a WriteBackFull that finds the granule U at the slice claims its data, which was written to a line at ingress. The granule becomes I, ``SRSP_WB_COMP`` goes to the slice, and WriteBackFull goes to the home. One that finds the granule S or I has lost its data to a snoop or recall. The granule becomes I, the slice gets ``SRSP_WB_COMP``, and nothing goes to the home;
 - an Evict makes the granule I and completes with ``SRSP_COMP``. With ``CONFIG.EVICT_TO_HOME`` set, and the granule S or U at the slice before the update, an Evict also goes to the home on a writeback-class entry.
@@ -618,7 +620,8 @@ Snoop and slice requests
 Snoop meets                                                             Outcome
 ======================================================================  ============================================================
 Read in flight (before CompData)                                        The home ordered the snoop first. It is answered from the current state without waiting for the read, which completes as usual
-Read after CompData                                                     Cannot happen before CompAck, which follows the slice's acceptance of the fill, so the snoop sees the new state
+Read or upgrade after its completion, before CompAck                    Cannot happen (see `Home rules`_)
+Read or upgrade after CompAck, response not yet accepted by the slice   The snoop waits in the agent until the slice has accepted the last flit of the response, and is then forwarded. The slice answers from the state it was granted
 CleanUnique, SnpShared                                                  Forwarded. The slice keeps S and the upgrade is unaffected
 CleanUnique not sent or held under Retry, SnpUnique or SnpCleanInvalid  Forwarded. The upgrade is marked lost and is sent (or reissued) as ReadUnique. The slice gets ``SRSP_DATA`` U
 CleanUnique at the home, SnpUnique or SnpCleanInvalid                   Forwarded. The home answers the upgrade CompFailed, and the agent sends ReadUnique on the same entry. The slice gets ``SRSP_DATA`` U
@@ -698,6 +701,7 @@ The protocol models (see the protocol model notes) found the cases below. Each r
 - A CleanUnique whose check finds the granule I at the slice goes as ReadUnique, whatever took the copy.
 - A ReadShared or ReadUnique whose check finds a recall message for its granule still unanswered waits for the recall's outcome, and goes to the home only after any dirty data of that outcome has been written back.
 - A CompFailed and the Comp of a far atomic need no CompAck.
+- A snoop that would be forwarded to the owning slice waits while that slice has a response for the granule not yet accepted. CompAck no longer waits for that acceptance, so the home's rule on snoops after a completion does not cover it.
 - An operation that has waited past ``CONFIG.STARVE_LIMIT`` at a directory slice's arbiter goes ahead of every other non-snoop source, oldest first.
 
 Free orders
@@ -710,6 +714,7 @@ The following orders are free, and a testbench must accept any of them:
 - requests for different granules on TXREQ;
 - the interleaving of atomics from different ports;
 - whether a writeback whose data a snoop took after its check is dropped or sent with invalid data;
+- whether CompAck of a read or upgrade leaves before or after the slice accepts its response;
 - whether a snoop to a granule under recall is forwarded ahead of the recall message or answered from the recall's outcome (a recall message counts as issued once the recall engine has committed to it, which the ports do not show);
 - the completion order of fences of different streams.
 
@@ -747,23 +752,24 @@ Snoop answer bound
 
 Assume that:
 
-- every slice holds ``i_ssnp_ready`` high and answers every message with the first flit of its answer valid within ``R`` cycles of the message's transfer;
+- every slice holds ``i_ssnp_ready`` and ``i_srsp_ready`` high and answers every message with the first flit of its answer valid within ``R`` cycles of the message's transfer;
 - the home keeps the agent supplied with TXRSP and TXDAT credits (15 per channel, each returned within four cycles);
 - ``STARVE_LIMIT`` has its reset value 16 and no error event occurs.
 
-Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 520`` cycles of its RXSNP flit. The terms are:
+Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 776`` cycles of its RXSNP flit. The terms are:
 
 =====================================================  =========  ============================================================
 Term                                                   Cycles     Reason
 =====================================================  =========  ============================================================
 Lookup, RXSNP flit to the decision                     5          Top priority at the directory slice
+Wait for a response to the slice to be accepted        128        At most 11 response beats ahead at the port, each within 8 cycles, then the lookup again
 Wait to send to the slice                              40         At most 31 other snoops and 4 queued recall messages ahead
 Slice answer                                           R          Assumption
 Outcome update                                         36         Withholding, at most 8 more snoops, pipeline
 Answer on TXRSP or TXDAT                               128        At most 32 snoop granules alternating with write data
-Tracker lifetime ``T``, rounded up                     256 + R    Sum of the above with margin
+Tracker lifetime ``T``, rounded up                     384 + R    Sum of the above with margin
 Wait for a free snoop tracker in the RX buffer         T + 8      Every tracker held then frees within ``T``
-Bound                                                  2T + 8     ``2R + 520``
+Bound                                                  2T + 8     ``2R + 776``
 =====================================================  =========  ============================================================
 
 Invariants
@@ -776,7 +782,7 @@ Each invariant is stated as the harness checks it at the ports. The harness keep
 #. **Single unique holder.** The agent grants a slice U, and the atomic unit executes on a line, only while the agent's home shadow is U for the granule. At no cycle do the home shadow and a CPU cache model both hold the granule U.
 #. **Dirty data leaves once.** Between two grants of U to the agent for a granule, the agent sends the granule's data with ``data_valid`` 1 at most once, in a SnpRespData or a WriteData. It sends it exactly once if the GPU dirtied it in that time (a slice's dirty answer or writeback, or an executed atomic). Every other WriteData for the granule in that time is marked invalid.
 #. **Release.** A system-scope release on stream ``s`` accepted in cycle ``t`` completes only after every write of stream ``s`` accepted on any port in cycle ``t`` or earlier has been performed as defined in `Fences`_. For writes that went to the home that means their Comp has arrived, and for writes taken by a snoop that their SnpRespData has been sent.
-#. **Snoop answer bound.** Every snoop is answered within ``2R + 520`` cycles of its acceptance under the assumptions of `Snoop answer bound`_.
+#. **Snoop answer bound.** Every snoop is answered within ``2R + 776`` cycles of its acceptance under the assumptions of `Snoop answer bound`_.
 
 Errors
 ------
@@ -832,7 +838,10 @@ The tracker timer of an entry runs while the entry waits for the home. That is f
 Request                     Completion at the timeout                                              Late response from the home
 ==========================  =====================================================================  ============================================================================================
 ReadShared or ReadUnique    ``SRSP_DATA`` with state I and every word poisoned. The slice must     CompData: CompAck at once, then WriteBackFull of the data if granted U, or Evict if granted S
-                            not install the granule, and the directory does not record it
+                            not install the granule. The directory does not record it, unless
+                            the timer fires between the two CompData beats after the
+                            completion update. It then keeps the granted state, and later
+                            snoops are forwarded to the slice, which answers I
 CleanUnique                 As above. The slice drops its S copy. The directory keeps S, which      Comp: CompAck, then Evict. CompFailed: nothing
                             only costs a forwarded snoop later
 Atomic acquisition          Every queued atomic of the line gets ``SRSP_ATOMIC`` with data zero    CompData: CompAck, then WriteBackFull of the data
