@@ -399,10 +399,12 @@ today.
   ``i_srsp_ready`` high, and a term for the wait of a snoop on such a
   response. CompAck leaves only after the hand-off, so the response is
   already in its port's egress. At most 11 beats are ahead of it there
-  (three queued responses, the stage and the output buffer), each waits at
-  most eight cycles for the shared line-buffer read port, and the done
-  report and one retry of the lookup follow, about 128 cycles in all. The
-  tracker lifetime ``T`` becomes ``384 + R`` and the bound ``2R + 776``.
+  (three queued responses, the stage and the output buffer), each waiting at
+  most eight cycles for the shared line-buffer read port, and the one-flit
+  responses of the atomic unit and fence engine take turns with them, at
+  most four. The done report and one retry of the lookup follow. That is
+  121 cycles, and we budget 128. The tracker lifetime ``T`` becomes
+  ``384 + R`` and the bound ``2R + 776``.
 
 The timer of a read still runs until its last CompData beat, so it can fire
 after the update has set the granule at the slice. The slice then gets
