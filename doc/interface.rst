@@ -762,7 +762,7 @@ Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 
 Term                                                   Cycles     Reason
 =====================================================  =========  ============================================================
 Lookup, RXSNP flit to the decision                     5          Top priority at the directory slice
-Wait for a response to the slice to be accepted        128        At most 11 response beats ahead at the port, each within 8 cycles, then the lookup again
+Wait for a response to the slice to be accepted        128        At most 11 response beats and 4 one-flit responses ahead at the port, then the lookup again
 Wait to send to the slice                              40         At most 31 other snoops and 4 queued recall messages ahead
 Slice answer                                           R          Assumption
 Outcome update                                         36         Withholding, at most 8 more snoops, pipeline
