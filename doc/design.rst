@@ -422,7 +422,8 @@ Snoop meeting the fill. Slice 0 owns A and reads it shared.
 #. CompData A arrives. The update sets A to S at slice 0 at P3, the response
    is handed to port 0 and takes a response slot, and CompAck leaves.
 #. The home now sends SnpUnique A. Its lookup finds A S at slice 0 and the
-   response slot for A still busy, so P3 answers ``DRES_WAIT``.
+   response for A still in a slot (or in the entry, when no slot was free),
+   so P3 answers ``DRES_WAIT``.
 #. Slice 0 accepts the last beat of ``SRSP_DATA``. The crossbar reports it
    and the slot is freed.
 #. The next lookup forwards the snoop. Slice 0 received the fill before the
@@ -448,9 +449,11 @@ Recall meeting the fill. Region R holding A is chosen as a victim.
 #. Slice 0 accepts the fill and the slot is freed. The message goes, and
    slice 0 answers from the granted state.
 
-The recall engine's rule that its hold conditions cannot newly arise once
-the recall entry exists still holds, because no update applies into a
-region under recall except an upgrade's, which produces ``SRSP_COMP``.
+The recall engine relies on its hold conditions not arising anew once the
+recall entry exists. That still holds. The only update into a region under
+recall is an upgrade's, whose hold passes from the upgrade at the home to
+its response in the entry, and from the entry to a response slot at the
+edge of the hand-off, with no cycle between.
 
 Reset. The tracker, its response slots, the crossbar's egress queues and
 done reports, and the fabric port's registers are all reset at the same edge,
