@@ -209,7 +209,7 @@ TXRSP pins. Reads, upgrades and clean evictions together may hold 63 entries,
 and reads alone 60. At the target of 0.45 granules per cycle the two limits
 allow:
 
-- 60 / 0.45 = 133 cycles per read;
+- 60 / 0.45 = 133 cycles per read,
 - 63 / 0.45 = 140 cycles per read and its clean eviction together, because
   in the streaming case every fill is followed by an Evict, and the Evict
   holds a writeback-class entry until its slice accepts ``SRSP_COMP``.
@@ -363,10 +363,10 @@ change, which at 0.45 granules per cycle holds 54 and 52 of the 84 lines that
 fills may use.
 
 The completion update still comes before the fill is sent. A fill accepted
-by the slice before P3 has recorded it could be installed untracked: the
+by the slice before P3 has recorded it could be installed untracked. The
 update of a region under recall replays, and the recall sends no message for
-a granule that the directory shows I, so the region is released while the
-slice holds the granule. Sending the fill in parallel with CompAck instead
+a granule that the directory shows I, so the region would be released while
+the slice holds the granule. Sending the fill in parallel with CompAck instead
 gives the same saving for the entry, because the entry no longer waits for
 the fill.
 
@@ -378,10 +378,10 @@ Slice rules, Snoop and slice requests, Free orders, Snoop answer bound,
 Timeouts), where they are written as a proposed change. The RTL of today
 keeps them in ordinary operation, because its CompAck follows the
 acceptance. It breaks the snoop rule in two rare cases, which the change
-removes: a snoop that the home ordered before a timed-out request meets the
-poisoned response, and a snoop to a region under uncorrectable-error
-recovery meets an Evict or writeback completion. Both are forwarded at once
-today.
+removes. A snoop that the home ordered before a timed-out request can meet
+the poisoned response, and a snoop to a region under uncorrectable-error
+recovery can meet an Evict or writeback completion. Both are forwarded at
+once today.
 
 - CompAck of a read or upgrade follows both CompData beats (or the Comp) and
   the completion update. Its order against the slice's acceptance of the
@@ -462,7 +462,7 @@ response it covers, and the first access after reset finds every slot free.
 
 Timeout. The read's timer runs from its TXREQ flit to its last CompData beat.
 
-#. Before the first beat nothing has changed: the slice gets ``SRSP_DATA`` I
+#. Before the first beat nothing has changed. The slice gets ``SRSP_DATA`` I
    poisoned, and a late CompData is acknowledged and given back as today.
 #. Between the beats the update may already have set the granule at the
    slice. The entry sends the poisoned response at once and keeps the
