@@ -151,7 +151,7 @@ Signal                   Dir    Width        Meaning
 ``o_irq``                out    1            Error interrupt, level, active high
 =======================  =====  ===========  ================================================================
 
-The slice request and response channels form the request virtual channel of a slice port, and the snoop and snoop response channels its snoop virtual channel. The two never wait on each other inside the agent.
+The slice request and response channels form the request virtual channel of a slice port, and the snoop and snoop response channels its snoop virtual channel. The request virtual channel never waits on the snoop virtual channel inside the agent. A snoop waits on the request virtual channel only for the slice's acceptance of a response for its granule (see `Slice rules`_).
 
 Slice port
 ----------
@@ -299,7 +299,7 @@ The agent relies on the slices to keep these rules. A request is outstanding fro
 The agent keeps these rules towards the slices:
 
 - At most one snoop or recall message per granule is outstanding at a slice, from the message's transfer until the last flit of its answer.
-- A snoop or recall message for a granule is not sent while a response for that granule to the same slice is waiting to be accepted.
+- A snoop or recall message for a granule is not sent while an ``SRSP_DATA``, ``SRSP_COMP`` or ``SRSP_WB_COMP`` for that granule to the same slice is waiting to be accepted. ``SRSP_ATOMIC``, ``SRSP_FENCE`` and ``SRSP_ERROR`` hold no message.
 - Snoop messages to a slice have priority over recall messages to it, and recall messages to one slice are sent in the order the recall engine issues them.
 
 The agent checks a subset of the slice rules and reports a violation as a slice protocol error (see `Errors`_). A violation it does not check leaves the agent's behaviour unspecified.
@@ -569,6 +569,8 @@ Atomic line held                                           Take the line after t
 Atomic acquisition or slice read in flight                 Answer from the directory as it stands, as the home ordered the snoop first
 =========================================================  =================================================================================================
 
+A snoop that the table forwards is first held while its owning slice has a response for the granule not yet accepted (see `Slice rules`_).
+
 SnpShared leaves the agent with at most S, SnpUnique and SnpCleanInvalid with I. The outcome updates the directory before the answer leaves. A granule whose owning slice answers S becomes S, and every other outcome makes it I. Snoops map to slice messages one to one (SnpShared to ``SSNP_SHARED`` and so on).
 
 Allocation and victims
@@ -735,7 +737,7 @@ These limits show at TXREQ as the number of transactions of each class outstandi
 Resources of the snoop path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The snoop virtual channel never waits on the request virtual channel or on the home, apart from TX link credits. A snoop waits only on slice answers, on the operation in progress in an atomic line, and on arbitration. Snoop lookups have top priority at the directory slices. Directory-answered SnpResp flits have top priority on TXRSP. Other TXRSP flits leave oldest first. TXDAT alternates granule by granule between snoop data and write data when both wait.
+The snoop virtual channel never waits on the home, apart from TX link credits, and waits on the request virtual channel only for a slice's acceptance of a response for the snoop's granule. Otherwise a snoop waits only on slice answers, on the operation in progress in an atomic line, and on arbitration. Snoop lookups have top priority at the directory slices. Directory-answered SnpResp flits have top priority on TXRSP. Other TXRSP flits leave oldest first. TXDAT alternates granule by granule between snoop data and write data when both wait.
 
 Withholding RXSNP credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -756,20 +758,20 @@ Assume that:
 - the home keeps the agent supplied with TXRSP and TXDAT credits (15 per channel, each returned within four cycles);
 - ``STARVE_LIMIT`` has its reset value 16 and no error event occurs.
 
-Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 776`` cycles of its RXSNP flit. The terms are:
+Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 1032`` cycles of its RXSNP flit. The terms are:
 
 =====================================================  =========  ============================================================
 Term                                                   Cycles     Reason
 =====================================================  =========  ============================================================
 Lookup, RXSNP flit to the decision                     5          Top priority at the directory slice
-Wait for a response to the slice to be accepted        128        At most 11 response beats and 4 one-flit responses ahead at the port, then the lookup again
+Wait for a response to the slice to be accepted        256        Four data responses at the port, each beat waiting up to 16 cycles for the line-buffer read, the done report, the retry delay and a lookup behind 31 others
 Wait to send to the slice                              40         At most 31 other snoops and 4 queued recall messages ahead
 Slice answer                                           R          Assumption
 Outcome update                                         36         Withholding, at most 8 more snoops, pipeline
 Answer on TXRSP or TXDAT                               128        At most 32 snoop granules alternating with write data
-Tracker lifetime ``T``, rounded up                     384 + R    Sum of the above with margin
+Tracker lifetime ``T``, rounded up                     512 + R    Sum of the above with margin
 Wait for a free snoop tracker in the RX buffer         T + 8      Every tracker held then frees within ``T``
-Bound                                                  2T + 8     ``2R + 776``
+Bound                                                  2T + 8     ``2R + 1032``
 =====================================================  =========  ============================================================
 
 Invariants
@@ -782,7 +784,7 @@ Each invariant is stated as the harness checks it at the ports. The harness keep
 #. **Single unique holder.** The agent grants a slice U, and the atomic unit executes on a line, only while the agent's home shadow is U for the granule. At no cycle do the home shadow and a CPU cache model both hold the granule U.
 #. **Dirty data leaves once.** Between two grants of U to the agent for a granule, the agent sends the granule's data with ``data_valid`` 1 at most once, in a SnpRespData or a WriteData. It sends it exactly once if the GPU dirtied it in that time (a slice's dirty answer or writeback, or an executed atomic). Every other WriteData for the granule in that time is marked invalid.
 #. **Release.** A system-scope release on stream ``s`` accepted in cycle ``t`` completes only after every write of stream ``s`` accepted on any port in cycle ``t`` or earlier has been performed as defined in `Fences`_. For writes that went to the home that means their Comp has arrived, and for writes taken by a snoop that their SnpRespData has been sent.
-#. **Snoop answer bound.** Every snoop is answered within ``2R + 776`` cycles of its acceptance under the assumptions of `Snoop answer bound`_.
+#. **Snoop answer bound.** Every snoop is answered within ``2R + 1032`` cycles of its acceptance under the assumptions of `Snoop answer bound`_.
 
 Errors
 ------
@@ -832,16 +834,13 @@ Timeouts
 
 Timeout thresholds are counted in units of 16 cycles, and a threshold of ``N`` fires between ``16N - 16`` and ``16N + 16`` cycles after its start. A threshold of zero disables the timeout.
 
-The tracker timer of an entry runs while the entry waits for the home. That is from its TXREQ flit to its last expected response, paused from a RetryAck to the reissue. When it fires, the requester gets its completion at once, and the entry keeps its line and its duties at the home:
+The tracker timer of an entry runs while the entry waits for the home. That is from its TXREQ flit to its last expected response, paused from a RetryAck to the reissue. For a read the timer stops at the first CompData beat, because the completion update starts there. When it fires, the requester gets its completion at once, and the entry keeps its line and its duties at the home:
 
 ==========================  =====================================================================  ============================================================================================
 Request                     Completion at the timeout                                              Late response from the home
 ==========================  =====================================================================  ============================================================================================
 ReadShared or ReadUnique    ``SRSP_DATA`` with state I and every word poisoned. The slice must     CompData: CompAck at once, then WriteBackFull of the data if granted U, or Evict if granted S
-                            not install the granule. The directory does not record it, unless
-                            the timer fires between the two CompData beats after the
-                            completion update. It then keeps the granted state, and later
-                            snoops are forwarded to the slice, which answers I
+                            not install the granule, and the directory does not record it
 CleanUnique                 As above. The slice drops its S copy. The directory keeps S, which      Comp: CompAck, then Evict. CompFailed: nothing
                             only costs a forwarded snoop later
 Atomic acquisition          Every queued atomic of the line gets ``SRSP_ATOMIC`` with data zero    CompData: CompAck, then WriteBackFull of the data
@@ -854,7 +853,7 @@ Evict                       Nothing at the slice                                
 
 The Evict and WriteBackFull sent after a late response are sent whatever ``CONFIG.EVICT_TO_HOME`` holds, and are claimed writebacks for the ordering rules.
 
-The snoop timer runs from the RXSNP flit. When it fires, the agent answers SnpRespData with state I, data zero, ``data_valid`` 1 and every poison bit set, and records the granule as I. A recall message's timer runs from the cycle its message is first valid. When it fires, the granule counts as answered I, and if it may be dirty, as dirty with all words poisoned, so the home later receives a poisoned WriteBackFull. A late answer from the slice is discarded, and the message stays outstanding until it arrives, so no other message for that granule goes to the slice until then.
+The snoop timer runs from the RXSNP flit, paused while the snoop is held for a response to its owning slice not yet accepted. When it fires, the agent answers SnpRespData with state I, data zero, ``data_valid`` 1 and every poison bit set, and records the granule as I. A recall message's timer runs from the cycle its message is first valid. When it fires, the granule counts as answered I, and if it may be dirty, as dirty with all words poisoned, so the home later receives a poisoned WriteBackFull. A late answer from the slice is discarded, and the message stays outstanding until it arrives, so no other message for that granule goes to the slice until then.
 
 After a tracker, snoop or recall timeout the invariants no longer hold for the granule concerned, and software is expected to reset the agent.
 
