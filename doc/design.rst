@@ -386,33 +386,42 @@ once today.
 - CompAck of a read or upgrade follows both CompData beats (or the Comp) and
   the completion update. Its order against the slice's acceptance of the
   response is free.
-- A snoop message for a granule, like a recall message, is not sent while a
-  response for that granule to the same slice waits to be accepted.
+- A snoop message for a granule, like a recall message, is not sent while an
+  ``SRSP_DATA``, ``SRSP_COMP`` or ``SRSP_WB_COMP`` for that granule to the
+  same slice waits to be accepted. One-flit atomic, fence and error
+  responses hold nothing, because they grant no state.
 - The home rule that it sends no snoop for a granule until CompAck no longer
   covers the slice's acceptance, so the agent holds such a snoop itself. At
   its lookup, a snoop that would be forwarded while the tracker shows a
   response for the granule not yet accepted gets ``DRES_WAIT``, and the
   snoop engine looks it up again after its retry delay. A snoop that the
   directory answers is never held, because a pending Evict or writeback
-  completion leaves the granule I.
+  completion leaves the granule I. The snoop timer is paused while the snoop
+  is held, as the recall timer starts only once its message is valid, so a
+  slice that is slow to accept a fill does not make the snoop time out.
 - The snoop answer bound gains the assumption that every slice holds
   ``i_srsp_ready`` high, and a term for the wait of a snoop on such a
   response. CompAck leaves only after the hand-off, so the response is
-  already in its port's egress. At most 11 beats are ahead of it there
-  (three queued responses, the stage and the output buffer), each waiting at
-  most eight cycles for the shared line-buffer read port, and the one-flit
-  responses of the atomic unit and fence engine take turns with them, at
-  most four. The done report and one retry of the lookup follow. That is
-  121 cycles, and we budget 128. The tracker lifetime ``T`` becomes
-  ``384 + R`` and the bound ``2R + 776``.
+  already in its port's egress queue, behind at most three data responses.
+  A beat read from the line buffer waits for up to seven other ports, and
+  the crossbar's read port loses every second bank conflict to the fabric
+  port's TXDAT reads, so each read can take 16 cycles. The second beat of a
+  response can also wait up to 16 cycles for the free of the previous
+  response's line. With a one-flit response of the atomic unit or fence
+  engine before each, the four responses take up to 132 cycles. The last
+  beat reaches the pins in 2 more, and its done report waits up to 17 in the
+  two-deep done queue behind seven other ports. The held snoop's next
+  decision then follows the lookup in flight (3), the retry delay (16), up to
+  62 cycles behind 31 other queued snoops and the new snoops that take turns
+  with them, if each of those is looked up once, and the lookup (5). That
+  is about 240 cycles, and we budget 256. The tracker lifetime ``T``
+  becomes ``512 + R`` and the bound ``2R + 1032``.
 
-The timer of a read still runs until its last CompData beat, so it can fire
-after the update has set the granule at the slice. The slice then gets
-``SRSP_DATA`` I with every word poisoned while the directory keeps the
-granted state, so later snoops are forwarded and the slice answers I. The
-timeout table says the directory does not record such a read, which changes
-to "does not record it unless the timeout falls between the two CompData
-beats".
+The timer of a read stops at its first CompData beat, because the completion
+update starts there. The home has then answered, and the second beat can be
+lost only to a header parity error, which is fatal. A timeout therefore never
+meets an update in flight or a recorded state, and the timeout table keeps
+its wording.
 
 Races through the new lifetime
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,28 +459,40 @@ Recall meeting the fill. Region R holding A is chosen as a victim.
    slice 0 answers from the granted state.
 
 The recall engine relies on its hold conditions not arising anew once the
-recall entry exists. That still holds. The only update into a region under
-recall is an upgrade's, whose hold passes from the upgrade at the home to
-its response in the entry, and from the entry to a response slot at the
-edge of the hand-off, with no cycle between.
+recall entry exists. That holds for the response hold. The only update into
+a region under recall is an upgrade's, whose hold passes from the upgrade at
+the home to its response in the entry, and from the entry to a response slot
+at the edge of the hand-off, with no cycle between.
+
+It does not hold for the snoop hold of a region under uncorrectable-error
+recovery, where a snoop is forwarded whenever the recall message for its
+granule has not been sent. The recall engine reads the snoop engine in S1
+and commits in S2, one or more cycles later, and a snoop lookup reads the
+message-sent field at P2 and forwards at P3. A snoop whose P2 falls just
+before the recall's commit, and whose forward comes after the recall's S1,
+is sent together with the recall message, two messages for one granule at
+the slice. The held snoop and the held recall message of the same granule
+wait for the same slot and are released by the same done report, which
+makes that coincidence likely. The recall engine therefore asks the snoop
+engine in the cycle it commits, and counts a snoop of the granule that is
+still being looked up as well as one forwarded. A lookup that starts after
+the commit reads the message as sent.
 
 Reset. The tracker, its response slots, the crossbar's egress queues and
 done reports, and the fabric port's registers are all reset at the same edge,
 and the slices and the home are reset with the agent. No slot outlives the
 response it covers, and the first access after reset finds every slot free.
 
-Timeout. The read's timer runs from its TXREQ flit to its last CompData beat.
+Timeout. The read's timer runs from its TXREQ flit to its first CompData
+beat.
 
 #. Before the first beat nothing has changed. The slice gets ``SRSP_DATA`` I
    poisoned, and a late CompData is acknowledged and given back as today.
-#. Between the beats the update may already have set the granule at the
-   slice. The entry sends the poisoned response at once and keeps the
-   directory as it is. The home sends no snoop for the granule before
-   CompAck. When the second beat comes, CompAck goes and the entry gives the
-   granule back with Evict (S) or WriteBackFull (U). A later snoop finds the
-   granted state in the directory, waits until the slice has accepted the
-   poisoned response, is forwarded, and the slice answers I.
-#. After the second beat the timer has stopped, and nothing can fire.
+#. From the first beat on the timer has stopped, and nothing can fire. A
+   timer that ran on to the second beat could fire while the update is in
+   P0 to P3 or replaying under a recall. The update would then record a read
+   whose slice got I, against the timeout table, and its done result would
+   load a second ``SRSP_DATA`` for a request already answered.
 
 CleanUnique that loses its copy. An upgrade that is marked lost before its
 Comp is unchanged. It goes as ReadUnique and follows the read's lifetime.
@@ -516,26 +537,27 @@ Changes by unit
        entry number
    * - directory slice
      - a snoop lookup that would be forwarded gets ``DRES_WAIT`` while the
-       tracker reports ``rsp_unaccepted`` for its granule
-   * - snoop engine, recall engine
-     - none. The snoop engine retries on ``DRES_WAIT`` as it does for
-       recalls, and the recall engine reads the same lookup field as now
+       tracker reports ``rsp_unaccepted`` for its granule, marked apart from a
+       recall's wait
+   * - snoop engine
+     - retries on ``DRES_WAIT`` as it does for recalls, and pauses the timer
+       of a snoop held for a response
+   * - recall engine
+     - asks the snoop engine in the cycle it commits a message, counting
+       snoops still being looked up
 
 Open points for review
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- The snoop answer bound grows from ``2R + 520`` to ``2R + 776`` and needs
+- The snoop answer bound grows from ``2R + 520`` to ``2R + 1032`` and needs
   ``i_srsp_ready`` held high. A wake-up of the held snoop on the done report
-  and a read of both beats in one line-buffer access would bring the term
-  under the old margin of 47 cycles.
+  would save the retry delay and the queued lookup, about 80 cycles of the
+  term.
 - The crossbar's one line-buffer read port serves 0.9 beats per cycle at the
   target. Its queue now delays only the fill, but a full egress queue delays
   the hand-off, and so CompAck and the entry.
 - The path from P3 through the tracker's match into the fabric port's TXREQ
   pin register, with the parity fold, must fit one cycle. The tracker misses the clock on
   the unbuffered netlist today.
-- A timeout between the beats leaves the directory over the slice's state
-  until the next change of the granule. Clearing it with an update would
-  keep the timeout table as it stands.
 - The 16 response slots are sized from a mean of about 9. A run of the
   changed RTL should record their occupancy.
