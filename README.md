@@ -109,4 +109,5 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
+| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
