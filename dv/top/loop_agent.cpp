@@ -19,7 +19,8 @@ namespace tb {
 // 10 leaves a write accepted in the release's own cycle uncovered, 11 accepts
 // a fifth fence of a stream, 12 completes acquires and device-scope releases
 // ahead of earlier fences of their stream, 13 completes fences of all streams
-// in one order, 14 makes a release wait for later writes of its stream too.
+// in one order, 14 makes a release wait for later writes of its stream too,
+// 15 performs a write taken by a snoop when its SnpRespData is queued, not sent.
 int loop_fault = 0;
 
 // Ends initialisation two cycles before INIT_CYCLES, so the harness is not
@@ -729,7 +730,7 @@ void LoopAgent::perform(const std::shared_ptr<Req>& req) {
 }
 
 void LoopAgent::perform_after_snoop_data(u64 granule, const std::shared_ptr<Req>& req) {
-  if (snoop_data_out_[granule] > 0)
+  if (snoop_data_out_[granule] > 0 && loop_fault != 15)
     after_snoop_data_[granule].push_back(req);
   else
     perform(req);
@@ -744,7 +745,7 @@ bool LoopAgent::lost_write(const std::shared_ptr<Req>& req) {
     recall->second->inherited.push_back(req);
     return true;
   }
-  if (snoop_data_out_[granule] > 0) {
+  if (snoop_data_out_[granule] > 0 && loop_fault != 15) {
     after_snoop_data_[granule].push_back(req);
     return true;
   }

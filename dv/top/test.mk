@@ -35,6 +35,7 @@ TOP_DIRECTED := \
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
+	fence_snoop_credits \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
 	$(TOP_FENCE)
@@ -74,7 +75,7 @@ TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_
 	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \
 	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
 	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \
-	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset
+	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset 15:fence_snoop_credits
 
 $(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
 	@mkdir -p $(TOP_BUILD)

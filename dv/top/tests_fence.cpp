@@ -232,6 +232,49 @@ TestRegistration fence_snoop_taken("fence_snoop_taken", [](Bench& b) {
   b.flush_and_check();
 }, true);
 
+// SNOOP DATA HELD BY TXDAT CREDITS
+// The home stops returning TXDAT credits and fillers use up the agent's own,
+// then a snoop takes a claimed writeback's data before DBIDResp. Its
+// SnpRespData cannot leave for 300 cycles, and the release must wait for it.
+TestRegistration fence_snoop_credits("fence_snoop_credits", [](Bench& b) {
+  fence_start(b);
+  b.ref.cfg.snoop_bound = 0;
+  FenceLog log;
+  watch(b, log);
+  u64 granule = granule_on(4, 110);
+  make_dirty(b, 4, granule);
+  for (int slice = 0; slice < NUM_SLICES; slice++) make_dirty(b, slice, granule_on(slice, 111));
+  b.home.cfg.latency = 150;
+  b.home.cfg.hold_credits[2] = true;
+  for (int slice = 0; slice < NUM_SLICES; slice++) write_back(b, slice, granule_on(slice, 111), 5);
+  b.run_until([&] { return b.home.tx_credits(2) == 0; }, 3000, "TXDAT credits used up");
+  bool fired = false;
+  u64 data_left = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (!fired && out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == granule) {
+      fired = true;
+      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+    }
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.beat == 1) data_left = b.env.cycle;
+  };
+  write_back(b, 4, granule, 2);
+  wait_writes(b, log, 2, 1);
+  fence(b, 6, 2, RELEASE, SYSTEM);
+  b.run(300);
+  b.home.cfg.hold_credits[2] = false;
+  settle(b, 20000);
+  b.monitor = previous;
+  const FenceSeen* release = log.find(6, 2, RELEASE);
+  printf("fence_snoop_credits: release accepted in cycle %" PRIu64 ", SnpRespData left in %" PRIu64 ", release completed in %" PRIu64 "\n",
+         release ? release->accepted : 0, data_left, release ? release->offered : 0);
+  require(b, fired, "snoop ordered ahead of the writeback");
+  require(b, release && data_left >= release->accepted + 250, "SnpRespData held by credits long after the release");
+  require(b, b.ref.fence_stats.waited_snoop >= 1, "the release waited for the SnpRespData");
+  b.flush_and_check();
+}, true);
+
 // WRITE TAKEN BY A RECALL
 // An atomic to a granule that slice 3 holds dirty makes the agent recall it.
 // Slice 3 keeps the recall message waiting at its port while it starts a
