@@ -50,6 +50,7 @@ xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv
 xbar/rpf_slice_xbar.sv
+fence/rpf_fence_engine.sv
 regs/rpf_regs_pkg.sv
 regs/rpf_regs.sv
 top/rpf_top.sv

@@ -362,4 +362,15 @@ package rpf_core_pkg;
     logic poison;
   } srsp_short_t;
 
+  localparam int unsigned FENCE_SLOTS = 4;  // fences outstanding per stream
+  localparam int unsigned FENCE_SLOT_W = 2;
+
+  // A fence taken at a slice port. Its stamp holds its sequence number in
+  // the stream, and a system-scope release names the epoch it closes.
+  typedef struct packed {
+    fence_stamp_t stamp;
+    logic closes;
+    logic [FENCE_EPOCH_W-1:0] epoch;
+  } fence_open_t;
+
 endpackage
