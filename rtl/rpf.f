@@ -36,6 +36,7 @@ trk/rpf_trk_issue.sv
 trk/rpf_trk_cam.sv
 trk/rpf_trk_admit.sv
 trk/rpf_trk_entry.sv
+trk/rpf_trk_fence.sv
 trk/rpf_req_tracker.sv
 snp/rpf_snp_pkg.sv
 snp/rpf_snoop_engine.sv
@@ -46,6 +47,7 @@ rcl/rpf_rcl_slots.sv
 rcl/rpf_rcl_cam.sv
 rcl/rpf_recall_engine.sv
 xbar/rpf_xbar_pkg.sv
+xbar/rpf_xbar_stamp.sv
 xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv

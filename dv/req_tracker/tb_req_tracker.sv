@@ -24,66 +24,70 @@ module tb_req_tracker;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  cfg_t               cfg;
-  logic               adm_valid;
-  logic               adm_ready_read;
-  logic               adm_ready_wb;
-  trk_adm_t           adm;
-  logic               rsp_valid;
-  logic               rsp_ready;
-  trk_rsp_t           rsp;
-  logic               rsp_done_valid;
-  trk_id_t            rsp_done_entry;
-  logic               lb_alloc_ready;
-  line_id_t           lb_alloc_line;
-  logic               lb_alloc;
-  logic               lb_free_valid;
-  line_id_t           lb_free_line;
-  logic               txreq_valid;
-  logic               txreq_ready;
-  trk_txreq_t         txreq;
-  logic               reissue_valid;
-  trk_id_t            reissue_entry;
-  logic               ack_valid;
-  logic               ack_ready;
-  fab_txn_t           ack_dbid;
-  trk_id_t            ack_entry;
-  logic               acked_valid;
-  trk_id_t            acked_entry;
-  logic               wdata_valid;
-  logic               wdata_ready;
-  fab_wdata_t         wdata;
-  logic               rxrsp_valid;
-  trk_rxrsp_t         rxrsp;
-  logic               rxdat_valid;
-  trk_rxdat_t         rxdat;
-  trk_id_t            lookup_entry;
-  line_id_t           lookup_line;
-  logic               lookup_ok;
-  logic       [D-1:0] check_valid;
-  logic       [D-1:0] check_ready;
-  logic       [D-1:0] check_allow;
-  dir_op_t    [D-1:0] check_op;
-  logic       [D-1:0] update_valid;
-  logic       [D-1:0] update_ready;
-  logic       [D-1:0] update_allow;
-  dir_op_t    [D-1:0] update_op;
-  logic       [D-1:0] res_valid;
-  dir_res_t   [D-1:0] res;
-  logic       [D-1:0] cmd_valid;
-  trk_cmd_t   [D-1:0] cmd;
-  granule_t   [D-1:0] cam_granule;
-  trk_cam_t   [D-1:0] cam;
-  granule_t           rcl_cam_granule;
-  trk_cam_t           rcl_cam;
-  logic               rcl_lost_valid;
-  trk_id_t            rcl_lost_entry;
-  logic               rcl_wb_valid;
-  logic               rcl_wb_ready;
-  rcl_wb_t            rcl_wb;
-  err_event_t         err;
-  logic               evt_read;
-  logic               evt_writeback;
+  cfg_t                              cfg;
+  logic                              adm_valid;
+  logic                              adm_ready_read;
+  logic                              adm_ready_wb;
+  trk_adm_t                          adm;
+  logic                              rsp_valid;
+  logic                              rsp_ready;
+  trk_rsp_t                          rsp;
+  logic                              rsp_done_valid;
+  trk_id_t                           rsp_done_entry;
+  logic                              lb_alloc_ready;
+  line_id_t                          lb_alloc_line;
+  logic                              lb_alloc;
+  logic                              lb_free_valid;
+  line_id_t                          lb_free_line;
+  logic                              txreq_valid;
+  logic                              txreq_ready;
+  trk_txreq_t                        txreq;
+  logic                              reissue_valid;
+  trk_id_t                           reissue_entry;
+  logic                              ack_valid;
+  logic                              ack_ready;
+  fab_txn_t                          ack_dbid;
+  trk_id_t                           ack_entry;
+  logic                              acked_valid;
+  trk_id_t                           acked_entry;
+  logic                              wdata_valid;
+  logic                              wdata_ready;
+  fab_wdata_t                        wdata;
+  logic                              rxrsp_valid;
+  trk_rxrsp_t                        rxrsp;
+  logic                              rxdat_valid;
+  trk_rxdat_t                        rxdat;
+  trk_id_t                           lookup_entry;
+  line_id_t                          lookup_line;
+  logic                              lookup_ok;
+  logic         [             D-1:0] check_valid;
+  logic         [             D-1:0] check_ready;
+  logic         [             D-1:0] check_allow;
+  dir_op_t      [             D-1:0] check_op;
+  logic         [             D-1:0] update_valid;
+  logic         [             D-1:0] update_ready;
+  logic         [             D-1:0] update_allow;
+  dir_op_t      [             D-1:0] update_op;
+  logic         [             D-1:0] res_valid;
+  dir_res_t     [             D-1:0] res;
+  logic         [             D-1:0] cmd_valid;
+  trk_cmd_t     [             D-1:0] cmd;
+  granule_t     [             D-1:0] cam_granule;
+  trk_cam_t     [             D-1:0] cam;
+  granule_t                          rcl_cam_granule;
+  trk_cam_t                          rcl_cam;
+  logic                              rcl_lost_valid;
+  trk_id_t                           rcl_lost_entry;
+  logic                              rcl_wb_valid;
+  logic                              rcl_wb_ready;
+  rcl_wb_t                           rcl_wb;
+  err_event_t                        err;
+  logic                              evt_read;
+  logic                              evt_writeback;
+  logic         [NUM_DIR_SLICES-1:0] fence_take_valid;
+  fence_stamp_t [NUM_DIR_SLICES-1:0] fence_take_stamp;
+  logic                              fence_perf_valid;
+  fence_stamp_t                      fence_perf;
 
   // A directory slice takes one operation a cycle, completion updates first.
   assign update_ready = update_allow;
@@ -97,6 +101,7 @@ module tb_req_tracker;
       .o_adm_ready_read  (adm_ready_read),
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
+      .i_adm_stamp       ('0),
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
@@ -150,7 +155,11 @@ module tb_req_tracker;
       .i_rcl_wb          (rcl_wb),
       .o_err             (err),
       .o_evt_read        (evt_read),
-      .o_evt_writeback   (evt_writeback)
+      .o_evt_writeback   (evt_writeback),
+      .o_fence_take_valid(fence_take_valid),
+      .o_fence_take_stamp(fence_take_stamp),
+      .o_fence_perf_valid(fence_perf_valid),
+      .o_fence_perf      (fence_perf)
   );
 
   // RANDOM NUMBERS

@@ -20,103 +20,116 @@ module tb_slice_xbar;
 
   initial clk = 1'b0;
 
-  // The one-flit response sources are driven by later tests.
-  assign atm_rsp_valid = 1'b0;
-  assign atm_rsp = '0;
-  assign fence_rsp_valid = 1'b0;
-  assign fence_rsp = '0;
   always #5 clk = ~clk;
 
   // DUT PORTS
-  logic           [NUM_SLICES-1:0] sreq_valid;
-  logic           [NUM_SLICES-1:0] sreq_ready;
-  sreq_t          [NUM_SLICES-1:0] sreq;
-  logic           [NUM_SLICES-1:0] srsp_valid;
-  logic           [NUM_SLICES-1:0] srsp_ready;
-  srsp_t          [NUM_SLICES-1:0] srsp;
-  logic           [NUM_SLICES-1:0] ssnp_valid;
-  logic           [NUM_SLICES-1:0] ssnp_ready;
-  ssnp_t          [NUM_SLICES-1:0] ssnp;
-  logic           [NUM_SLICES-1:0] ssnp_rsp_valid;
-  logic           [NUM_SLICES-1:0] ssnp_rsp_ready;
-  ssnp_rsp_t      [NUM_SLICES-1:0] ssnp_rsp;
-  logic                            trk_adm_valid;
-  logic                            trk_adm_ready_read;
-  logic                            trk_adm_ready_wb;
-  trk_adm_t                        trk_adm;
-  logic                            trk_rsp_valid;
-  logic                            trk_rsp_ready;
-  trk_rsp_t                        trk_rsp;
-  logic                            trk_rsp_done_valid;
-  trk_id_t                         trk_rsp_done_entry;
-  logic                            atm_adm_valid;
-  logic                            atm_adm_ready;
-  xbar_adm_t                       atm_adm;
-  logic                            fence_adm_valid;
-  logic                            fence_adm_ready;
-  xbar_adm_t                       fence_adm;
-  logic                            atm_rsp_valid;
-  logic                            atm_rsp_ready;
-  srsp_short_t                     atm_rsp;
-  logic                            fence_rsp_valid;
-  logic                            fence_rsp_ready;
-  srsp_short_t                     fence_rsp;
-  logic                            snp_msg_valid;
-  logic                            snp_msg_ready;
-  slice_snp_t                      snp_msg;
-  snp_id_t                         snp_line_lookup_id;
-  line_id_t                        snp_line_lookup_line;
-  logic                            snp_msg_rsp_valid;
-  slice_snp_rsp_t                  snp_msg_rsp;
-  logic                            rcl_msg_valid;
-  logic                            rcl_msg_ready;
-  slice_snp_t                      rcl_msg;
-  snp_msg_id_t                     rcl_line_lookup_id;
-  line_id_t                        rcl_line_lookup_line;
-  logic                            rcl_msg_rsp_valid;
-  slice_snp_rsp_t                  rcl_msg_rsp;
-  logic                            lb_alloc_ready;
-  line_id_t                        lb_alloc_line;
-  logic                            lb_alloc;
-  logic                            lb_wr_valid;
-  logic                            lb_wr_ready;
-  lb_wr_t                          lb_wr;
-  logic                            lb_rd_valid;
-  logic                            lb_rd_ready;
-  lb_rd_t                          lb_rd;
-  logic                            lb_rdata_valid;
-  lb_rdata_t                       lb_rdata;
-  logic                            lb_free_valid;
-  line_id_t                        lb_free_line;
-  err_event_t                      err;
-  logic                            evt_protocol;
+  logic           [ NUM_SLICES-1:0]               sreq_valid;
+  logic           [ NUM_SLICES-1:0]               sreq_ready;
+  sreq_t          [ NUM_SLICES-1:0]               sreq;
+  logic           [ NUM_SLICES-1:0]               srsp_valid;
+  logic           [ NUM_SLICES-1:0]               srsp_ready;
+  srsp_t          [ NUM_SLICES-1:0]               srsp;
+  logic           [ NUM_SLICES-1:0]               ssnp_valid;
+  logic           [ NUM_SLICES-1:0]               ssnp_ready;
+  ssnp_t          [ NUM_SLICES-1:0]               ssnp;
+  logic           [ NUM_SLICES-1:0]               ssnp_rsp_valid;
+  logic           [ NUM_SLICES-1:0]               ssnp_rsp_ready;
+  ssnp_rsp_t      [ NUM_SLICES-1:0]               ssnp_rsp;
+  logic                                           trk_adm_valid;
+  logic                                           trk_adm_ready_read;
+  logic                                           trk_adm_ready_wb;
+  trk_adm_t                                       trk_adm;
+  logic                                           trk_rsp_valid;
+  logic                                           trk_rsp_ready;
+  trk_rsp_t                                       trk_rsp;
+  logic                                           trk_rsp_done_valid;
+  trk_id_t                                        trk_rsp_done_entry;
+  logic                                           atm_adm_valid;
+  logic                                           atm_adm_ready;
+  xbar_adm_t                                      atm_adm;
+  logic                                           fence_adm_valid;
+  logic                                           fence_adm_ready;
+  xbar_adm_t                                      fence_adm;
+  logic                                           atm_rsp_valid;
+  logic                                           atm_rsp_ready;
+  srsp_short_t                                    atm_rsp;
+  logic                                           fence_rsp_valid;
+  logic                                           fence_rsp_ready;
+  srsp_short_t                                    fence_rsp;
+  fence_stamp_t                                   trk_adm_stamp;
+  logic           [NUM_STREAMS-1:0]               fence_write_block;
+  logic           [ NUM_SLICES-1:0]               fence_done_valid;
+  logic           [ NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream;
+  logic           [ NUM_SLICES-1:0]               fence_write_valid;
+  fence_stamp_t   [ NUM_SLICES-1:0]               fence_write;
+  logic           [ NUM_SLICES-1:0]               fence_open_valid;
+  fence_open_t    [ NUM_SLICES-1:0]               fence_open;
+  logic                                           fence_cancel_valid;
+  fence_stamp_t                                   fence_cancel;
+  logic           [ NUM_SLICES-1:0]               fence_taken;
+  logic                                           snp_msg_valid;
+  logic                                           snp_msg_ready;
+  slice_snp_t                                     snp_msg;
+  snp_id_t                                        snp_line_lookup_id;
+  line_id_t                                       snp_line_lookup_line;
+  logic                                           snp_msg_rsp_valid;
+  slice_snp_rsp_t                                 snp_msg_rsp;
+  logic                                           rcl_msg_valid;
+  logic                                           rcl_msg_ready;
+  slice_snp_t                                     rcl_msg;
+  snp_msg_id_t                                    rcl_line_lookup_id;
+  line_id_t                                       rcl_line_lookup_line;
+  logic                                           rcl_msg_rsp_valid;
+  slice_snp_rsp_t                                 rcl_msg_rsp;
+  logic                                           lb_alloc_ready;
+  line_id_t                                       lb_alloc_line;
+  logic                                           lb_alloc;
+  logic                                           lb_wr_valid;
+  logic                                           lb_wr_ready;
+  lb_wr_t                                         lb_wr;
+  logic                                           lb_rd_valid;
+  logic                                           lb_rd_ready;
+  lb_rd_t                                         lb_rd;
+  logic                                           lb_rdata_valid;
+  lb_rdata_t                                      lb_rdata;
+  logic                                           lb_free_valid;
+  line_id_t                                       lb_free_line;
+  err_event_t                                     err;
+  logic                                           evt_protocol;
 
   // INPUTS FOR THE NEXT CYCLE
   // The models write these, and they reach the DUT at the falling edge.
-  logic           [NUM_SLICES-1:0] sreq_valid_n;
-  sreq_t          [NUM_SLICES-1:0] sreq_n;
-  logic           [NUM_SLICES-1:0] srsp_ready_n;
-  logic           [NUM_SLICES-1:0] ssnp_ready_n;
-  logic           [NUM_SLICES-1:0] ssnp_rsp_valid_n;
-  ssnp_rsp_t      [NUM_SLICES-1:0] ssnp_rsp_n;
-  logic                            trk_adm_ready_read_n;
-  logic                            trk_adm_ready_wb_n;
-  logic                            trk_rsp_valid_n;
-  trk_rsp_t                        trk_rsp_n;
-  logic                            atm_adm_ready_n;
-  logic                            fence_adm_ready_n;
-  logic                            snp_msg_valid_n;
-  slice_snp_t                      snp_msg_n;
-  logic                            rcl_msg_valid_n;
-  slice_snp_t                      rcl_msg_n;
-  logic                            lb_alloc_ready_n;
-  line_id_t                        lb_alloc_line_n;
-  logic                            lb_wr_ready_n;
-  logic                            lb_rd_ready_n;
-  logic                            lb_rdata_valid_n;
-  lb_rdata_t                       lb_rdata_n;
-  logic                            rst_n_n;
-  logic                            init_done_n;
+  logic           [ NUM_SLICES-1:0]               sreq_valid_n;
+  sreq_t          [ NUM_SLICES-1:0]               sreq_n;
+  logic           [ NUM_SLICES-1:0]               srsp_ready_n;
+  logic           [ NUM_SLICES-1:0]               ssnp_ready_n;
+  logic           [ NUM_SLICES-1:0]               ssnp_rsp_valid_n;
+  ssnp_rsp_t      [ NUM_SLICES-1:0]               ssnp_rsp_n;
+  logic                                           trk_adm_ready_read_n;
+  logic                                           trk_adm_ready_wb_n;
+  logic                                           trk_rsp_valid_n;
+  trk_rsp_t                                       trk_rsp_n;
+  logic                                           atm_adm_ready_n;
+  logic                                           fence_adm_ready_n;
+  logic                                           atm_rsp_valid_n;
+  srsp_short_t                                    atm_rsp_n;
+  logic                                           fence_rsp_valid_n;
+  srsp_short_t                                    fence_rsp_n;
+  logic           [NUM_STREAMS-1:0]               fence_write_block_n;
+  logic           [ NUM_SLICES-1:0]               fence_done_valid_n;
+  logic           [ NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream_n;
+  logic                                           snp_msg_valid_n;
+  slice_snp_t                                     snp_msg_n;
+  logic                                           rcl_msg_valid_n;
+  slice_snp_t                                     rcl_msg_n;
+  logic                                           lb_alloc_ready_n;
+  line_id_t                                       lb_alloc_line_n;
+  logic                                           lb_wr_ready_n;
+  logic                                           lb_rd_ready_n;
+  logic                                           lb_rdata_valid_n;
+  lb_rdata_t                                      lb_rdata_n;
+  logic                                           rst_n_n;
+  logic                                           init_done_n;
 
   initial begin
     forever begin
@@ -138,6 +151,13 @@ module tb_slice_xbar;
     trk_rsp = trk_rsp_n;
     atm_adm_ready = atm_adm_ready_n;
     fence_adm_ready = fence_adm_ready_n;
+    atm_rsp_valid = atm_rsp_valid_n;
+    atm_rsp = atm_rsp_n;
+    fence_rsp_valid = fence_rsp_valid_n;
+    fence_rsp = fence_rsp_n;
+    fence_write_block = fence_write_block_n;
+    fence_done_valid = fence_done_valid_n;
+    fence_done_stream = fence_done_stream_n;
     snp_msg_valid = snp_msg_valid_n;
     snp_msg = snp_msg_n;
     rcl_msg_valid = rcl_msg_valid_n;
@@ -172,6 +192,7 @@ module tb_slice_xbar;
       .i_trk_adm_ready_read  (trk_adm_ready_read),
       .i_trk_adm_ready_wb    (trk_adm_ready_wb),
       .o_trk_adm             (trk_adm),
+      .o_trk_adm_stamp       (trk_adm_stamp),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
@@ -189,6 +210,16 @@ module tb_slice_xbar;
       .i_fence_rsp_valid     (fence_rsp_valid),
       .o_fence_rsp_ready     (fence_rsp_ready),
       .i_fence_rsp           (fence_rsp),
+      .i_fence_write_block   (fence_write_block),
+      .i_fence_done_valid    (fence_done_valid),
+      .i_fence_done_stream   (fence_done_stream),
+      .o_fence_write_valid   (fence_write_valid),
+      .o_fence_write         (fence_write),
+      .o_fence_open_valid    (fence_open_valid),
+      .o_fence_open          (fence_open),
+      .o_fence_cancel_valid  (fence_cancel_valid),
+      .o_fence_cancel        (fence_cancel),
+      .o_fence_taken         (fence_taken),
       .i_snp_msg_valid       (snp_msg_valid),
       .o_snp_msg_ready       (snp_msg_ready),
       .i_snp_msg             (snp_msg),
@@ -345,6 +376,7 @@ module tb_slice_xbar;
     err_type_e  err;
     logic [7:0] syndrome;
     granule_t   granule;
+    int         cancel_txn;  // txn whose counted write the event withdraws, or -1
   } exp_evt_t;
 
   sreq_t send_q[NUM_SLICES][$];
@@ -363,6 +395,8 @@ module tb_slice_xbar;
   int unsigned mix_fence;
   int unsigned mix_bad;
   int unsigned bad_sent = 0;
+  int unsigned atm_gen_out[NUM_SLICES];  // atomics generated and not yet answered
+  bit force_fifth = 1'b0;
   int unsigned broken_wb = 0;  // writebacks whose line the crossbar must give back
   int unsigned wb_line_frees = 0;
   int unsigned events_seen[int];  // by type and code, for the summary
@@ -375,6 +409,7 @@ module tb_slice_xbar;
     evt.err = kind;
     evt.syndrome = syndrome;
     evt.granule = granule;
+    evt.cancel_txn = -1;
     if (answer_side) begin
       exp_ans_evt[port].push_back(evt);
     end else begin
@@ -459,11 +494,26 @@ module tb_slice_xbar;
         code = 1;
       end
     end
+    // At most four atomics of a port are outstanding unless a test asks for a fifth.
+    if (!is_bad && flit.op == SREQ_ATOMIC) begin
+      if (atm_gen_out[port] >= 4) begin
+        if (!force_fifth) begin
+          return;
+        end
+        is_bad = 1'b1;
+        code   = 5;
+      end else begin
+        atm_gen_out[port]++;
+      end
+    end
     txn_busy[port][txn] = 1'b1;
     if (is_bad) begin
       bad.txn  = flit.txn;
       bad.addr = flit.addr;
       expect_event(1'b0, port, ERR_PROTOCOL, 8'(code), granule_of(flit.addr));
+      if (flit.op == SREQ_ATOMIC || (flit.op == SREQ_WRITEBACK && !lone_beat1)) begin
+        exp_req_evt[port][exp_req_evt[port].size()-1].cancel_txn = txn;
+      end
       exp_err_rsp[port].push_back(bad);
       bad_sent++;
     end else begin
@@ -694,13 +744,49 @@ module tb_slice_xbar;
   endfunction
 
   // ADMISSION LOG
-  int unsigned adm_log_port       [$];
-  longint      adm_log_cycle      [$];
-  bit          adm_log_on = 1'b0;
-  int unsigned srsp_log_port      [$];
-  longint      srsp_log_cycle     [$];
-  bit          srsp_log_on = 1'b0;
-  ssnp_t       ssnp_log           [$];
+  int unsigned                   adm_log_port       [          $];
+  longint                        adm_log_cycle      [          $];
+  bit                            adm_log_on = 1'b0;
+  int unsigned                   srsp_log_port      [          $];
+  longint                        srsp_log_cycle     [          $];
+  bit                            srsp_log_on = 1'b0;
+  ssnp_t                         ssnp_log           [          $];
+
+  // FENCE STAMP MODEL
+  // Epochs, fence sequence numbers and open fences per stream, advanced from the handshakes
+  // seen at the slice pins.
+  int unsigned                   model_epoch        [NUM_STREAMS];
+  int unsigned                   model_tail         [NUM_STREAMS];
+  int unsigned                   model_out          [NUM_STREAMS];
+  fence_stamp_t                  hs_stamp           [ NUM_SLICES] [256];
+  logic         [NUM_SLICES-1:0] exp_write_valid;
+  fence_stamp_t                  exp_write          [ NUM_SLICES];
+  logic         [NUM_SLICES-1:0] exp_open_valid;
+  fence_open_t                   exp_open           [ NUM_SLICES];
+  int unsigned                   block_pct;
+  int unsigned                   writes_stamped = 0;
+  int unsigned                   fences_stamped = 0;
+  int unsigned                   cancels_seen = 0;
+
+  // ONE-FLIT RESPONSE MODEL
+  typedef struct {
+    srsp_short_t rsp;
+    int          stream;
+    bit          frees;   // answers a request of the slice model
+  } short_t;
+
+  short_t exp_short[NUM_SLICES][$];
+  short_t atm_pending[$];
+  short_t fence_pending[$];
+  short_t atm_cur;
+  short_t fence_cur;
+  logic [NUM_SLICES-1:0] done_next;
+  int unsigned done_next_stream[NUM_SLICES];
+  int unsigned atm_rsp_pct;
+  int unsigned fence_rsp_pct;
+  int burst_port = -2;  // directed: -1 rotates, a port number holds
+  int unsigned burst_refused = 0;
+  int unsigned short_rsps = 0;
 
   // CHECK ONE ADMISSION
   function automatic void check_admission(adm_dest_e dest, xbar_adm_t got, trk_adm_t got_trk);
@@ -739,11 +825,26 @@ module tb_slice_xbar;
         wb_admitted++;
       end
     end else begin
+      exp.req.stamp = hs_stamp[port][exp.req.txn];
       check(got == exp.req, $sformatf(
             "%s admission port %0d differs: got %p expected %p", dest.name(), port, got, exp.req));
     end
     if (dest inside {DEST_ATOMIC, DEST_FENCE}) begin
-      txn_busy[port][exp.req.txn] = 1'b0;
+      short_t pending;
+      pending.rsp = '0;
+      pending.rsp.port = SLICE_W'(port);
+      pending.rsp.txn = exp.req.txn;
+      pending.stream = int'(exp.req.stream);
+      pending.frees = 1'b1;
+      if (dest == DEST_ATOMIC) begin
+        pending.rsp.op = SRSP_ATOMIC;
+        pending.rsp.data = {rnd32(), rnd32()};
+        pending.rsp.poison = chance(10);
+        atm_pending.push_back(pending);
+      end else begin
+        pending.rsp.op = SRSP_FENCE;
+        fence_pending.push_back(pending);
+      end
     end
   endfunction
 
@@ -752,12 +853,106 @@ module tb_slice_xbar;
   task automatic tick();
     cycle++;
 
+    // Fence stamps: reports of the previous cycle, then this cycle's handshakes
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      check(
+          fence_write_valid[port] == exp_write_valid[port] &&
+                (!exp_write_valid[port] || fence_write[port] == exp_write[port]),
+          $sformatf(
+          "port %0d write report %0d %p, expected %0d %p",
+          port,
+          fence_write_valid[port],
+          fence_write[port],
+          exp_write_valid[port],
+          exp_write[port]
+          ));
+      check(
+          fence_open_valid[port] == exp_open_valid[port] &&
+                (!exp_open_valid[port] || fence_open[port] == exp_open[port]),
+          $sformatf(
+          "port %0d fence report %0d %p, expected %0d %p",
+          port,
+          fence_open_valid[port],
+          fence_open[port],
+          exp_open_valid[port],
+          exp_open[port]
+          ));
+    end
+    begin
+      int unsigned closes_seen[NUM_STREAMS];
+      for (int index = 0; index < NUM_STREAMS; index++) begin
+        closes_seen[index] = 0;
+      end
+      for (int port = 0; port < NUM_SLICES; port++) begin
+        exp_write_valid[port] = 1'b0;
+        exp_open_valid[port]  = 1'b0;
+        if (sreq_valid[port] && sreq_ready[port]) begin
+          sreq_t flit = sreq[port];
+          int    stream = int'(flit.stream);
+          if (flit.op == SREQ_FENCE) begin
+            check(model_out[stream] < FENCE_SLOTS, $sformatf(
+                  "port %0d: fifth fence of stream %0d accepted", port, stream));
+            hs_stamp[port][flit.txn] = '{
+                stream: flit.stream,
+                epoch: FENCE_EPOCH_W'(model_tail[stream])
+            };
+            exp_open[port].stamp = hs_stamp[port][flit.txn];
+            exp_open[port].closes = flit.fence_kind == FENCE_RELEASE &&
+                flit.fence_scope == SCOPE_SYSTEM;
+            exp_open[port].epoch = FENCE_EPOCH_W'(model_epoch[stream] + closes_seen[stream]);
+            closes_seen[stream] += int'(exp_open[port].closes);
+            model_tail[stream]++;
+            model_out[stream]++;
+            exp_open_valid[port] = 1'b1;
+            fences_stamped++;
+          end else if ((flit.op == SREQ_WRITEBACK && !flit.beat) || flit.op == SREQ_ATOMIC) begin
+            check(!fence_write_block[stream], $sformatf(
+                  "port %0d: write of blocked stream %0d accepted", port, stream));
+            hs_stamp[port][flit.txn] = '{
+                stream: flit.stream,
+                epoch: FENCE_EPOCH_W'(model_epoch[stream])
+            };
+            exp_write[port] = hs_stamp[port][flit.txn];
+            exp_write_valid[port] = 1'b1;
+            writes_stamped++;
+          end
+        end
+      end
+      for (int index = 0; index < NUM_STREAMS; index++) begin
+        model_epoch[index] += closes_seen[index];
+      end
+      for (int port = 0; port < NUM_SLICES; port++) begin
+        if (fence_done_valid[port]) begin
+          check(model_out[fence_done_stream[port]] > 0, "fence done with none open");
+          model_out[fence_done_stream[port]]--;
+        end
+      end
+    end
+
+    // One-flit responses into the crossbar
+    if (atm_rsp_valid && atm_rsp_ready) begin
+      exp_short[atm_rsp.port].push_back(atm_cur);
+    end
+    if (burst_port != -2 &&
+        ((atm_rsp_valid && !atm_rsp_ready) || (fence_rsp_valid && !fence_rsp_ready))) begin
+      burst_refused++;
+    end
+    if (fence_rsp_valid && fence_rsp_ready) begin
+      check(!(atm_rsp_valid && atm_rsp_ready && atm_rsp.port == fence_rsp.port),
+            "atomic result and fence completion took one port's queue in one cycle");
+      exp_short[fence_rsp.port].push_back(fence_cur);
+    end
+
     // Errors and events
     check(evt_protocol == (err.valid && err.err == ERR_PROTOCOL),
           "o_evt_protocol differs from the protocol events on o_err");
+    if (!err.valid) begin
+      check(!fence_cancel_valid, "withdrawn write without an event");
+    end
     if (err.valid) begin
       int unsigned port = int'(err.way);
       bit          found = 1'b0;
+      int          cancel_txn = -1;
       check(err.unit == UNIT_XBAR, "error event unit");
       for (int side = 0; side < 2 && !found; side++) begin
         exp_evt_t evt;
@@ -767,6 +962,7 @@ module tb_slice_xbar;
               {evt.granule, 6'd0} == err.addr) begin
             found = 1'b1;
             if (side == 0) begin
+              cancel_txn = evt.cancel_txn;
               void'(exp_req_evt[port].pop_front());
             end else begin
               void'(exp_ans_evt[port].pop_front());
@@ -775,6 +971,20 @@ module tb_slice_xbar;
         end
       end
       events_seen[int'(err.err)*16+int'(err.syndrome[3:0])]++;
+      if (cancel_txn >= 0) begin
+        check(fence_cancel_valid && fence_cancel == hs_stamp[port][cancel_txn], $sformatf(
+              "port %0d txn %0h: withdrawn write %0d %p, expected %p",
+              port,
+              cancel_txn,
+              fence_cancel_valid,
+              fence_cancel,
+              hs_stamp[port][cancel_txn]
+              ));
+        cancels_seen++;
+      end else begin
+        check(!fence_cancel_valid, $sformatf(
+              "port %0d: withdrawn write with event %s", port, err.err.name()));
+      end
       check(found, $sformatf(
             "unexpected event %s syndrome %h address %h on port %0d",
             err.err.name(),
@@ -842,6 +1052,15 @@ module tb_slice_xbar;
       int entry = free_entry();
       check(is_wb ? trk_adm_ready_wb : trk_adm_ready_read, "admission without class ready");
       check_admission(is_wb ? DEST_WB : DEST_READ, '0, trk_adm);
+      if (trk_adm.op == SREQ_WRITEBACK) begin
+        check(trk_adm_stamp == hs_stamp[trk_adm.port][trk_adm.txn], $sformatf(
+              "writeback port %0d txn %0h stamp %p, expected %p",
+              trk_adm.port,
+              trk_adm.txn,
+              trk_adm_stamp,
+              hs_stamp[trk_adm.port][trk_adm.txn]
+              ));
+      end
       if (adm_log_on) begin
         adm_log_port.push_back(int'(trk_adm.port));
         adm_log_cycle.push_back(longint'(cycle));
@@ -923,7 +1142,12 @@ module tb_slice_xbar;
     end
 
     // Slice response channels
+    done_next = '0;
     for (int port = 0; port < NUM_SLICES; port++) begin
+      check(
+          fence_taken[port] == (srsp_valid[port] && srsp_ready[port] &&
+                                  srsp[port].op == SRSP_FENCE),
+          $sformatf("port %0d: fence acceptance report differs from the pins", port));
       if (srsp_valid[port] && srsp_ready[port]) begin
         srsp_t got = srsp[port];
         if (srsp_log_on) begin
@@ -937,6 +1161,27 @@ module tb_slice_xbar;
           if (exp_err_rsp[port].size() > 0) begin
             txn_busy[port][exp_err_rsp[port][0].txn] = 1'b0;
             void'(exp_err_rsp[port].pop_front());
+          end
+        end else if (got.op inside {SRSP_ATOMIC, SRSP_FENCE}) begin
+          check(exp_short[port].size() > 0, $sformatf(
+                "port %0d one-flit response %s with none expected", port, got.op.name()));
+          if (exp_short[port].size() > 0) begin
+            short_t exp = exp_short[port].pop_front();
+            check(
+                got.op == exp.rsp.op && got.txn == exp.rsp.txn && !got.beat && got.last &&
+                      got.data == {192'd0, exp.rsp.data} && got.poison == {3'd0, exp.rsp.poison},
+                $sformatf("port %0d one-flit response %p, expected %p", port, got, exp.rsp));
+            if (exp.frees) begin
+              txn_busy[port][exp.rsp.txn] = 1'b0;
+            end
+            if (exp.frees && got.op == SRSP_ATOMIC) begin
+              atm_gen_out[port]--;
+            end
+            if (exp.frees && got.op == SRSP_FENCE) begin
+              done_next[port] = 1'b1;
+              done_next_stream[port] = exp.stream;
+            end
+            short_rsps++;
           end
         end else if (exp_rsp[port].size() == 0) begin
           check(1'b0, $sformatf("port %0d response with none expected", port));
@@ -1171,6 +1416,50 @@ module tb_slice_xbar;
       end
     end
 
+    // Atomic unit and fence engine
+    if (!atm_rsp_valid || atm_rsp_ready) begin
+      atm_rsp_valid_n = 1'b0;
+      atm_rsp_n = 'x;
+      if (burst_port == -1 && atm_pending.size() > 0) begin
+        atm_cur = atm_pending.pop_front();
+        atm_rsp_valid_n = 1'b1;
+        atm_rsp_n = atm_cur.rsp;
+      end else if (burst_port == -2 && atm_pending.size() > 0 && chance(atm_rsp_pct)) begin
+        int index = int'(rnd(atm_pending.size()));
+        atm_cur = atm_pending[index];
+        atm_pending.delete(index);
+        atm_rsp_valid_n = 1'b1;
+        atm_rsp_n = atm_cur.rsp;
+      end
+    end
+    if (!fence_rsp_valid || fence_rsp_ready) begin
+      fence_rsp_valid_n = 1'b0;
+      fence_rsp_n = 'x;
+      if (burst_port >= 0) begin
+        fence_cur.rsp = '0;
+        fence_cur.rsp.port = SLICE_W'(burst_port);
+        fence_cur.rsp.op = SRSP_FENCE;
+        fence_cur.rsp.txn = SLICE_TXN_W'(rnd(256));
+        fence_cur.frees = 1'b0;
+        fence_cur.stream = 0;
+        fence_rsp_valid_n = 1'b1;
+        fence_rsp_n = fence_cur.rsp;
+      end else if (burst_port == -2 && fence_pending.size() > 0 && chance(fence_rsp_pct)) begin
+        int index = int'(rnd(fence_pending.size()));
+        fence_cur = fence_pending[index];
+        fence_pending.delete(index);
+        fence_rsp_valid_n = 1'b1;
+        fence_rsp_n = fence_cur.rsp;
+      end
+    end
+    fence_done_valid_n = done_next;
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      fence_done_stream_n[port] = STREAM_W'(done_next_stream[port]);
+    end
+    for (int index = 0; index < NUM_STREAMS; index++) begin
+      fence_write_block_n[index] = chance(block_pct);
+    end
+
     // Line buffer ports
     lb_wr_ready_n = chance(lb_wr_ready_pct);
     lb_rd_ready_n = chance(lb_rd_ready_pct);
@@ -1223,6 +1512,9 @@ module tb_slice_xbar;
     lb_rd_ready_pct = 85;
     lb_alloc_pct = 70;
     force_port = -1;
+    atm_rsp_pct = 50;
+    fence_rsp_pct = 50;
+    block_pct = 3;
   endtask
 
   task automatic set_quiet();
@@ -1245,6 +1537,9 @@ module tb_slice_xbar;
     lb_rd_ready_pct = 100;
     lb_alloc_pct = 100;
     force_port = -1;
+    atm_rsp_pct = 100;
+    fence_rsp_pct = 100;
+    block_pct = 0;
   endtask
 
   function automatic bit idle();
@@ -1258,6 +1553,13 @@ module tb_slice_xbar;
       busy |= sreq_valid[port] || ssnp_rsp_valid[port];
     end
     busy |= trk_pending.size() > 0 || trk_rsp_valid || snp_msg_valid || rcl_msg_valid;
+    busy |= atm_pending.size() > 0 || fence_pending.size() > 0 || atm_rsp_valid || fence_rsp_valid;
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      busy |= exp_short[port].size() > 0;
+    end
+    for (int index = 0; index < NUM_STREAMS; index++) begin
+      busy |= model_out[index] != 0;
+    end
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       busy |= entry_busy[entry];
     end
@@ -1308,6 +1610,26 @@ module tb_slice_xbar;
       end
     end
     trk_pending.delete();
+    atm_pending.delete();
+    fence_pending.delete();
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      atm_gen_out[port] = 0;
+    end
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      exp_short[port].delete();
+    end
+    for (int index = 0; index < NUM_STREAMS; index++) begin
+      model_epoch[index] = 0;
+      model_tail[index]  = 0;
+      model_out[index]   = 0;
+    end
+    exp_write_valid = '0;
+    exp_open_valid = '0;
+    done_next = '0;
+    atm_rsp_valid_n = 1'b0;
+    fence_rsp_valid_n = 1'b0;
+    fence_done_valid_n = '0;
+    fence_write_block_n = '0;
     for (int entry = 0; entry < NUM_TRACKERS; entry++) begin
       entry_busy[entry] = 1'b0;
       done_due[entry]   = -1;
@@ -1598,6 +1920,61 @@ module tb_slice_xbar;
     drain("first access");
   endtask
 
+  // DIRECTED: ONE RESULT PER CYCLE
+  // Four atomics per port wait for their results, which then come one a cycle over the ports.
+  // Fence completions for one port follow, one a cycle. Every one is taken at once.
+  task automatic test_short_rate();
+    set_quiet();
+    mix_read = 0;
+    mix_wb = 0;
+    mix_evict = 0;
+    mix_atomic = 1;
+    mix_fence = 0;
+    mix_bad = 0;
+    atm_rsp_pct = 0;
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      gen_pct[port] = 100;
+      gen_budget[port] = 4;
+    end
+    run(60);
+    check(atm_pending.size() == 4 * NUM_SLICES, $sformatf(
+          "short rate: %0d atomics admitted", atm_pending.size()));
+    burst_refused = 0;
+    burst_port = -1;
+    run(4 * NUM_SLICES + 4);
+    burst_port = 5;
+    run(40);
+    burst_port = -2;
+    check(burst_refused == 0, $sformatf(
+          "short rate: %0d cycles with a one-flit response refused", burst_refused));
+    drain("short rate");
+  endtask
+
+  // DIRECTED: FIFTH ATOMIC OF A PORT
+  // Port 2 sends six atomics with no result given back, so the last two are protocol errors.
+  // Once the results are taken, two more atomics are accepted as usual.
+  task automatic test_fifth_atomic();
+    set_quiet();
+    mix_read = 0;
+    mix_wb = 0;
+    mix_evict = 0;
+    mix_atomic = 1;
+    mix_fence = 0;
+    mix_bad = 0;
+    atm_rsp_pct = 0;
+    force_fifth = 1'b1;
+    gen_pct[2] = 100;
+    gen_budget[2] = 6;
+    run(60);
+    check(atm_pending.size() == 4, $sformatf("fifth atomic: %0d admitted", atm_pending.size()));
+    force_fifth = 1'b0;
+    atm_rsp_pct = 100;
+    drain("fifth atomic");
+    gen_budget[2] = 2;
+    run(30);
+    drain("after the fifth atomic");
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -1616,6 +1993,13 @@ module tb_slice_xbar;
     trk_rsp_valid_n = 1'b0;
     atm_adm_ready_n = 1'b0;
     fence_adm_ready_n = 1'b0;
+    atm_rsp_valid_n = 1'b0;
+    atm_rsp_n = '0;
+    fence_rsp_valid_n = 1'b0;
+    fence_rsp_n = '0;
+    fence_write_block_n = '0;
+    fence_done_valid_n = '0;
+    fence_done_stream_n = '0;
     snp_msg_valid_n = 1'b0;
     rcl_msg_valid_n = 1'b0;
     lb_alloc_ready_n = 1'b0;
@@ -1640,6 +2024,8 @@ module tb_slice_xbar;
     test_response_stream();
     test_snoop_priority();
     test_answer_errors();
+    test_short_rate();
+    test_fifth_atomic();
 
     set_random_traffic();
     run(RANDOM_CYCLES);
@@ -1655,6 +2041,13 @@ module tb_slice_xbar;
     drain("after reset");
 
     check(bad_sent > 0, "no protocol errors were generated");
+    check(writes_stamped > 0 && fences_stamped > 0 && cancels_seen > 0 && short_rsps > 0, $sformatf(
+          "stamps %0d writes %0d fences, %0d withdrawn, %0d one-flit responses",
+          writes_stamped,
+          fences_stamped,
+          cancels_seen,
+          short_rsps
+          ));
     check(wb_allocs == wb_admitted + wb_line_frees, $sformatf(
           "writeback lines taken %0d, admitted %0d, given back %0d",
           wb_allocs,

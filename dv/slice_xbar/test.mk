@@ -9,6 +9,7 @@ SLICE_XBAR_SOURCES := \
 	rtl/common/rpf_pick_first.sv \
 	rtl/common/rpf_rr_arb.sv \
 	rtl/common/rpf_fifo.sv \
+	rtl/xbar/rpf_xbar_stamp.sv \
 	rtl/xbar/rpf_xbar_ingress.sv \
 	rtl/xbar/rpf_xbar_egress.sv \
 	rtl/xbar/rpf_xbar_snp_port.sv \
@@ -16,7 +17,7 @@ SLICE_XBAR_SOURCES := \
 	dv/slice_xbar/tb_slice_xbar.sv
 
 $(SLICE_XBAR_BUILD)/Vtb_slice_xbar: $(SLICE_XBAR_SOURCES) dv/slice_xbar/waivers.vlt dv/slice_xbar/test.mk
-	verilator --binary --timing --assert -Wall -j 0 -MAKEFLAGS OPT_FAST=-O0 dv/slice_xbar/waivers.vlt \
+	verilator --binary --timing --assert -Wall -j 2 -MAKEFLAGS OPT_FAST=-O0 dv/slice_xbar/waivers.vlt \
 		--top-module tb_slice_xbar --Mdir $(SLICE_XBAR_BUILD) -o Vtb_slice_xbar \
 		$(SLICE_XBAR_SOURCES)
 

@@ -53,6 +53,8 @@ module tb_snoop_engine;
   err_event_t             err;
   logic                   evt_dir;
   logic                   evt_fwd;
+  logic                   fence_perf_valid;
+  fence_stamp_t           fence_perf;
 
   rpf_snoop_engine u_dut (
       .i_clk             (clk),
@@ -91,7 +93,11 @@ module tb_snoop_engine;
       .o_lb_free_line    (lb_free_line),
       .o_err             (err),
       .o_evt_dir_answered(evt_dir),
-      .o_evt_forwarded   (evt_fwd)
+      .o_evt_forwarded   (evt_fwd),
+      .i_fence_take_valid('0),
+      .i_fence_take_stamp('0),
+      .o_fence_perf_valid(fence_perf_valid),
+      .o_fence_perf      (fence_perf)
   );
 
   // KNOBS

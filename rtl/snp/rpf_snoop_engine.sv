@@ -52,7 +52,12 @@ module rpf_snoop_engine
     // errors and events
     output err_event_t                          o_err,
     output logic                                o_evt_dir_answered,
-    output logic                                o_evt_forwarded
+    output logic                                o_evt_forwarded,
+    // fence stamps of writebacks whose data a snoop took
+    input  logic           [NUM_DIR_SLICES-1:0] i_fence_take_valid,
+    input  fence_stamp_t   [NUM_DIR_SLICES-1:0] i_fence_take_stamp,
+    output logic                                o_fence_perf_valid,
+    output fence_stamp_t                        o_fence_perf
 );
 
   localparam int unsigned T = NUM_SNP_TRACKERS;
@@ -929,7 +934,112 @@ module rpf_snoop_engine
   assign o_evt_dir_answered = evt_dir_r;
   assign o_evt_forwarded = evt_fwd_r;
 
+  // FENCE STAMPS
+  // The tracker hands over a writeback's stamp one cycle after the directory result that took
+  // its data. The stamp moves into the TXDAT register with the answer, taken straight from the
+  // hand-over when both meet, and the write is performed when that SnpRespData leaves. A snoop
+  // that already timed out sends no data for it, so its stamp is reported at once.
+  snp_id_t      [D-1:0] take_id_r;
+  logic         [D-1:0] take_res_r;
+  logic         [T-1:0] take_now;
+  fence_stamp_t         take_stamp_now      [T];
+  logic         [T-1:0] stamp_valid_r;
+  logic         [T-1:0] stamp_valid_nxt;
+  fence_stamp_t         stamp_r             [T];
+  logic                 txdat_stamp_valid_r;
+  fence_stamp_t         txdat_stamp_r;
+  logic                 txdat_leaves;
+  logic                 leave_perf;
+  logic                 orphan_pend_r;
+  logic                 orphan_pend_nxt;
+  fence_stamp_t         orphan_stamp_r;
+  logic                 fence_perf_valid_r;
+  fence_stamp_t         fence_perf_r;
+
+  assign txdat_leaves = txdat_valid_r && i_txdat_ready;
+  assign leave_perf   = txdat_leaves && txdat_stamp_valid_r;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      take_now[t] = 1'b0;
+      take_stamp_now[t] = i_fence_take_stamp[0];
+      for (int unsigned d = 0; d < D; d++) begin
+        if (i_fence_take_valid[d] && take_id_r[d] == SNP_ID_W'(t)) begin
+          take_now[t] = 1'b1;
+          take_stamp_now[t] = i_fence_take_stamp[d];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    stamp_valid_nxt = stamp_valid_r | (take_now & ~timed_out_r);
+    orphan_pend_nxt = orphan_pend_r;
+    if (txdat_load) begin
+      stamp_valid_nxt[txdat_idx] = 1'b0;
+    end
+    if (|(take_now & timed_out_r)) begin
+      orphan_pend_nxt = 1'b1;
+    end else if (!leave_perf) begin
+      orphan_pend_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned d = 0; d < D; d++) begin
+      take_id_r[d] <= i_dir_res[d].tag[SNP_ID_W-1:0];
+    end
+    for (int unsigned t = 0; t < T; t++) begin
+      if (take_now[t]) begin
+        stamp_r[t] <= take_stamp_now[t];
+      end
+      if (take_now[t] && timed_out_r[t]) begin
+        orphan_stamp_r <= take_stamp_now[t];
+      end
+    end
+    if (txdat_load) begin
+      txdat_stamp_r <= take_now[txdat_idx] ? take_stamp_now[txdat_idx] : stamp_r[txdat_idx];
+    end
+    fence_perf_r <= leave_perf ? txdat_stamp_r : orphan_stamp_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_res_r <= '0;
+      stamp_valid_r <= '0;
+      txdat_stamp_valid_r <= 1'b0;
+      orphan_pend_r <= 1'b0;
+      fence_perf_valid_r <= 1'b0;
+    end else begin
+      take_res_r <= i_dir_res_valid;
+      stamp_valid_r <= stamp_valid_nxt;
+      if (txdat_load) begin
+        txdat_stamp_valid_r <= stamp_valid_r[txdat_idx] || take_now[txdat_idx];
+      end
+      orphan_pend_r <= orphan_pend_nxt;
+      fence_perf_valid_r <= leave_perf || orphan_pend_r;
+    end
+  end
+
+  assign o_fence_perf_valid = fence_perf_valid_r;
+  assign o_fence_perf = fence_perf_r;
+
   // ASSERTIONS
+  for (genvar d = 0; d < D; d++) begin : g_take_assert
+    a_fence_take_follows_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fence_take_valid[d] |-> take_res_r[d] && !stamp_valid_r[take_id_r[d]] &&
+          state_r[take_id_r[d]] != SNP_FREE);
+  end
+
+  a_fence_stamp_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stamp_valid_r & free_vec) == '0);
+
+  a_fence_orphan_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      take_now & timed_out_r
+  ) && !(orphan_pend_r && |(take_now & timed_out_r) && leave_perf));
+
   a_txrsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txrsp_valid && !i_txrsp_ready |=> o_txrsp_valid && $stable(

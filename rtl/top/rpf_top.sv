@@ -63,161 +63,186 @@ module rpf_top
   assign init_done = &dir_init_done;
 
   // DIRECTORY SOURCES
-  logic                    [               D-1:0] snp_lookup_valid;
-  logic                    [               D-1:0] snp_lookup_ready;
-  dir_op_t                 [               D-1:0] snp_lookup;
-  logic                    [               D-1:0] snp_update_valid;
-  logic                    [               D-1:0] snp_update_ready;
-  dir_op_t                 [               D-1:0] snp_update;
-  logic                    [               D-1:0] trk_update_valid;
-  logic                    [               D-1:0] trk_update_ready;
-  dir_op_t                 [               D-1:0] trk_update;
-  logic                    [               D-1:0] trk_check_valid;
-  logic                    [               D-1:0] trk_check_ready;
-  dir_op_t                 [               D-1:0] trk_check;
-  logic                    [               D-1:0] rcl_update_valid;
-  logic                    [               D-1:0] rcl_update_ready;
-  dir_op_t                 [               D-1:0] rcl_update;
-  logic                    [               D-1:0] rcl_release_valid;
-  logic                    [               D-1:0] rcl_release_ready;
-  dir_op_t                 [               D-1:0] rcl_release;
+  logic                    [               D-1:0]               snp_lookup_valid;
+  logic                    [               D-1:0]               snp_lookup_ready;
+  dir_op_t                 [               D-1:0]               snp_lookup;
+  logic                    [               D-1:0]               snp_update_valid;
+  logic                    [               D-1:0]               snp_update_ready;
+  dir_op_t                 [               D-1:0]               snp_update;
+  logic                    [               D-1:0]               trk_update_valid;
+  logic                    [               D-1:0]               trk_update_ready;
+  dir_op_t                 [               D-1:0]               trk_update;
+  logic                    [               D-1:0]               trk_check_valid;
+  logic                    [               D-1:0]               trk_check_ready;
+  dir_op_t                 [               D-1:0]               trk_check;
+  logic                    [               D-1:0]               rcl_update_valid;
+  logic                    [               D-1:0]               rcl_update_ready;
+  dir_op_t                 [               D-1:0]               rcl_update;
+  logic                    [               D-1:0]               rcl_release_valid;
+  logic                    [               D-1:0]               rcl_release_ready;
+  dir_op_t                 [               D-1:0]               rcl_release;
 
   // DIRECTORY RESULTS AND SIDE EFFECTS
-  logic                    [               D-1:0] snp_res_valid;
-  logic                    [               D-1:0] trk_res_valid;
-  logic                    [               D-1:0] rcl_res_valid;
-  dir_res_t                [               D-1:0] dir_res;
-  granule_t                [               D-1:0] trk_cam_granule;
-  trk_cam_t                [               D-1:0] trk_cam;
-  region_t                 [               D-1:0] rcl_cam_region;
-  gidx_t                   [               D-1:0] rcl_cam_gidx;
-  rcl_cam_t                [               D-1:0] rcl_cam;
-  logic                    [               D-1:0] trk_cmd_valid;
-  trk_cmd_t                [               D-1:0] trk_cmd;
-  logic                    [               D-1:0] rcl_alloc_valid;
-  rcl_alloc_t              [               D-1:0] rcl_alloc;
-  logic                    [               D-1:0] rcl_slot_avail;
-  logic                    [               D-1:0] rcl_cmd_valid;
-  rcl_cmd_t                [               D-1:0] rcl_cmd;
-  logic                    [               D-1:0] dir_starve;
-  err_event_t              [               D-1:0] dir_err;
-  logic                    [               D-1:0] dir_evt_ce;
-  logic                    [               D-1:0] dir_evt_ue;
+  logic                    [               D-1:0]               snp_res_valid;
+  logic                    [               D-1:0]               trk_res_valid;
+  logic                    [               D-1:0]               rcl_res_valid;
+  dir_res_t                [               D-1:0]               dir_res;
+  granule_t                [               D-1:0]               trk_cam_granule;
+  trk_cam_t                [               D-1:0]               trk_cam;
+  region_t                 [               D-1:0]               rcl_cam_region;
+  gidx_t                   [               D-1:0]               rcl_cam_gidx;
+  rcl_cam_t                [               D-1:0]               rcl_cam;
+  logic                    [               D-1:0]               trk_cmd_valid;
+  trk_cmd_t                [               D-1:0]               trk_cmd;
+  logic                    [               D-1:0]               rcl_alloc_valid;
+  rcl_alloc_t              [               D-1:0]               rcl_alloc;
+  logic                    [               D-1:0]               rcl_slot_avail;
+  logic                    [               D-1:0]               rcl_cmd_valid;
+  rcl_cmd_t                [               D-1:0]               rcl_cmd;
+  logic                    [               D-1:0]               dir_starve;
+  err_event_t              [               D-1:0]               dir_err;
+  logic                    [               D-1:0]               dir_evt_ce;
+  logic                    [               D-1:0]               dir_evt_ue;
 
   // LINE BUFFER
-  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
-  line_id_t                [NUM_LINE_CLASSES-1:0] lb_alloc_line;
-  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc;
-  logic                    [   LB_FREE_PORTS-1:0] lb_free_valid;
-  line_id_t                [   LB_FREE_PORTS-1:0] lb_free_line;
-  logic                    [        LB_PORTS-1:0] lb_wr_valid;
-  logic                    [        LB_PORTS-1:0] lb_wr_ready;
-  lb_wr_t                  [        LB_PORTS-1:0] lb_wr;
-  logic                    [        LB_PORTS-1:0] lb_rd_valid;
-  logic                    [        LB_PORTS-1:0] lb_rd_ready;
-  lb_rd_t                  [        LB_PORTS-1:0] lb_rd;
-  logic                    [        LB_PORTS-1:0] lb_rdata_valid;
-  lb_rdata_t               [        LB_PORTS-1:0] lb_rdata;
+  logic                    [NUM_LINE_CLASSES-1:0]               lb_alloc_ready;
+  line_id_t                [NUM_LINE_CLASSES-1:0]               lb_alloc_line;
+  logic                    [NUM_LINE_CLASSES-1:0]               lb_alloc;
+  logic                    [   LB_FREE_PORTS-1:0]               lb_free_valid;
+  line_id_t                [   LB_FREE_PORTS-1:0]               lb_free_line;
+  logic                    [        LB_PORTS-1:0]               lb_wr_valid;
+  logic                    [        LB_PORTS-1:0]               lb_wr_ready;
+  lb_wr_t                  [        LB_PORTS-1:0]               lb_wr;
+  logic                    [        LB_PORTS-1:0]               lb_rd_valid;
+  logic                    [        LB_PORTS-1:0]               lb_rd_ready;
+  lb_rd_t                  [        LB_PORTS-1:0]               lb_rd;
+  logic                    [        LB_PORTS-1:0]               lb_rdata_valid;
+  lb_rdata_t               [        LB_PORTS-1:0]               lb_rdata;
   // The free count is for a status register that the map does not have yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    [         LINE_ID_W:0] lb_free_count;
+  logic                    [         LINE_ID_W:0]               lb_free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TRACKER CHANNELS
-  logic                                           adm_valid;
-  logic                                           adm_ready_read;
-  logic                                           adm_ready_wb;
-  trk_adm_t                                       adm;
-  logic                                           trk_rsp_valid;
-  logic                                           trk_rsp_ready;
-  trk_rsp_t                                       trk_rsp;
-  logic                                           rsp_done_valid;
-  trk_id_t                                        rsp_done_entry;
-  logic                                           txreq_valid;
-  logic                                           txreq_ready;
-  trk_txreq_t                                     txreq;
-  logic                                           reissue_valid;
-  trk_id_t                                        reissue_entry;
-  logic                                           ack_valid;
-  logic                                           ack_ready;
-  fab_txn_t                                       ack_dbid;
-  trk_id_t                                        ack_entry;
-  logic                                           acked_valid;
-  trk_id_t                                        acked_entry;
-  logic                                           wdata_valid;
-  logic                                           wdata_ready;
-  fab_wdata_t                                     wdata;
-  logic                                           trk_rxrsp_valid;
-  trk_rxrsp_t                                     trk_rxrsp;
-  logic                                           trk_rxdat_valid;
-  trk_rxdat_t                                     trk_rxdat;
-  trk_id_t                                        fill_lookup_entry;
-  line_id_t                                       fill_lookup_line;
-  logic                                           fill_lookup_ok;
-  logic                                           rcl_trk_cam_valid;
-  granule_t                                       rcl_trk_cam_granule;
-  trk_cam_t                                       rcl_trk_cam;
-  logic                                           rcl_lost_valid;
-  trk_id_t                                        rcl_lost_entry;
-  logic                                           rcl_wb_valid;
-  logic                                           rcl_wb_ready;
-  rcl_wb_t                                        rcl_wb;
-  err_event_t                                     trk_err;
-  logic                                           trk_evt_read;
-  logic                                           trk_evt_writeback;
+  logic                                                         adm_valid;
+  logic                                                         adm_ready_read;
+  logic                                                         adm_ready_wb;
+  trk_adm_t                                                     adm;
+  logic                                                         trk_rsp_valid;
+  logic                                                         trk_rsp_ready;
+  trk_rsp_t                                                     trk_rsp;
+  logic                                                         rsp_done_valid;
+  trk_id_t                                                      rsp_done_entry;
+  logic                                                         txreq_valid;
+  logic                                                         txreq_ready;
+  trk_txreq_t                                                   txreq;
+  logic                                                         reissue_valid;
+  trk_id_t                                                      reissue_entry;
+  logic                                                         ack_valid;
+  logic                                                         ack_ready;
+  fab_txn_t                                                     ack_dbid;
+  trk_id_t                                                      ack_entry;
+  logic                                                         acked_valid;
+  trk_id_t                                                      acked_entry;
+  logic                                                         wdata_valid;
+  logic                                                         wdata_ready;
+  fab_wdata_t                                                   wdata;
+  logic                                                         trk_rxrsp_valid;
+  trk_rxrsp_t                                                   trk_rxrsp;
+  logic                                                         trk_rxdat_valid;
+  trk_rxdat_t                                                   trk_rxdat;
+  trk_id_t                                                      fill_lookup_entry;
+  line_id_t                                                     fill_lookup_line;
+  logic                                                         fill_lookup_ok;
+  logic                                                         rcl_trk_cam_valid;
+  granule_t                                                     rcl_trk_cam_granule;
+  trk_cam_t                                                     rcl_trk_cam;
+  logic                                                         rcl_lost_valid;
+  trk_id_t                                                      rcl_lost_entry;
+  logic                                                         rcl_wb_valid;
+  logic                                                         rcl_wb_ready;
+  rcl_wb_t                                                      rcl_wb;
+  err_event_t                                                   trk_err;
+  logic                                                         trk_evt_read;
+  logic                                                         trk_evt_writeback;
 
   // SNOOP ENGINE CHANNELS
-  logic                                           snp_req_valid;
-  logic                                           snp_req_ready;
-  snp_req_t                                       snp_req;
-  logic                                           snp_txrsp_valid;
-  logic                                           snp_txrsp_ready;
-  snp_txrsp_t                                     snp_txrsp;
-  logic                                           snp_txdat_valid;
-  logic                                           snp_txdat_ready;
-  snp_txdat_t                                     snp_txdat;
-  logic                                           snp_msg_valid;
-  logic                                           snp_msg_ready;
-  slice_snp_t                                     snp_msg;
-  snp_id_t                                        snp_line_lookup_id;
-  line_id_t                                       snp_line_lookup_line;
-  logic                                           snp_msg_rsp_valid;
-  slice_snp_rsp_t                                 snp_msg_rsp;
-  granule_t                                       snp_cam_granule;
-  logic                                           snp_cam_hit;
-  err_event_t                                     snp_err;
-  logic                                           snp_evt_dir_answered;
-  logic                                           snp_evt_forwarded;
+  logic                                                         snp_req_valid;
+  logic                                                         snp_req_ready;
+  snp_req_t                                                     snp_req;
+  logic                                                         snp_txrsp_valid;
+  logic                                                         snp_txrsp_ready;
+  snp_txrsp_t                                                   snp_txrsp;
+  logic                                                         snp_txdat_valid;
+  logic                                                         snp_txdat_ready;
+  snp_txdat_t                                                   snp_txdat;
+  logic                                                         snp_msg_valid;
+  logic                                                         snp_msg_ready;
+  slice_snp_t                                                   snp_msg;
+  snp_id_t                                                      snp_line_lookup_id;
+  line_id_t                                                     snp_line_lookup_line;
+  logic                                                         snp_msg_rsp_valid;
+  slice_snp_rsp_t                                               snp_msg_rsp;
+  granule_t                                                     snp_cam_granule;
+  logic                                                         snp_cam_hit;
+  err_event_t                                                   snp_err;
+  logic                                                         snp_evt_dir_answered;
+  logic                                                         snp_evt_forwarded;
 
   // RECALL ENGINE CHANNELS
-  logic                                           rcl_msg_valid;
-  logic                                           rcl_msg_ready;
-  slice_snp_t                                     rcl_msg;
-  snp_msg_id_t                                    rcl_line_lookup_id;
-  line_id_t                                       rcl_line_lookup_line;
-  logic                                           rcl_msg_rsp_valid;
-  slice_snp_rsp_t                                 rcl_msg_rsp;
-  err_event_t                                     rcl_err;
-  logic                                           rcl_evt_recall;
+  logic                                                         rcl_msg_valid;
+  logic                                                         rcl_msg_ready;
+  slice_snp_t                                                   rcl_msg;
+  snp_msg_id_t                                                  rcl_line_lookup_id;
+  line_id_t                                                     rcl_line_lookup_line;
+  logic                                                         rcl_msg_rsp_valid;
+  slice_snp_rsp_t                                               rcl_msg_rsp;
+  err_event_t                                                   rcl_err;
+  logic                                                         rcl_evt_recall;
 
   // XBAR AND FABRIC EVENTS
-  err_event_t                                     xbar_err;
-  logic                                           xbar_evt_protocol;
-  err_event_t                                     fab_err;
-  logic                                           fab_evt_parity;
-  logic                                           fab_evt_poison;
+  err_event_t                                                   xbar_err;
+  logic                                                         xbar_evt_protocol;
+  err_event_t                                                   fab_err;
+  logic                                                         fab_evt_parity;
+  logic                                                         fab_evt_poison;
 
-  // ATOMIC AND FENCE ADMISSION
-  // The atomic unit and the fence engine are not built yet, so their
-  // admission channels are never ready and nothing reads them.
+  // ATOMIC ADMISSION
+  // The atomic unit is not built yet, so its admission channel is never
+  // ready and nothing reads it.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           atm_adm_valid;
-  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
-  logic                                           fence_adm_valid;
-  rpf_xbar_pkg::xbar_adm_t                        fence_adm;
-  logic                                           atm_rsp_ready;
-  logic                                           fence_rsp_ready;
+  logic                                                         atm_adm_valid;
+  rpf_xbar_pkg::xbar_adm_t                                      atm_adm;
+  logic                                                         atm_rsp_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // FENCE ENGINE CHANNELS
+  // The admission payload carries atomic fields that a fence leaves unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rpf_xbar_pkg::xbar_adm_t                                      fence_adm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                         fence_adm_valid;
+  logic                                                         fence_adm_ready;
+  logic                                                         fence_rsp_valid;
+  logic                                                         fence_rsp_ready;
+  srsp_short_t                                                  fence_rsp;
+  logic                    [     NUM_STREAMS-1:0]               fence_write_block;
+  logic                    [      NUM_SLICES-1:0]               fence_done_valid;
+  logic                    [      NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream;
+  logic                    [      NUM_SLICES-1:0]               fence_taken;
+  logic                    [      NUM_SLICES-1:0]               fence_write_valid;
+  fence_stamp_t            [      NUM_SLICES-1:0]               fence_write;
+  logic                    [      NUM_SLICES-1:0]               fence_open_valid;
+  fence_open_t             [      NUM_SLICES-1:0]               fence_open;
+  logic                                                         fence_cancel_valid;
+  fence_stamp_t                                                 fence_cancel;
+  fence_stamp_t                                                 trk_adm_stamp;
+  logic                    [  NUM_DIR_SLICES-1:0]               fence_take_valid;
+  fence_stamp_t            [  NUM_DIR_SLICES-1:0]               fence_take_stamp;
+  logic                                                         trk_fence_perf_valid;
+  fence_stamp_t                                                 trk_fence_perf;
+  logic                                                         snp_fence_perf_valid;
+  fence_stamp_t                                                 snp_fence_perf;
 
   // SLICE CROSSBAR
   rpf_slice_xbar u_slice_xbar (
@@ -240,6 +265,7 @@ module rpf_top
       .i_trk_adm_ready_read  (adm_ready_read),
       .i_trk_adm_ready_wb    (adm_ready_wb),
       .o_trk_adm             (adm),
+      .o_trk_adm_stamp       (trk_adm_stamp),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
@@ -249,14 +275,24 @@ module rpf_top
       .i_atm_adm_ready       (1'b0),
       .o_atm_adm             (atm_adm),
       .o_fence_adm_valid     (fence_adm_valid),
-      .i_fence_adm_ready     (1'b0),
+      .i_fence_adm_ready     (fence_adm_ready),
       .o_fence_adm           (fence_adm),
       .i_atm_rsp_valid       (1'b0),
       .o_atm_rsp_ready       (atm_rsp_ready),
       .i_atm_rsp             ('0),
-      .i_fence_rsp_valid     (1'b0),
+      .i_fence_rsp_valid     (fence_rsp_valid),
       .o_fence_rsp_ready     (fence_rsp_ready),
-      .i_fence_rsp           ('0),
+      .i_fence_rsp           (fence_rsp),
+      .i_fence_write_block   (fence_write_block),
+      .i_fence_done_valid    (fence_done_valid),
+      .i_fence_done_stream   (fence_done_stream),
+      .o_fence_write_valid   (fence_write_valid),
+      .o_fence_write         (fence_write),
+      .o_fence_open_valid    (fence_open_valid),
+      .o_fence_open          (fence_open),
+      .o_fence_cancel_valid  (fence_cancel_valid),
+      .o_fence_cancel        (fence_cancel),
+      .o_fence_taken         (fence_taken),
       .i_snp_msg_valid       (snp_msg_valid),
       .o_snp_msg_ready       (snp_msg_ready),
       .i_snp_msg             (snp_msg),
@@ -387,6 +423,7 @@ module rpf_top
       .o_adm_ready_read  (adm_ready_read),
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
+      .i_adm_stamp       (trk_adm_stamp),
       .o_rsp_valid       (trk_rsp_valid),
       .i_rsp_ready       (trk_rsp_ready),
       .o_rsp             (trk_rsp),
@@ -440,7 +477,11 @@ module rpf_top
       .i_rcl_wb          (rcl_wb),
       .o_err             (trk_err),
       .o_evt_read        (trk_evt_read),
-      .o_evt_writeback   (trk_evt_writeback)
+      .o_evt_writeback   (trk_evt_writeback),
+      .o_fence_take_valid(fence_take_valid),
+      .o_fence_take_stamp(fence_take_stamp),
+      .o_fence_perf_valid(trk_fence_perf_valid),
+      .o_fence_perf      (trk_fence_perf)
   );
 
   // SNOOP ENGINE
@@ -481,7 +522,37 @@ module rpf_top
       .o_lb_free_line    (lb_free_line[LB_FREE_SNOOP]),
       .o_err             (snp_err),
       .o_evt_dir_answered(snp_evt_dir_answered),
-      .o_evt_forwarded   (snp_evt_forwarded)
+      .o_evt_forwarded   (snp_evt_forwarded),
+      .i_fence_take_valid(fence_take_valid),
+      .i_fence_take_stamp(fence_take_stamp),
+      .o_fence_perf_valid(snp_fence_perf_valid),
+      .o_fence_perf      (snp_fence_perf)
+  );
+
+  // FENCE ENGINE
+  // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine and the
+  // atomic unit, which is not built yet.
+  rpf_fence_engine u_fence_engine (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_write_valid(fence_write_valid),
+      .i_write      (fence_write),
+      .i_open_valid (fence_open_valid),
+      .i_open       (fence_open),
+      .o_write_block(fence_write_block),
+      .i_adm_valid  (fence_adm_valid),
+      .o_adm_ready  (fence_adm_ready),
+      .i_adm_port   (fence_adm.port),
+      .i_adm_txn    (fence_adm.txn),
+      .i_adm_stamp  (fence_adm.stamp),
+      .i_perf_valid ({1'b0, snp_fence_perf_valid, trk_fence_perf_valid, fence_cancel_valid}),
+      .i_perf       ({fence_stamp_t'('0), snp_fence_perf, trk_fence_perf, fence_cancel}),
+      .o_rsp_valid  (fence_rsp_valid),
+      .i_rsp_ready  (fence_rsp_ready),
+      .o_rsp        (fence_rsp),
+      .i_taken      (fence_taken),
+      .o_done_valid (fence_done_valid),
+      .o_done_stream(fence_done_stream)
   );
 
   // RECALL ENGINE

@@ -12,10 +12,11 @@ module rpf_req_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     // ADMISSION
-    input  logic     i_adm_valid,
-    output logic     o_adm_ready_read,
-    output logic     o_adm_ready_wb,
-    input  trk_adm_t i_adm,
+    input  logic         i_adm_valid,
+    output logic         o_adm_ready_read,
+    output logic         o_adm_ready_wb,
+    input  trk_adm_t     i_adm,
+    input  fence_stamp_t i_adm_stamp,
 
     // SLICE RESPONSES
     output logic     o_rsp_valid,
@@ -84,7 +85,13 @@ module rpf_req_tracker
     // ERRORS AND EVENTS
     output err_event_t o_err,
     output logic       o_evt_read,
-    output logic       o_evt_writeback
+    output logic       o_evt_writeback,
+
+    // FENCE ENGINE
+    output logic         [NUM_DIR_SLICES-1:0] o_fence_take_valid,
+    output fence_stamp_t [NUM_DIR_SLICES-1:0] o_fence_take_stamp,
+    output logic                              o_fence_perf_valid,
+    output fence_stamp_t                      o_fence_perf
 );
 
   localparam int unsigned N = NUM_TRACKERS;
@@ -713,6 +720,28 @@ module rpf_req_tracker
         .o_free          (free_vec[index])
     );
   end
+
+  // FENCE STAMPS
+  rpf_trk_fence #(
+      .N(N),
+      .D(D)
+  ) u_fence (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc      (alloc_adm),
+      .i_alloc_wb   (adm_info.kind == KIND_WRITEBACK),
+      .i_alloc_stamp(i_adm_stamp),
+      .i_entry      (entry),
+      .i_free       (free_vec),
+      .i_res_hit    (res_hit),
+      .i_res_code   (res_code),
+      .i_cmd_valid  (i_dir_cmd_valid),
+      .i_cmd        (i_dir_cmd),
+      .o_take_valid (o_fence_take_valid),
+      .o_take_stamp (o_fence_take_stamp),
+      .o_perf_valid (o_fence_perf_valid),
+      .o_perf       (o_fence_perf)
+  );
 
   // LOOKUP PORTS
   assign o_lookup_line = entry[i_lookup_entry].line;

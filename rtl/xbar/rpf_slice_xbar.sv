@@ -4,142 +4,160 @@ module rpf_slice_xbar
   import rpf_core_pkg::*;
   import rpf_xbar_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_init_done,
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_init_done,
     // slice ports
-    input  logic           [NUM_SLICES-1:0] i_sreq_valid,
-    output logic           [NUM_SLICES-1:0] o_sreq_ready,
-    input  sreq_t          [NUM_SLICES-1:0] i_sreq,
-    output logic           [NUM_SLICES-1:0] o_srsp_valid,
-    input  logic           [NUM_SLICES-1:0] i_srsp_ready,
-    output srsp_t          [NUM_SLICES-1:0] o_srsp,
-    output logic           [NUM_SLICES-1:0] o_ssnp_valid,
-    input  logic           [NUM_SLICES-1:0] i_ssnp_ready,
-    output ssnp_t          [NUM_SLICES-1:0] o_ssnp,
-    input  logic           [NUM_SLICES-1:0] i_ssnp_rsp_valid,
-    output logic           [NUM_SLICES-1:0] o_ssnp_rsp_ready,
-    input  ssnp_rsp_t      [NUM_SLICES-1:0] i_ssnp_rsp,
+    input  logic           [ NUM_SLICES-1:0]               i_sreq_valid,
+    output logic           [ NUM_SLICES-1:0]               o_sreq_ready,
+    input  sreq_t          [ NUM_SLICES-1:0]               i_sreq,
+    output logic           [ NUM_SLICES-1:0]               o_srsp_valid,
+    input  logic           [ NUM_SLICES-1:0]               i_srsp_ready,
+    output srsp_t          [ NUM_SLICES-1:0]               o_srsp,
+    output logic           [ NUM_SLICES-1:0]               o_ssnp_valid,
+    input  logic           [ NUM_SLICES-1:0]               i_ssnp_ready,
+    output ssnp_t          [ NUM_SLICES-1:0]               o_ssnp,
+    input  logic           [ NUM_SLICES-1:0]               i_ssnp_rsp_valid,
+    output logic           [ NUM_SLICES-1:0]               o_ssnp_rsp_ready,
+    input  ssnp_rsp_t      [ NUM_SLICES-1:0]               i_ssnp_rsp,
     // tracker admission and responses
-    output logic                            o_trk_adm_valid,
-    input  logic                            i_trk_adm_ready_read,
-    input  logic                            i_trk_adm_ready_wb,
-    output trk_adm_t                        o_trk_adm,
-    input  logic                            i_trk_rsp_valid,
-    output logic                            o_trk_rsp_ready,
-    input  trk_rsp_t                        i_trk_rsp,
-    output logic                            o_trk_rsp_done_valid,
-    output trk_id_t                         o_trk_rsp_done_entry,
+    output logic                                           o_trk_adm_valid,
+    input  logic                                           i_trk_adm_ready_read,
+    input  logic                                           i_trk_adm_ready_wb,
+    output trk_adm_t                                       o_trk_adm,
+    output fence_stamp_t                                   o_trk_adm_stamp,
+    input  logic                                           i_trk_rsp_valid,
+    output logic                                           o_trk_rsp_ready,
+    input  trk_rsp_t                                       i_trk_rsp,
+    output logic                                           o_trk_rsp_done_valid,
+    output trk_id_t                                        o_trk_rsp_done_entry,
     // atomic unit and fence engine admission
-    output logic                            o_atm_adm_valid,
-    input  logic                            i_atm_adm_ready,
-    output xbar_adm_t                       o_atm_adm,
-    output logic                            o_fence_adm_valid,
-    input  logic                            i_fence_adm_ready,
-    output xbar_adm_t                       o_fence_adm,
+    output logic                                           o_atm_adm_valid,
+    input  logic                                           i_atm_adm_ready,
+    output xbar_adm_t                                      o_atm_adm,
+    output logic                                           o_fence_adm_valid,
+    input  logic                                           i_fence_adm_ready,
+    output xbar_adm_t                                      o_fence_adm,
     // atomic results and fence completions
-    input  logic                            i_atm_rsp_valid,
-    output logic                            o_atm_rsp_ready,
-    input  srsp_short_t                     i_atm_rsp,
-    input  logic                            i_fence_rsp_valid,
-    output logic                            o_fence_rsp_ready,
-    input  srsp_short_t                     i_fence_rsp,
+    input  logic                                           i_atm_rsp_valid,
+    output logic                                           o_atm_rsp_ready,
+    input  srsp_short_t                                    i_atm_rsp,
+    input  logic                                           i_fence_rsp_valid,
+    output logic                                           o_fence_rsp_ready,
+    input  srsp_short_t                                    i_fence_rsp,
+    // fence stamps
+    input  logic           [NUM_STREAMS-1:0]               i_fence_write_block,
+    input  logic           [ NUM_SLICES-1:0]               i_fence_done_valid,
+    input  logic           [ NUM_SLICES-1:0][STREAM_W-1:0] i_fence_done_stream,
+    output logic           [ NUM_SLICES-1:0]               o_fence_write_valid,
+    output fence_stamp_t   [ NUM_SLICES-1:0]               o_fence_write,
+    output logic           [ NUM_SLICES-1:0]               o_fence_open_valid,
+    output fence_open_t    [ NUM_SLICES-1:0]               o_fence_open,
+    output logic                                           o_fence_cancel_valid,
+    output fence_stamp_t                                   o_fence_cancel,
+    output logic           [ NUM_SLICES-1:0]               o_fence_taken,
     // snoop engine
-    input  logic                            i_snp_msg_valid,
-    output logic                            o_snp_msg_ready,
-    input  slice_snp_t                      i_snp_msg,
-    output snp_id_t                         o_snp_line_lookup_id,
-    input  line_id_t                        i_snp_line_lookup_line,
-    output logic                            o_snp_msg_rsp_valid,
-    output slice_snp_rsp_t                  o_snp_msg_rsp,
+    input  logic                                           i_snp_msg_valid,
+    output logic                                           o_snp_msg_ready,
+    input  slice_snp_t                                     i_snp_msg,
+    output snp_id_t                                        o_snp_line_lookup_id,
+    input  line_id_t                                       i_snp_line_lookup_line,
+    output logic                                           o_snp_msg_rsp_valid,
+    output slice_snp_rsp_t                                 o_snp_msg_rsp,
     // recall engine
-    input  logic                            i_rcl_msg_valid,
-    output logic                            o_rcl_msg_ready,
-    input  slice_snp_t                      i_rcl_msg,
-    output snp_msg_id_t                     o_rcl_line_lookup_id,
-    input  line_id_t                        i_rcl_line_lookup_line,
-    output logic                            o_rcl_msg_rsp_valid,
-    output slice_snp_rsp_t                  o_rcl_msg_rsp,
+    input  logic                                           i_rcl_msg_valid,
+    output logic                                           o_rcl_msg_ready,
+    input  slice_snp_t                                     i_rcl_msg,
+    output snp_msg_id_t                                    o_rcl_line_lookup_id,
+    input  line_id_t                                       i_rcl_line_lookup_line,
+    output logic                                           o_rcl_msg_rsp_valid,
+    output slice_snp_rsp_t                                 o_rcl_msg_rsp,
     // line buffer
-    input  logic                            i_lb_alloc_ready,
-    input  line_id_t                        i_lb_alloc_line,
-    output logic                            o_lb_alloc,
-    output logic                            o_lb_wr_valid,
-    input  logic                            i_lb_wr_ready,
-    output lb_wr_t                          o_lb_wr,
-    output logic                            o_lb_rd_valid,
-    input  logic                            i_lb_rd_ready,
-    output lb_rd_t                          o_lb_rd,
-    input  logic                            i_lb_rdata_valid,
-    input  lb_rdata_t                       i_lb_rdata,
-    output logic                            o_lb_free_valid,
-    output line_id_t                        o_lb_free_line,
+    input  logic                                           i_lb_alloc_ready,
+    input  line_id_t                                       i_lb_alloc_line,
+    output logic                                           o_lb_alloc,
+    output logic                                           o_lb_wr_valid,
+    input  logic                                           i_lb_wr_ready,
+    output lb_wr_t                                         o_lb_wr,
+    output logic                                           o_lb_rd_valid,
+    input  logic                                           i_lb_rd_ready,
+    output lb_rd_t                                         o_lb_rd,
+    input  logic                                           i_lb_rdata_valid,
+    input  lb_rdata_t                                      i_lb_rdata,
+    output logic                                           o_lb_free_valid,
+    output line_id_t                                       o_lb_free_line,
     // errors and events
-    output err_event_t                      o_err,
-    output logic                            o_evt_protocol
+    output err_event_t                                     o_err,
+    output logic                                           o_evt_protocol
 );
 
   // PORT SIGNALS
-  logic           [NUM_SLICES-1:0]                  alloc_req;
-  logic           [NUM_SLICES-1:0]                  alloc_grant;
-  logic           [NUM_SLICES-1:0]                  wb_free_req;
-  line_id_t       [NUM_SLICES-1:0]                  wb_free_line;
-  logic           [NUM_SLICES-1:0]                  wb_free_grant;
-  logic           [NUM_SLICES-1:0]                  wb_wr_req;
-  lb_wr_t         [NUM_SLICES-1:0]                  wb_wr;
-  logic           [NUM_SLICES-1:0]                  err_rsp_valid;
-  logic           [NUM_SLICES-1:0]                  err_rsp_ready;
-  logic           [NUM_SLICES-1:0][SLICE_TXN_W-1:0] err_rsp_txn;
-  logic           [NUM_SLICES-1:0]                  err_req;
-  err_event_t     [NUM_SLICES-1:0]                  err_event;
-  logic           [NUM_SLICES-1:0]                  err_grant;
-  logic           [NUM_SLICES-1:0]                  snp_err_req;
-  err_event_t     [NUM_SLICES-1:0]                  snp_err_event;
-  logic           [NUM_SLICES-1:0]                  snp_err_grant;
-  logic           [NUM_SLICES-1:0]                  head_valid;
-  req_entry_t     [NUM_SLICES-1:0]                  head;
-  logic           [NUM_SLICES-1:0]                  head_pop;
+  logic           [NUM_SLICES-1:0]                    alloc_req;
+  logic           [NUM_SLICES-1:0]                    alloc_grant;
+  logic           [NUM_SLICES-1:0]                    wb_free_req;
+  line_id_t       [NUM_SLICES-1:0]                    wb_free_line;
+  logic           [NUM_SLICES-1:0]                    wb_free_grant;
+  logic           [NUM_SLICES-1:0]                    wb_wr_req;
+  lb_wr_t         [NUM_SLICES-1:0]                    wb_wr;
+  logic           [NUM_SLICES-1:0]                    err_rsp_valid;
+  logic           [NUM_SLICES-1:0]                    err_rsp_ready;
+  logic           [NUM_SLICES-1:0][  SLICE_TXN_W-1:0] err_rsp_txn;
+  logic           [NUM_SLICES-1:0]                    err_req;
+  err_event_t     [NUM_SLICES-1:0]                    err_event;
+  logic           [NUM_SLICES-1:0]                    err_grant;
+  logic           [NUM_SLICES-1:0]                    snp_err_req;
+  err_event_t     [NUM_SLICES-1:0]                    snp_err_event;
+  logic           [NUM_SLICES-1:0]                    snp_err_grant;
+  logic           [NUM_SLICES-1:0]                    head_valid;
+  req_entry_t     [NUM_SLICES-1:0]                    head;
+  logic           [NUM_SLICES-1:0]                    head_pop;
+  logic           [NUM_SLICES-1:0]                    atomic_taken;
+  logic           [NUM_SLICES-1:0]                    pin_room;
+  logic           [NUM_SLICES-1:0]                    stamp_allow;
+  logic           [NUM_SLICES-1:0][FENCE_EPOCH_W-1:0] stamp_epoch;
+  logic           [NUM_SLICES-1:0]                    err_cancel;
+  fence_stamp_t   [NUM_SLICES-1:0]                    err_stamp;
 
-  logic           [NUM_SLICES-1:0]                  short_push;
-  logic           [NUM_SLICES-1:0]                  short_ready;
-  srsp_short_t    [NUM_SLICES-1:0]                  short_rsp;
-  logic           [NUM_SLICES-1:0]                  atm_rsp_here;
-  logic           [NUM_SLICES-1:0]                  atm_rsp_room;
-  logic           [NUM_SLICES-1:0]                  fence_rsp_here;
-  logic           [NUM_SLICES-1:0]                  fence_rsp_room;
+  logic           [NUM_SLICES-1:0]                    short_push;
+  logic           [NUM_SLICES-1:0]                    short_ready;
+  srsp_short_t    [NUM_SLICES-1:0]                    short_rsp;
+  logic           [NUM_SLICES-1:0]                    atm_rsp_here;
+  logic           [NUM_SLICES-1:0]                    atm_rsp_room;
+  logic           [NUM_SLICES-1:0]                    fence_rsp_here;
+  logic           [NUM_SLICES-1:0]                    fence_rsp_room;
 
-  logic           [NUM_SLICES-1:0]                  rsp_push;
-  logic           [NUM_SLICES-1:0]                  rsp_ready;
-  logic           [NUM_SLICES-1:0]                  rd_req;
-  lb_rd_t         [NUM_SLICES-1:0]                  rd;
-  logic           [NUM_SLICES-1:0]                  rd_grant;
-  logic           [NUM_SLICES-1:0]                  free_req;
-  line_id_t       [NUM_SLICES-1:0]                  free_line;
-  logic           [NUM_SLICES-1:0]                  free_grant;
-  logic           [NUM_SLICES-1:0]                  done_req;
-  trk_id_t        [NUM_SLICES-1:0]                  done_entry;
-  logic           [NUM_SLICES-1:0]                  done_grant;
+  logic           [NUM_SLICES-1:0]                    rsp_push;
+  logic           [NUM_SLICES-1:0]                    rsp_ready;
+  logic           [NUM_SLICES-1:0]                    rd_req;
+  lb_rd_t         [NUM_SLICES-1:0]                    rd;
+  logic           [NUM_SLICES-1:0]                    rd_grant;
+  logic           [NUM_SLICES-1:0]                    free_req;
+  line_id_t       [NUM_SLICES-1:0]                    free_line;
+  logic           [NUM_SLICES-1:0]                    free_grant;
+  logic           [NUM_SLICES-1:0]                    done_req;
+  trk_id_t        [NUM_SLICES-1:0]                    done_entry;
+  logic           [NUM_SLICES-1:0]                    done_grant;
 
-  logic           [NUM_SLICES-1:0]                  snp_push;
-  logic           [NUM_SLICES-1:0]                  rcl_push;
-  logic           [NUM_SLICES-1:0]                  snp_queue_ready;
-  logic           [NUM_SLICES-1:0]                  rcl_queue_ready;
+  logic           [NUM_SLICES-1:0]                    snp_push;
+  logic           [NUM_SLICES-1:0]                    rcl_push;
+  logic           [NUM_SLICES-1:0]                    snp_queue_ready;
+  logic           [NUM_SLICES-1:0]                    rcl_queue_ready;
 
-  logic           [NUM_SLICES-1:0]                  lookup_req;
-  snp_msg_id_t    [NUM_SLICES-1:0]                  lookup_id;
-  logic           [NUM_SLICES-1:0]                  snp_lookup_grant;
-  logic           [NUM_SLICES-1:0]                  rcl_lookup_grant;
-  logic           [NUM_SLICES-1:0]                  line_valid;
-  line_id_t       [NUM_SLICES-1:0]                  line;
-  logic           [NUM_SLICES-1:0]                  rsp_wr_req;
-  lb_wr_t         [NUM_SLICES-1:0]                  rsp_wr;
-  logic           [NUM_SLICES-1:0]                  rpt_req;
-  slice_snp_rsp_t [NUM_SLICES-1:0]                  rpt;
-  logic           [NUM_SLICES-1:0]                  snp_rpt_grant;
-  logic           [NUM_SLICES-1:0]                  rcl_rpt_grant;
+  logic           [NUM_SLICES-1:0]                    lookup_req;
+  snp_msg_id_t    [NUM_SLICES-1:0]                    lookup_id;
+  logic           [NUM_SLICES-1:0]                    snp_lookup_grant;
+  logic           [NUM_SLICES-1:0]                    rcl_lookup_grant;
+  logic           [NUM_SLICES-1:0]                    line_valid;
+  line_id_t       [NUM_SLICES-1:0]                    line;
+  logic           [NUM_SLICES-1:0]                    rsp_wr_req;
+  lb_wr_t         [NUM_SLICES-1:0]                    rsp_wr;
+  logic           [NUM_SLICES-1:0]                    rpt_req;
+  slice_snp_rsp_t [NUM_SLICES-1:0]                    rpt;
+  logic           [NUM_SLICES-1:0]                    snp_rpt_grant;
+  logic           [NUM_SLICES-1:0]                    rcl_rpt_grant;
 
-  logic           [NUM_SLICES-1:0]                  wr_grant_rsp;
-  logic           [NUM_SLICES-1:0]                  wr_grant_wb;
+  logic           [NUM_SLICES-1:0]                    wr_grant_rsp;
+  logic           [NUM_SLICES-1:0]                    wr_grant_wb;
 
   // PORTS
   for (genvar port = 0; port < NUM_SLICES; port++) begin : g_port
@@ -152,6 +170,9 @@ module rpf_slice_xbar
         .i_sreq_valid   (i_sreq_valid[port]),
         .o_sreq_ready   (o_sreq_ready[port]),
         .i_sreq         (i_sreq[port]),
+        .o_pin_room     (pin_room[port]),
+        .i_allow        (stamp_allow[port]),
+        .i_epoch        (stamp_epoch[port]),
         .o_alloc_req    (alloc_req[port]),
         .i_alloc_grant  (alloc_grant[port]),
         .i_alloc_line   (i_lb_alloc_line),
@@ -167,34 +188,39 @@ module rpf_slice_xbar
         .o_err_req      (err_req[port]),
         .o_err_event    (err_event[port]),
         .i_err_grant    (err_grant[port]),
+        .o_err_cancel   (err_cancel[port]),
+        .o_err_stamp    (err_stamp[port]),
         .o_head_valid   (head_valid[port]),
         .o_head         (head[port]),
-        .i_head_pop     (head_pop[port])
+        .i_head_pop     (head_pop[port]),
+        .i_atomic_taken (atomic_taken[port])
     );
 
     rpf_xbar_egress u_egress (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_init_done  (i_init_done),
-        .i_rsp_valid  (rsp_push[port]),
-        .o_rsp_ready  (rsp_ready[port]),
-        .i_rsp        (i_trk_rsp),
-        .i_short_valid(short_push[port]),
-        .o_short_ready(short_ready[port]),
-        .i_short      (short_rsp[port]),
-        .o_rd_req     (rd_req[port]),
-        .o_rd         (rd[port]),
-        .i_rd_grant   (rd_grant[port]),
-        .i_rdata      (i_lb_rdata),
-        .o_free_req   (free_req[port]),
-        .o_free_line  (free_line[port]),
-        .i_free_grant (free_grant[port]),
-        .o_done_req   (done_req[port]),
-        .o_done_entry (done_entry[port]),
-        .i_done_grant (done_grant[port]),
-        .o_srsp_valid (o_srsp_valid[port]),
-        .i_srsp_ready (i_srsp_ready[port]),
-        .o_srsp       (o_srsp[port])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_init_done   (i_init_done),
+        .i_rsp_valid   (rsp_push[port]),
+        .o_rsp_ready   (rsp_ready[port]),
+        .i_rsp         (i_trk_rsp),
+        .i_short_valid (short_push[port]),
+        .o_short_ready (short_ready[port]),
+        .i_short       (short_rsp[port]),
+        .o_rd_req      (rd_req[port]),
+        .o_rd          (rd[port]),
+        .i_rd_grant    (rd_grant[port]),
+        .i_rdata       (i_lb_rdata),
+        .o_free_req    (free_req[port]),
+        .o_free_line   (free_line[port]),
+        .i_free_grant  (free_grant[port]),
+        .o_done_req    (done_req[port]),
+        .o_done_entry  (done_entry[port]),
+        .i_done_grant  (done_grant[port]),
+        .o_srsp_valid  (o_srsp_valid[port]),
+        .i_srsp_ready  (i_srsp_ready[port]),
+        .o_srsp        (o_srsp[port]),
+        .o_fence_taken (o_fence_taken[port]),
+        .o_atomic_taken(atomic_taken[port])
     );
 
     // One-flit responses enter one a cycle, protocol errors first, then
@@ -258,6 +284,23 @@ module rpf_slice_xbar
     );
   end
 
+  // FENCE STAMPS
+  rpf_xbar_stamp u_stamp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_offer      (i_sreq_valid & pin_room),
+      .i_sreq       (i_sreq),
+      .o_allow      (stamp_allow),
+      .o_epoch      (stamp_epoch),
+      .i_write_block(i_fence_write_block),
+      .i_done_valid (i_fence_done_valid),
+      .i_done_stream(i_fence_done_stream),
+      .o_write_valid(o_fence_write_valid),
+      .o_write      (o_fence_write),
+      .o_open_valid (o_fence_open_valid),
+      .o_open       (o_fence_open)
+  );
+
   // SNOOP MESSAGE ENTRY
   assign o_snp_msg_ready = snp_queue_ready[i_snp_msg.port];
   assign o_rcl_msg_ready = rcl_queue_ready[i_rcl_msg.port];
@@ -275,47 +318,122 @@ module rpf_slice_xbar
   assign o_fence_rsp_ready = fence_rsp_room[i_fence_rsp.port];
 
   // ADMISSION
-  logic       [NUM_SLICES-1:0] adm_eligible;
+  // Round robin over the ports whose head may go. Each destination first picks its own
+  // candidate port from the heads alone, so the payload muxes never wait on a ready. The readies
+  // only choose among the four candidates, the one that comes first after the last port served.
+  localparam int unsigned NUM_DESTS = 4;
+
+  logic       [NUM_SLICES-1:0] adm_above_r;  // ports after the last one admitted
+  logic       [NUM_SLICES-1:0] adm_above_nxt;
+  logic       [ NUM_DESTS-1:0] cand_high;
+  logic       [ NUM_DESTS-1:0] cand_valid;
+  logic       [ NUM_DESTS-1:0] dest_ready;
+  logic       [ NUM_DESTS-1:0] dest_go;
+  logic       [ NUM_DESTS-1:0] dest_first;
+  adm_dest_e                   adm_dest;
   logic       [   SLICE_W-1:0] adm_idx;
   logic                        adm_any;
-  req_entry_t                  adm_head;
 
+  logic       [NUM_SLICES-1:0] dest_req                                          [NUM_DESTS];
+  logic       [   SLICE_W-1:0] cand_high_idx                                     [NUM_DESTS];
+  logic       [   SLICE_W-1:0] cand_any_idx                                      [NUM_DESTS];
+  logic       [   SLICE_W-1:0] cand_idx                                          [NUM_DESTS];
+
+  // The winner already names the destination.
+  /* verilator lint_off UNUSEDSIGNAL */
+  req_entry_t                  trk_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dest_ready = {
+    i_fence_adm_ready, i_atm_adm_ready, i_trk_adm_ready_wb, i_trk_adm_ready_read
+  };
+
+  for (genvar dest = 0; dest < NUM_DESTS; dest++) begin : g_dest
+    always_comb begin
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        dest_req[dest][port] = head_valid[port] && head[port].dest == adm_dest_e'(dest);
+      end
+    end
+
+    rpf_pick_first #(
+        .N(NUM_SLICES)
+    ) u_pick_high (
+        .i_vec  (dest_req[dest] & adm_above_r),
+        .o_idx  (cand_high_idx[dest]),
+        .o_valid(cand_high[dest])
+    );
+
+    rpf_pick_first #(
+        .N(NUM_SLICES)
+    ) u_pick_any (
+        .i_vec  (dest_req[dest]),
+        .o_idx  (cand_any_idx[dest]),
+        .o_valid(cand_valid[dest])
+    );
+
+    assign cand_idx[dest] = cand_high[dest] ? cand_high_idx[dest] : cand_any_idx[dest];
+  end
+
+  // A candidate after the last port served goes ahead of every wrapped one, and the lowest
+  // port goes first within either group. Two destinations never name the same port.
   always_comb begin
-    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
-      case (head[port].dest)
-        DEST_READ:   adm_eligible[port] = head_valid[port] && i_trk_adm_ready_read;
-        DEST_WB:     adm_eligible[port] = head_valid[port] && i_trk_adm_ready_wb;
-        DEST_ATOMIC: adm_eligible[port] = head_valid[port] && i_atm_adm_ready;
-        default:     adm_eligible[port] = head_valid[port] && i_fence_adm_ready;
-      endcase
+    dest_go = dest_ready & (|(dest_ready & cand_high) ? cand_high : cand_valid);
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      dest_first[dest] = dest_go[dest];
+      for (int unsigned other = 0; other < NUM_DESTS; other++) begin
+        if (dest_go[other] && cand_idx[other] < cand_idx[dest]) begin
+          dest_first[dest] = 1'b0;
+        end
+      end
     end
   end
 
-  rpf_rr_arb #(
-      .N(NUM_SLICES)
-  ) u_adm_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (adm_eligible),
-      .i_advance    (adm_any),
-      .o_grant      (head_pop),
-      .o_grant_idx  (adm_idx),
-      .o_grant_valid(adm_any)
-  );
+  always_comb begin
+    adm_dest = DEST_READ;
+    for (int unsigned dest = 0; dest < NUM_DESTS; dest++) begin
+      if (dest_first[dest]) begin
+        adm_dest = adm_dest_e'(dest);
+      end
+    end
+  end
 
-  assign adm_head = head[adm_idx];
+  assign adm_any = |dest_go;
+  assign adm_idx = cand_idx[adm_dest];
 
-  assign o_trk_adm_valid = adm_any && (adm_head.dest == DEST_READ || adm_head.dest == DEST_WB);
-  assign o_trk_adm.port = adm_head.req.port;
-  assign o_trk_adm.op = adm_head.req.op;
-  assign o_trk_adm.txn = adm_head.req.txn;
-  assign o_trk_adm.granule = granule_of(adm_head.req.addr);
-  assign o_trk_adm.wb_line = adm_head.wb_line;
+  always_comb begin
+    head_pop = '0;
+    head_pop[adm_idx] = adm_any;
+    adm_above_nxt = adm_above_r;
+    if (adm_any) begin
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        adm_above_nxt[port] = SLICE_W'(port) > adm_idx;
+      end
+    end
+  end
 
-  assign o_atm_adm_valid = adm_any && adm_head.dest == DEST_ATOMIC;
-  assign o_atm_adm = adm_head.req;
-  assign o_fence_adm_valid = adm_any && adm_head.dest == DEST_FENCE;
-  assign o_fence_adm = adm_head.req;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_above_r <= '0;
+    end else begin
+      adm_above_r <= adm_above_nxt;
+    end
+  end
+
+  // Only the tracker's payload follows a ready, through one two-way mux.
+  assign trk_head = dest_first[DEST_WB] ? head[cand_idx[DEST_WB]] : head[cand_idx[DEST_READ]];
+
+  assign o_trk_adm_valid = dest_first[DEST_READ] || dest_first[DEST_WB];
+  assign o_trk_adm.port = trk_head.req.port;
+  assign o_trk_adm.op = trk_head.req.op;
+  assign o_trk_adm.txn = trk_head.req.txn;
+  assign o_trk_adm.granule = granule_of(trk_head.req.addr);
+  assign o_trk_adm.wb_line = trk_head.wb_line;
+  assign o_trk_adm_stamp = trk_head.req.stamp;
+
+  assign o_atm_adm_valid = dest_first[DEST_ATOMIC];
+  assign o_atm_adm = head[cand_idx[DEST_ATOMIC]].req;
+  assign o_fence_adm_valid = dest_first[DEST_FENCE];
+  assign o_fence_adm = head[cand_idx[DEST_FENCE]].req;
 
   // WRITEBACK LINES
   rpf_rr_arb #(
@@ -573,6 +691,27 @@ module rpf_slice_xbar
   assign o_err = err_r;
   assign o_evt_protocol = err_r.valid && err_r.err == ERR_PROTOCOL;
 
+  // A withdrawn write leaves its epoch when its error event is reported.
+  logic         cancel_valid_r;
+  fence_stamp_t cancel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_valid_r <= 1'b0;
+    end else begin
+      cancel_valid_r <= |(err_grant & err_cancel);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (err_any) begin
+      cancel_r <= err_stamp[err_idx[SLICE_W-1:0]];
+    end
+  end
+
+  assign o_fence_cancel_valid = cancel_valid_r;
+  assign o_fence_cancel = cancel_r;
+
   // LINE LOOKUPS
   // The answer comes back combinationally from the owner, so the id is
   // driven from a register and the answer goes to the port that asked.
@@ -752,6 +891,11 @@ module rpf_slice_xbar
 
   fence_adm_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fence_adm_valid |-> i_fence_adm_ready);
+
+  adm_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      dest_first
+  ) && adm_any == |dest_first);
 
   adm_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_pop));

@@ -31,7 +31,9 @@ module rpf_xbar_egress
     // slice response channel
     output logic        o_srsp_valid,
     input  logic        i_srsp_ready,
-    output srsp_t       o_srsp
+    output srsp_t       o_srsp,
+    output logic        o_fence_taken,
+    output logic        o_atomic_taken
 );
 
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -229,6 +231,8 @@ module rpf_xbar_egress
   assign o_srsp = out_head.rsp;
   assign out_pop = o_srsp_valid && i_srsp_ready;
   assign done_push = out_pop && out_head.tracked;
+  assign o_fence_taken = out_pop && out_head.rsp.op == SRSP_FENCE;
+  assign o_atomic_taken = out_pop && out_head.rsp.op == SRSP_ATOMIC;
 
   rpf_fifo #(
       .WIDTH($bits(trk_id_t)),

@@ -6,88 +6,133 @@ module rpf_xbar_ingress
 #(
     parameter int unsigned PORT = 0
 ) (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_init_done,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_init_done,
     // slice request channel
-    input  logic                         i_sreq_valid,
-    output logic                         o_sreq_ready,
-    input  sreq_t                        i_sreq,
+    input logic i_sreq_valid,
+    output logic o_sreq_ready,
+    input sreq_t i_sreq,
+    output logic o_pin_room,
+    input logic i_allow,
+    input logic [FENCE_EPOCH_W-1:0] i_epoch,
     // writeback line
-    output logic                         o_alloc_req,
-    input  logic                         i_alloc_grant,
-    input  line_id_t                     i_alloc_line,
-    output logic                         o_free_req,
-    output line_id_t                     o_free_line,
-    input  logic                         i_free_grant,
+    output logic o_alloc_req,
+    input logic i_alloc_grant,
+    input line_id_t i_alloc_line,
+    output logic o_free_req,
+    output line_id_t o_free_line,
+    input logic i_free_grant,
     // line buffer write
-    output logic                         o_wr_req,
-    output lb_wr_t                       o_wr,
-    input  logic                         i_wr_grant,
+    output logic o_wr_req,
+    output lb_wr_t o_wr,
+    input logic i_wr_grant,
     // protocol error response
-    output logic                         o_err_rsp_valid,
-    input  logic                         i_err_rsp_ready,
-    output logic       [SLICE_TXN_W-1:0] o_err_rsp_txn,
+    output logic o_err_rsp_valid,
+    input logic i_err_rsp_ready,
+    output logic [SLICE_TXN_W-1:0] o_err_rsp_txn,
     // protocol and poison events
-    output logic                         o_err_req,
-    output err_event_t                   o_err_event,
-    input  logic                         i_err_grant,
+    output logic o_err_req,
+    output err_event_t o_err_event,
+    input logic i_err_grant,
+    output logic o_err_cancel,  // the event withdraws a counted write
+    output fence_stamp_t o_err_stamp,
     // admission
-    output logic                         o_head_valid,
-    output req_entry_t                   o_head,
-    input  logic                         i_head_pop
+    output logic o_head_valid,
+    output req_entry_t o_head,
+    input logic i_head_pop,
+    // atomics outstanding
+    input logic i_atomic_taken  // the slice accepted SRSP_ATOMIC
 );
 
   localparam slice_id_t THIS_PORT = slice_id_t'(PORT);
 
   // PIN BUFFER
-  logic  pin_push_ready;
-  logic  pin_valid;
-  logic  pin_pop;
-  sreq_t pin_flit;
+  // Each flit keeps the fence stamp it was given at its handshake, and an atomic the mark of a
+  // fifth outstanding one.
+  logic                      pin_push_ready;
+  logic                      pin_valid;
+  logic                      pin_pop;
+  sreq_t                     pin_flit;
+  logic  [FENCE_EPOCH_W-1:0] pin_epoch;
+  logic                      pin_fifth;
+  logic                      fifth;
 
-  assign o_sreq_ready = pin_push_ready && i_init_done;
+  assign o_pin_room   = pin_push_ready && i_init_done;
+  assign o_sreq_ready = o_pin_room && i_allow;
 
   rpf_fifo #(
-      .WIDTH($bits(sreq_t)),
+      .WIDTH(1 + FENCE_EPOCH_W + $bits(sreq_t)),
       .DEPTH(PIN_DEPTH)
   ) u_pin_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_sreq_valid && o_sreq_ready),
       .o_push_ready(pin_push_ready),
-      .i_push_data (i_sreq),
+      .i_push_data ({fifth, i_epoch, i_sreq}),
       .o_pop_valid (pin_valid),
       .i_pop_ready (pin_pop),
-      .o_pop_data  (pin_flit),
+      .o_pop_data  ({pin_fifth, pin_epoch, pin_flit}),
       // The occupancy of the pin buffer is not needed.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // ATOMICS OUTSTANDING
+  // A well-formed atomic counts from its handshake until its slice accepts SRSP_ATOMIC. Those
+  // with a reserved operation or a misaligned address are answered SRSP_ERROR and never count.
+  logic [ATOMIC_COUNT_W-1:0] atomics_r;
+  logic [ATOMIC_COUNT_W-1:0] atomics_nxt;
+  logic                      atomic_ok;
+  logic                      atomic_counted;
+
+  assign atomic_ok = i_sreq.op == SREQ_ATOMIC && i_sreq.aop <= AOP_CAS && !atomic_misaligned(
+      i_sreq.asize, i_sreq.addr[2:0]
+  );
+  assign fifth = atomic_ok && atomics_r == ATOMIC_COUNT_W'(ATOMIC_LIMIT);
+  assign atomic_counted = i_sreq_valid && o_sreq_ready && atomic_ok && !fifth;
+
+  always_comb begin
+    atomics_nxt = atomics_r;
+    if (atomic_counted && !i_atomic_taken) begin
+      atomics_nxt = atomics_r + 1'b1;
+    end else if (!atomic_counted && i_atomic_taken) begin
+      atomics_nxt = atomics_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atomics_r <= '0;
+    end else begin
+      atomics_r <= atomics_nxt;
+    end
+  end
+
   // OPEN WRITEBACK
   // Beat 0 has been taken and beat 1 must follow with the same header.
-  logic                           open_r;
-  logic                           open_nxt;
-  logic                           open_bad_r;  // wrong port, beat 0 dropped
-  logic         [SLICE_TXN_W-1:0] open_txn_r;
-  addr_t                          open_addr_r;
-  logic         [   STREAM_W-1:0] open_stream_r;
-  logic                           line_held_r;
-  logic                           line_held_nxt;
-  line_id_t                       line_r;
+  logic                             open_r;
+  logic                             open_nxt;
+  logic                             open_bad_r;  // wrong port, beat 0 dropped
+  logic         [  SLICE_TXN_W-1:0] open_txn_r;
+  addr_t                            open_addr_r;
+  logic         [     STREAM_W-1:0] open_stream_r;
+  logic         [FENCE_EPOCH_W-1:0] open_epoch_r;
+  logic                             line_held_r;
+  logic                             line_held_nxt;
+  line_id_t                         line_r;
 
   // DECODE
-  sreq_op_e                       op;
-  slice_id_t                      owner;
-  logic                           is_wb;
-  logic                           reserved;
-  logic                           wrong_port;
-  logic                           misaligned;
-  beat_poison_t                   used_poison;  // words an atomic reads, or the whole beat
-  logic                           poisoned;
-  logic                           matches_open;
+  sreq_op_e                         op;
+  slice_id_t                        owner;
+  logic                             is_wb;
+  logic                             reserved;
+  logic                             wrong_port;
+  logic                             misaligned;
+  beat_poison_t                     used_poison;  // words an atomic reads, or the whole beat
+  logic                             poisoned;
+  logic                             matches_open;
 
   assign op = pin_flit.op;
   assign owner = l2_slice_of_granule(granule_of(pin_flit.addr));
@@ -133,9 +178,10 @@ module rpf_xbar_ingress
   assign case_break = pin_valid && open_r && !matches_open;
   assign case_beat1 = pin_valid && open_r && matches_open;
   assign case_beat0 = pin_valid && !open_r && is_wb && !pin_flit.beat && !wrong_port;
-  assign case_error = pin_valid && !open_r && (reserved || misaligned ||
+  assign case_error = pin_valid && !open_r && (reserved || misaligned || pin_fifth ||
       (wrong_port && !(is_wb && !pin_flit.beat)) || (is_wb && pin_flit.beat));
-  assign case_plain = pin_valid && !open_r && !is_wb && !reserved && !wrong_port && !misaligned;
+  assign case_plain = pin_valid && !open_r && !is_wb && !reserved && !wrong_port && !misaligned &&
+      !pin_fifth;
 
   always_comb begin
     if (reserved) begin
@@ -144,6 +190,8 @@ module rpf_xbar_ingress
       error_code = PCODE_WB_BEATS;
     end else if (wrong_port) begin
       error_code = PCODE_WRONG_PORT;
+    end else if (pin_fifth) begin
+      error_code = PCODE_FIFTH_ATOMIC;
     end else begin
       error_code = PCODE_MISALIGNED;
     end
@@ -206,6 +254,7 @@ module rpf_xbar_ingress
       open_txn_r    <= pin_flit.txn;
       open_addr_r   <= pin_flit.addr;
       open_stream_r <= pin_flit.stream;
+      open_epoch_r  <= pin_epoch;
     end
   end
 
@@ -243,7 +292,8 @@ module rpf_xbar_ingress
     entry.req.compare        = pin_flit.data[2*OPERAND_W-1:OPERAND_W];
     entry.req.operand_poison = pin_flit.poison[0];
     entry.req.compare_poison = pin_flit.poison[1];
-    entry.req.stamp          = '0;
+    entry.req.stamp.stream   = pin_flit.stream;
+    entry.req.stamp.epoch    = is_wb ? open_epoch_r : pin_epoch;
     entry.wb_line            = is_wb ? line_r : '0;
   end
 
@@ -305,6 +355,26 @@ module rpf_xbar_ingress
   assign o_err_req   = err_pending_r;
   assign o_err_event = err_event_r;
 
+  // WITHDRAWN WRITES
+  // A writeback counted at its beat 0, or an atomic, that ends in a protocol error leaves its
+  // epoch with the error event.
+  logic         cancel_r;
+  fence_stamp_t cancel_stamp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (err_load) begin
+      cancel_r <= take_break || take_bad_beat1 || (take_error && op == SREQ_ATOMIC);
+      if (take_break || take_bad_beat1) begin
+        cancel_stamp_r <= '{stream: open_stream_r, epoch: open_epoch_r};
+      end else begin
+        cancel_stamp_r <= '{stream: pin_flit.stream, epoch: pin_epoch};
+      end
+    end
+  end
+
+  assign o_err_cancel = cancel_r;
+  assign o_err_stamp  = cancel_stamp_r;
+
   // STATE
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -359,6 +429,14 @@ module rpf_xbar_ingress
 
   open_good_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r && !open_bad_r |-> line_held_r);
+
+  atomics_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    atomics_r <= ATOMIC_COUNT_W'(ATOMIC_LIMIT) && !(i_atomic_taken && atomics_r == '0));
+
+  fifth_is_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pin_valid && pin_fifth |-> op == SREQ_ATOMIC);
 
   one_case :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

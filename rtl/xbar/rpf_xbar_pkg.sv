@@ -24,6 +24,7 @@ package rpf_xbar_pkg;
   localparam logic [3:0] PCODE_RESERVED = 4'd2;
   localparam logic [3:0] PCODE_MISALIGNED = 4'd3;
   localparam logic [3:0] PCODE_WB_BEATS = 4'd4;
+  localparam logic [3:0] PCODE_FIFTH_ATOMIC = 4'd5;
   localparam logic [3:0] PCODE_UNKNOWN_ID = 4'd7;
   localparam logic [3:0] PCODE_ANSWER_STATE = 4'd8;
   localparam logic [3:0] PCODE_ANSWER_BEATS = 4'd9;
@@ -39,6 +40,10 @@ package rpf_xbar_pkg;
     DEST_ATOMIC = 2'd2,
     DEST_FENCE = 2'd3
   } adm_dest_e;
+
+  // ATOMICS OUTSTANDING PER PORT
+  localparam int unsigned ATOMIC_LIMIT = 4;
+  localparam int unsigned ATOMIC_COUNT_W = 3;
 
   // Atomic and fence admission
   typedef struct packed {

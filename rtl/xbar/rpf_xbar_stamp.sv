@@ -1,0 +1,165 @@
+// Fence epochs and sequence numbers at the slice ingress handshakes
+module rpf_xbar_stamp
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+(
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    // slice request pins
+    input  logic         [ NUM_SLICES-1:0]                    i_offer,
+    // Only the opcode, beat and fence fields decide the stamp.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sreq_t        [ NUM_SLICES-1:0]                    i_sreq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         [ NUM_SLICES-1:0]                    o_allow,
+    output logic         [ NUM_SLICES-1:0][FENCE_EPOCH_W-1:0] o_epoch,
+    // fence engine
+    input  logic         [NUM_STREAMS-1:0]                    i_write_block,
+    input  logic         [ NUM_SLICES-1:0]                    i_done_valid,
+    input  logic         [ NUM_SLICES-1:0][     STREAM_W-1:0] i_done_stream,
+    output logic         [ NUM_SLICES-1:0]                    o_write_valid,
+    output fence_stamp_t [ NUM_SLICES-1:0]                    o_write,
+    output logic         [ NUM_SLICES-1:0]                    o_open_valid,
+    output fence_open_t  [ NUM_SLICES-1:0]                    o_open
+);
+
+  localparam int unsigned OUT_W = $clog2(FENCE_SLOTS + 1);
+  localparam int unsigned RANK_W = $clog2(NUM_SLICES);
+  localparam int unsigned ROOM_W = $clog2(FENCE_SLOTS + NUM_SLICES);
+
+  // STREAM STATE
+  logic [FENCE_EPOCH_W-1:0] epoch_r[NUM_STREAMS];  // current epoch
+  logic [FENCE_EPOCH_W-1:0] epoch_nxt[NUM_STREAMS];
+  logic [FENCE_EPOCH_W-1:0] tail_r[NUM_STREAMS];  // sequence number of the next fence
+  logic [FENCE_EPOCH_W-1:0] tail_nxt[NUM_STREAMS];
+  logic [OUT_W-1:0] outstanding_r[NUM_STREAMS];
+  logic [OUT_W-1:0] outstanding_nxt[NUM_STREAMS];
+
+  // DECODE
+  logic [NUM_SLICES-1:0] is_fence;
+  logic [NUM_SLICES-1:0] is_write;
+  logic [NUM_SLICES-1:0] closes;
+  logic [NUM_SLICES-1:0][STREAM_W-1:0] stream;
+  logic [NUM_SLICES-1:0][RANK_W-1:0] fence_rank;  // same-stream fences offered on lower ports
+  logic [NUM_SLICES-1:0][RANK_W-1:0] close_rank;
+  logic [NUM_SLICES-1:0] fence_room;
+  logic [NUM_SLICES-1:0] take;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      stream[port] = i_sreq[port].stream;
+      is_fence[port] = i_sreq[port].op == SREQ_FENCE;
+      is_write[port] = (i_sreq[port].op == SREQ_WRITEBACK && !i_sreq[port].beat) ||
+          i_sreq[port].op == SREQ_ATOMIC;
+      closes[port] = is_fence[port] && i_sreq[port].fence_kind == FENCE_RELEASE &&
+          i_sreq[port].fence_scope == SCOPE_SYSTEM;
+    end
+  end
+
+  // FENCE LIMIT
+  // A fence counts every same-stream fence offered on a lower port. Any of them that is refused
+  // has a lower rank than this one, so this one is refused too and the count stays exact.
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      fence_rank[port] = '0;
+      close_rank[port] = '0;
+      for (int unsigned lower = 0; lower < port; lower++) begin
+        if (i_offer[lower] && is_fence[lower] && stream[lower] == stream[port]) begin
+          fence_rank[port] += 1'b1;
+          close_rank[port] += RANK_W'(closes[lower]);
+        end
+      end
+      fence_room[port] = ROOM_W'(outstanding_r[stream[port]]) + ROOM_W'(fence_rank[port]) <
+          ROOM_W'(FENCE_SLOTS);
+    end
+  end
+
+  // PORT DECISIONS
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      if (is_fence[port]) begin
+        o_allow[port] = fence_room[port];
+        o_epoch[port] = tail_r[stream[port]] + FENCE_EPOCH_W'(fence_rank[port]);
+      end else begin
+        o_allow[port] = !(is_write[port] && i_write_block[stream[port]]);
+        o_epoch[port] = epoch_r[stream[port]];
+      end
+      take[port] = i_offer[port] && o_allow[port];
+    end
+  end
+
+  // STREAM UPDATE
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+      epoch_nxt[index] = epoch_r[index];
+      tail_nxt[index] = tail_r[index];
+      outstanding_nxt[index] = outstanding_r[index];
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        if (take[port] && is_fence[port] && stream[port] == STREAM_W'(index)) begin
+          tail_nxt[index] += 1'b1;
+          outstanding_nxt[index] += 1'b1;
+          epoch_nxt[index] += FENCE_EPOCH_W'(closes[port]);
+        end
+      end
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        if (i_done_valid[port] && i_done_stream[port] == STREAM_W'(index)) begin
+          outstanding_nxt[index] -= 1'b1;
+        end
+      end
+    end
+  end
+
+  // REPORTS
+  logic         [NUM_SLICES-1:0] write_valid_r;
+  fence_stamp_t [NUM_SLICES-1:0] write_r;
+  logic         [NUM_SLICES-1:0] open_valid_r;
+  fence_open_t  [NUM_SLICES-1:0] open_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      write_r[port].stream <= stream[port];
+      write_r[port].epoch <= o_epoch[port];
+      open_r[port].stamp.stream <= stream[port];
+      open_r[port].stamp.epoch <= o_epoch[port];
+      open_r[port].closes <= closes[port];
+      open_r[port].epoch <= epoch_r[stream[port]] + FENCE_EPOCH_W'(close_rank[port]);
+    end
+  end
+
+  assign o_write_valid = write_valid_r;
+  assign o_write = write_r;
+  assign o_open_valid = open_valid_r;
+  assign o_open = open_r;
+
+  // STATE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+        epoch_r[index] <= '0;
+        tail_r[index] <= '0;
+        outstanding_r[index] <= '0;
+      end
+      write_valid_r <= '0;
+      open_valid_r  <= '0;
+    end else begin
+      epoch_r <= epoch_nxt;
+      tail_r <= tail_nxt;
+      outstanding_r <= outstanding_nxt;
+      write_valid_r <= take & is_write;
+      open_valid_r <= take & is_fence;
+    end
+  end
+
+  // ASSERTIONS
+  logic [NUM_STREAMS-1:0] outstanding_bad;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+      outstanding_bad[index] = outstanding_r[index] > OUT_W'(FENCE_SLOTS);
+    end
+  end
+
+  outstanding_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_bad == '0);
+
+endmodule
