@@ -52,9 +52,9 @@ Units
      - 1
      - APB4 registers, first-error capture, counters, interrupt
 
-The atomic unit, the fence engine and the RAS unit (scrub sequencing across
-slices, the uncorrectable-error queue, timeout thresholds) are specified but
-not built yet. Until the RAS unit exists each directory slice scrubs its own
+The atomic unit and the RAS unit (scrub sequencing across slices, the
+uncorrectable-error queue, timeout thresholds) are specified but not built
+yet. Until the RAS unit exists each directory slice scrubs its own
 sets and hands its uncorrectable regions straight to the recall engine.
 
 Addresses
@@ -156,6 +156,40 @@ merges them into the next operation's lookup results itself.
 A victim region's way is reused by the allocating update at once. From that
 P3 on, the recall entry is the record of the old region, and every later
 operation on one of its granules is applied to the recall entry instead.
+
+Fences
+------
+
+We stamp writes where the specification orders them, at the slice-port
+handshake. A small block in the crossbar holds each stream's current epoch,
+the sequence number of its next fence and its count of open fences. In the
+cycle of the handshake it gives each writeback beat 0 and each atomic the
+current epoch of its stream, and each fence its sequence number. A
+system-scope release closes the epoch, so writes on any port in the same
+cycle are covered by it. A fence that would be the fifth of its stream, or a
+write of a stream whose counter is near full, is refused at the pins. The
+stamp rides in the pin buffer and the request queue and reaches the tracker,
+the atomic unit and the fence engine with the admitted request.
+
+The fence engine learns of every handshake one cycle later and counts the
+outstanding writes per stream and epoch (16 streams, 8 epoch numbers, 8-bit
+counters). Performed writes come back as stamps from four sources, and each
+source sends at most one a cycle:
+
+- the tracker, at a writeback's Comp, at a check that finds its data already
+  gone, or at its timeout;
+- the snoop engine, when the SnpRespData that took a writeback's data leaves
+  it (the tracker hands the stamp over with the directory's command);
+- the atomic unit, for atomics it has performed;
+- the crossbar, for a counted write that ended in a slice protocol error.
+
+Each stream keeps its open fences in a ring of four indexed by sequence
+number, so fences admitted from different ports in any order still complete
+in ingress order. The fence at the head of a ring completes once it is
+admitted and, for a release, once the count of the epoch it closed is zero.
+Earlier epochs are already empty, because their releases completed first.
+A fence keeps its ring slot until its slice accepts ``SRSP_FENCE``, which
+is when the crossbar may take another fence of the stream.
 
 Flow control and forward progress
 ---------------------------------

@@ -57,7 +57,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
      - Writes are stamped and counted at the ingress handshake. A writeback that takes over a stamped write's data inherits the stamp. A write taken by a snoop is performed when the snoop's answer leaves.
-     - Not written: the fence engine is not built. The top-level pending test ``fence_release`` is ready for it.
+     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. No test has a recall take a stamped writeback's data, because no flow of this design does: a recall's claim comes from the slice's answer, and a writeback checked under a recall goes to the home itself.
    * - DR-09
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium

@@ -358,6 +358,8 @@ Acquires of either scope and device-scope releases complete when every earlier f
 
 At most four fences are outstanding per stream. A fifth fence of that stream is not accepted (``o_sreq_ready`` low on its port) until one completes.
 
+The agent counts the outstanding writes of each stream and epoch, and a count never wraps. Once more than 231 writes of one stream and epoch are outstanding, the ports stop accepting writes of that stream within three cycles (``o_sreq_ready`` low on their port). They take them again once every count of the stream is back to 231 or less. Writes of other streams, fences and other requests are not held by this, except behind a held write on the same port.
+
 Home-node link
 --------------
 

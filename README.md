@@ -76,6 +76,11 @@ synchronous active-low reset drive the block.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
 - APB4 registers, first-error capture, counters, injection and interrupt.
+- Fences on 16 streams: writes stamped with their stream's epoch at the slice-port handshake,
+  system-scope releases completed once every covered write is performed, fences of a stream
+  completed in ingress order, four fences and a bounded count of writes outstanding per stream.
+- One-flit responses (atomic results and fence completions) into every port, one a cycle from
+  each source, and the fifth-outstanding-atomic check.
 
 ## Measured results
 
@@ -87,11 +92,14 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 64 top-level runs, 63 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 25 deliberate test bugs drawn so far for the nine built unit folders, 19
+Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
+(`make test`). Of the 28 deliberate test bugs drawn so far for the ten built unit folders, 22
 are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the seven unit
-folders whose rows are all caught or waived (`make mutants`).
+one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the eight unit
+folders whose rows are all caught or waived (`make mutants`). The fence engine's three rows
+were run after its unit test passed. The crossbar's and tracker's rows were not run again after
+the fence changes to those units, except M01, which ran past the wall-clock limit on a loaded
+machine while its testbench was being built.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -99,14 +107,15 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| Atomic unit and RAS unit not built | Atomics are held at the slice ports forever, so slices must not send them yet, and a system-scope release on a stream with an atomic outstanding never completes. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
-| Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
+| Clock missed on the unbuffered netlist | Tracker, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
-| Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
+| A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
+| No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
 | `CNT_DIR_CE` and `CNT_DIR_UE` count one event when two directory slices report in the same cycle | The four slices' pulses are merged before the counter |
 | `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
-| Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
+| Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
