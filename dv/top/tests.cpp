@@ -14,11 +14,11 @@ std::map<std::string, TestInfo>& test_registry() {
 }
 
 // ADDRESSES
-static u64 region_number(int region) { return 0x12000 + u64(region); }
+u64 region_number(int region) { return 0x12000 + u64(region); }
 
 u64 region_base(int region) { return region_number(region) << 11; }
 
-static u64 granule_in(u64 region, int slice, int index) {
+u64 granule_in(u64 region, int slice, int index) {
   int found = 0;
   for (int gidx = 0; gidx < 32; gidx++) {
     u64 granule = (region << 5) | u64(gidx);
@@ -30,7 +30,7 @@ static u64 granule_in(u64 region, int slice, int index) {
 u64 granule_on(int slice, int region, int index) { return granule_in(region_number(region), slice, index); }
 
 // Regions that share one directory set and directory slice
-static std::vector<u64> conflict_regions(int set, int count) {
+std::vector<u64> conflict_regions(int set, int count) {
   std::vector<u64> regions;
   int dslice = -1;
   for (u64 tag = 0x300; int(regions.size()) < count; tag++) {
@@ -42,12 +42,12 @@ static std::vector<u64> conflict_regions(int set, int count) {
 }
 
 // HELPERS
-static void start(Bench& b) {
+void start(Bench& b) {
   b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
   b.run(INIT_CYCLES + 24);
 }
 
-static void issue(Bench& b, int slice, int op, u64 granule) {
+void issue(Bench& b, int slice, int op, u64 granule) {
   Slice& s = *b.slices[slice];
   bool ok = false;
   switch (op) {
@@ -62,7 +62,7 @@ static void issue(Bench& b, int slice, int op, u64 granule) {
                 gstate_name(s.state(granule)));
 }
 
-static bool settle(Bench& b, int limit = 5000) { return b.drain(limit); }
+bool settle(Bench& b, int limit) { return b.drain(limit); }
 
 static void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
@@ -697,6 +697,119 @@ static void snoop_latency_target(Bench& b, bool mixed) {
 static TestRegistration perf_snoop_miss("perf_snoop_miss", [](Bench& b) { snoop_latency_target(b, false); });
 static TestRegistration perf_snoop_miss_mixed("perf_snoop_miss_mixed", [](Bench& b) { snoop_latency_target(b, true); });
 
+// READ LIFETIME
+// Port events of one ReadShared, linked by slice txn, tracker index and dbid
+struct ReadTrace {
+  u64 request = 0;
+  u64 txreq = 0;
+  u64 first_beat = 0;
+  u64 response = 0;
+  u64 accepted = 0;
+  u64 ack = 0;
+};
+
+class ReadLifetime {
+ public:
+  void observe(u64 cycle, const AgentIn& in, const AgentOut& out) {
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (in.sreq_valid[slice] && out.sreq_ready[slice] && in.sreq[slice].op == SREQ_READ_SHARED) {
+        size_t index = traces_.size();
+        traces_.push_back(ReadTrace());
+        traces_[index].request = cycle;
+        by_granule_[granule_of(in.sreq[slice].addr)] = index;
+        by_slice_txn_[slice * 256 + in.sreq[slice].txn] = index;
+      }
+      const SRsp& rsp = out.srsp[slice];
+      auto found = by_slice_txn_.find(slice * 256 + rsp.txn);
+      if (out.srsp_valid[slice] && rsp.op == SRSP_DATA && found != by_slice_txn_.end()) {
+        ReadTrace& trace = traces_[found->second];
+        if (!trace.response) trace.response = cycle;
+        if (in.srsp_ready[slice] && rsp.last) {
+          trace.accepted = cycle;
+          by_slice_txn_.erase(found);
+        }
+      }
+    }
+
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) {
+      auto found = by_granule_.find(granule_of(out.txreq.addr));
+      if (found != by_granule_.end()) {
+        traces_[found->second].txreq = cycle;
+        by_entry_[out.txreq.txn] = found->second;
+        by_granule_.erase(found);
+      }
+    }
+
+    if (in.rxdat_valid && in.rxdat.op == FDAT_COMP_DATA) {
+      auto found = by_entry_.find(in.rxdat.txn);
+      if (found != by_entry_.end()) {
+        ReadTrace& trace = traces_[found->second];
+        if (!trace.first_beat) trace.first_beat = cycle;
+        by_dbid_[in.rxdat.dbid] = found->second;
+      }
+    }
+
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK) {
+      auto found = by_dbid_.find(out.txrsp.txn);
+      if (found != by_dbid_.end()) {
+        size_t index = found->second;
+        traces_[index].ack = cycle;
+        by_dbid_.erase(found);
+        for (auto entry = by_entry_.begin(); entry != by_entry_.end(); ++entry)
+          if (entry->second == index) {
+            by_entry_.erase(entry);
+            break;
+          }
+      }
+    }
+  }
+
+  // Means over the reads whose TXREQ flit is inside the window. Admission and
+  // the completion update do not show at the ports, so the first segment
+  // includes the wait in the ingress queue, and the update is inside the third.
+  // The entries left over hold reads before their TXREQ flit, or are idle.
+  void print(u64 begin, u64 end, int read_entries) const {
+    double sum[6] = {};
+    u64 count = 0, acks = 0;
+    for (const ReadTrace& trace : traces_) {
+      if (trace.ack >= begin && trace.ack < end) acks++;
+      if (trace.txreq < begin || trace.txreq >= end || !trace.ack) continue;
+      sum[0] += double(trace.txreq - trace.request);
+      sum[1] += double(trace.first_beat - trace.txreq);
+      sum[2] += double(trace.response - trace.first_beat);
+      sum[3] += double(trace.accepted - trace.response);
+      sum[4] += double(trace.ack - trace.accepted);
+      sum[5] += double(trace.ack - trace.txreq);
+      count++;
+    }
+    if (!count || !acks) {
+      printf("  read lifetime: no complete read in the window\n");
+      return;
+    }
+    static const char* const names[6] = {
+        "request handshake to TXREQ flit (ingress wait, admission, check)",
+        "TXREQ flit to first CompData beat",
+        "first CompData beat to first SRSP_DATA beat (fill, completion update, egress)",
+        "first SRSP_DATA beat to acceptance of the last",
+        "acceptance to CompAck on TXRSP",
+        "TXREQ flit to CompAck",
+    };
+    printf("  read lifetime at the ports, mean cycles over %" PRIu64 " reads:\n", count);
+    for (int segment = 0; segment < 6; segment++) printf("    %-80s %6.1f\n", names[segment], sum[segment] / double(count));
+    // Each cycle of lifetime holds this many entries at the measured rate.
+    double rate = double(acks) / double(end - begin);
+    printf("  CompAcks per cycle %.3f, so %.1f read entries cover TXREQ flit to CompAck and %.1f remain for the rest\n",
+           rate, rate * sum[5] / double(count), double(read_entries) - rate * sum[5] / double(count));
+  }
+
+ private:
+  std::vector<ReadTrace> traces_;
+  std::map<u64, size_t> by_granule_;
+  std::map<int, size_t> by_slice_txn_;
+  std::map<int, size_t> by_entry_;
+  std::map<int, size_t> by_dbid_;
+};
+
 // ReadShared streams from all slices with clean evictions at capacity
 static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
   start(b);
@@ -717,10 +830,12 @@ static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
     s.cfg.sequential = true;
   }
   u64 first = 0;
+  ReadLifetime lifetime;
   auto previous = b.monitor;
   b.monitor = [&](const AgentIn& in, const AgentOut& out) {
     for (int slice = 0; slice < NUM_SLICES && !first; slice++)
       if (in.sreq_valid[slice] && out.sreq_ready[slice]) first = b.env.cycle;
+    lifetime.observe(b.env.cycle, in, out);
   };
   b.run(12500);
   b.monitor = previous;
@@ -738,6 +853,8 @@ static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
   }
   printf("  RXDAT beats waiting for a credit in %" PRIu64 " cycles, %.1f agent transactions open at the home on average\n",
          starved, samples ? double(open_sum) / double(samples) : 0.0);
+  const int read_entries = 60;  // tracker entries open to reads
+  lifetime.print(begin, end, read_entries);
   if (!first || share < 0.90) b.env.error("test: coherent read bandwidth %.3f, the specification's limit is 0.90", share);
   b.flush_and_check(80000);
 }, false, 300000);
@@ -1002,12 +1119,12 @@ static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
 
 // PENDING: FENCE ENGINE
 // Writebacks on stream 3 from seven ports, then a system release on stream 3
-// from the eighth, with a slow home so the releases wait for Comp.
+// from the eighth, with a slow home and a late Comp so the releases wait for
+// Comp, not for WriteData. The other fence tests are in tests_fence.cpp.
 static TestRegistration fence_release("fence_release", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.snoop_bound = 0;
-  b.home.cfg.latency = 300;
   std::vector<u64> granules;
   for (int slice = 0; slice < 7; slice++) {
     b.slices[slice]->cfg.write_stream = 3;
@@ -1015,22 +1132,24 @@ static TestRegistration fence_release("fence_release", [](Bench& b) {
     issue(b, slice, SREQ_READ_UNIQUE, granules.back());
   }
   settle(b);
+  b.home.cfg.latency = 300;
+  b.home.cfg.write_comp_delay = 120;
   for (int round = 0; round < 3; round++) {
     for (int slice = 0; slice < 7; slice++) {
       b.slices[slice]->store(granules[slice]);
       b.slices[slice]->writeback(granules[slice]);
     }
     b.run(2);
-    b.slices[7]->fence(3, 1, 1);  // release, system scope
-    b.slices[7]->fence(3, 0, 1);  // acquire
-    b.slices[6]->fence(4, 1, 0);  // release, device scope
+    if (!b.slices[7]->fence(3, 1, 1) || !b.slices[7]->fence(3, 0, 1) || !b.slices[6]->fence(4, 1, 0))
+      b.env.error("test: a slice could not queue its fence");
     settle(b, 20000);
     for (int slice = 0; slice < 7; slice++) issue(b, slice, SREQ_READ_UNIQUE, granules[slice]);
     settle(b);
   }
-  // A fifth fence of a stream waits for one of four to complete
-  for (int count = 0; count < 6; count++) b.slices[count % 2]->fence(9, 0, 0);
-  settle(b);
+  printf("fence_release: %d releases waited for a write (%d on Comp), %d fences completed\n",
+         b.ref.fence_stats.releases_waiting, b.ref.fence_stats.waited_comp, b.ref.fence_stats.completed);
+  if (b.ref.fence_stats.waited_comp < 3) b.env.error("test: only %d of 3 releases waited for a Comp", b.ref.fence_stats.waited_comp);
+  if (b.ref.fence_stats.completed != 9) b.env.error("test: %d of 9 fences completed", b.ref.fence_stats.completed);
   b.flush_and_check();
 }, true);
 
