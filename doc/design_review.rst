@@ -59,7 +59,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
      - Writes are stamped and counted at the ingress handshake. A writeback that takes over a stamped write's data inherits the stamp. A write taken by a snoop is performed when the snoop's answer leaves.
-     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. No test has a recall take a stamped writeback's data, because no flow of this design does: a recall's claim comes from the slice's answer, and a writeback checked under a recall goes to the home itself.
+     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. Open: a slice can answer a recall with the dirty data of a writeback it has sent but that is not checked yet. The recall claims that data, and the writeback's check then counts the write as performed although the recall's writeback has not reached the home. The pending top-level test ``fence_random_recall`` fails on this.
    * - DR-09
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium

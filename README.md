@@ -112,6 +112,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Clock missed on the unbuffered netlist | Tracker, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
+| A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
 | No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
 | `CNT_DIR_CE` and `CNT_DIR_UE` count one event when two directory slices report in the same cycle | The four slices' pulses are merged before the counter |
 | `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
