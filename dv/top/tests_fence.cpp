@@ -309,7 +309,7 @@ TestRegistration fence_recall_atomic("fence_recall_atomic", [](Bench& b) {
     wait_writes(b, log, 4, before + 1);
     fence(b, 6, 4, RELEASE, SYSTEM);
     b.run(delay);
-    met += b.slices[3]->busy(granule);
+    met += pending && b.slices[3]->busy(granule);
     b.slices[3]->cfg.ssnp_ready_prob = 1;
     settle(b, 20000);
     b.monitor = previous;
@@ -361,7 +361,7 @@ TestRegistration fence_recall_victim("fence_recall_victim", [](Bench& b) {
     wait_writes(b, log, 6, before + 1);
     fence(b, 7, 6, RELEASE, SYSTEM);
     b.run(delay);
-    met += b.slices[2]->busy(victim);
+    met += pending && b.slices[2]->busy(victim);
     b.slices[2]->cfg.ssnp_ready_prob = 1;
     settle(b, 20000);
     b.monitor = previous;
