@@ -32,14 +32,13 @@ TOP_DIRECTED := \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
-	fence_release
-TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
+	fence_release fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_victim fence_queued_write \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
-	fence_snoop_credits \
+	fence_snoop_credits
+TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate error_log_parity ue_recovery_target \
-	$(TOP_FENCE)
+	fence_recall_atomic
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
