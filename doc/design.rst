@@ -173,10 +173,13 @@ Flow control and forward progress
 - The recall engine keeps one slot free per directory slice. A slice that
   needs a victim and has no slot does not allocate, and the update replays.
 - RX credits cover only buffer space that drains without waiting on anything
-  else. The fabric port withholds one RXSNP credit for each TXRSP flit that
-  is not a directory answer and is waiting, and one while any directory
-  slice reports that a non-snoop source has waited past the starvation
-  limit. Either one opens a P0 slot within a bounded time.
+  else. The fabric port holds back every RXSNP credit return while a TXRSP
+  flit that is not a directory answer has waited ``STARVE_LIMIT`` cycles, or
+  while any directory slice reports that a non-snoop source has waited that
+  long at its arbiter. New snoops then stop within eight, which opens a P0
+  slot and a TXRSP slot within a bounded time. Holding back a single credit
+  per waiting flit, as first planned, opens no slot when the credit loop
+  with the home is shorter than eight cycles.
 
 Budgets
 -------

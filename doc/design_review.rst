@@ -81,8 +81,8 @@ The last column names the tests and runs that cover each finding, and says where
    * - DR-13
      - TXRSP has no slack at one snoop per cycle. A forwarded answer or a CompAck either pushes every later miss past 8 cycles or starves forever. Scrub pre-empting P0 has the same effect.
      - medium
-     - Directory answers have top priority on TXRSP, and scrub only takes free arbiter slots. As settled in the specification, the agent withholds all RXSNP credit returns while another TXRSP flit has waited ``STARVE_LIMIT`` cycles. The plan withheld one credit per waiting flit, which opens no slot when the credit loop with the home is shorter than eight cycles. The home grants TXRSP credits covering its round trip.
-     - Fabric port unit test (TXRSP priority and withholding) and top-level ``perf_snoop_miss`` (7 cycles) and ``perf_snoop_miss_mixed`` (13 cycles, a miss listed as a known issue).
+     - Directory answers have top priority on TXRSP, and scrub only takes free arbiter slots. As settled in the specification, the agent withholds all RXSNP credit returns while a TXRSP flit other than a directory answer, or a non-snoop operation at a directory slice's arbiter, has waited ``STARVE_LIMIT`` cycles. The plan withheld one credit per waiting flit, which opens no slot when the credit loop with the home is shorter than eight cycles. The home grants TXRSP credits covering its round trip.
+     - Fabric port unit test (TXRSP priority and withholding) and top-level ``perf_snoop_miss`` (7 cycles) and ``perf_snoop_miss_mixed`` (8 cycles with forwarded snoops and reads in flight, within the limit of 8).
    * - R2-1
      - A victim recall sends ``SSNP_RECALL`` for G to slice 2, which holds G S and has a CleanUnique for G not yet checked. The upgrade is checked after the message left and goes to the home as CleanUnique. The slice answers the recall I, then receives ``SRSP_COMP`` and holds G U with no data.
      - high
