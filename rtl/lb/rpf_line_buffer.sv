@@ -31,57 +31,119 @@ module rpf_line_buffer
   // Every class keeps up to two free lines picked ahead: the one on offer
   // and a spare that replaces it at the edge where it is taken. The picks
   // look only at registers, so i_alloc steers the refill but never feeds a
-  // search. They are chained so that no two classes hold the same line.
-  line_vec_t                        avail_r;
-  logic      [NUM_LINE_CLASSES-1:0] offer_valid_r;
-  line_id_t  [NUM_LINE_CLASSES-1:0] offer_line_r;
-  logic      [NUM_LINE_CLASSES-1:0] spare_valid_r;
-  line_id_t  [NUM_LINE_CLASSES-1:0] spare_line_r;
-  logic      [NUM_LINE_CLASSES-1:0] want;
-  logic      [NUM_LINE_CLASSES-1:0] got;
-  line_vec_t [NUM_LINE_CLASSES-1:0] pick;
-  line_vec_t                        picked;
-  line_vec_t                        shared_left;
-  line_vec_t                        snoop_left;
-  line_vec_t                        recall_left;
-  line_vec_t                        freed;
+  // search.
+  //
+  // The searches run one cycle ahead of the picks. Each candidate register
+  // holds a free line found in its own part of the buffer: the snoop
+  // reserve, the recall reserve, and four interleaved parts of the shared
+  // lines. A class then picks a candidate without a search, so no search
+  // waits for another. A reserve that has run dry spills onto the shared
+  // candidates, and the order in which the classes choose rotates every
+  // cycle.
+  localparam int unsigned SHARED_PARTS = 4;
+  localparam int unsigned NUM_CANDS = 2 + SHARED_PARTS;
+  localparam int unsigned CAND_SNOOP = 0;
+  localparam int unsigned CAND_RECALL = 1;
+  localparam int unsigned CAND_SHARED = 2;
+  localparam int unsigned CLASS_W = $bits(line_class_e);
+
+  typedef line_vec_t [NUM_CANDS-1:0] cand_pools_t;
+  typedef line_id_t [NUM_CANDS-1:0] cand_lines_t;
+
+  function automatic cand_pools_t cand_pools();
+    cand_pools_t pools;
+    pools[CAND_SNOOP]  = SNOOP_POOL;
+    pools[CAND_RECALL] = RECALL_POOL;
+    for (int unsigned part = 0; part < SHARED_PARTS; part++) begin
+      for (int unsigned line = 0; line < NUM_LINES; line++) begin
+        pools[CAND_SHARED+part][line] = SHARED_POOL[line] && (line % SHARED_PARTS == part);
+      end
+    end
+    return pools;
+  endfunction
+
+  localparam cand_pools_t CAND_POOL = cand_pools();
+
+  function automatic cand_lines_t cand_first_lines();
+    cand_lines_t lines;
+    for (int unsigned cand = 0; cand < NUM_CANDS; cand++) begin
+      lines[cand] = '0;
+      for (int line = NUM_LINES - 1; line >= 0; line--) begin
+        if (CAND_POOL[cand][line]) lines[cand] = line_id_t'(line);
+      end
+    end
+    return lines;
+  endfunction
+
+  localparam cand_lines_t CAND_RESET_LINE = cand_first_lines();
+
+  line_vec_t                          avail_r;
+  logic        [NUM_LINE_CLASSES-1:0] offer_valid_r;
+  line_id_t    [NUM_LINE_CLASSES-1:0] offer_line_r;
+  logic        [NUM_LINE_CLASSES-1:0] spare_valid_r;
+  line_id_t    [NUM_LINE_CLASSES-1:0] spare_line_r;
+  logic        [       NUM_CANDS-1:0] cand_valid_r;
+  line_id_t    [       NUM_CANDS-1:0] cand_line_r;
+  line_class_e                        first_class_r;  // class that chooses first
+  logic        [NUM_LINE_CLASSES-1:0] want;
+  logic        [NUM_LINE_CLASSES-1:0] asks;
+  logic        [NUM_LINE_CLASSES-1:0] got;
+  line_id_t    [NUM_LINE_CLASSES-1:0] pick_line;
+  logic        [       NUM_CANDS-1:0] cand_used;
+  logic        [       NUM_CANDS-1:0] cand_load;
+  line_vec_t   [       NUM_CANDS-1:0] found;
+  line_vec_t                          loaded;
+  line_vec_t                          freed;
 
   assign want = ~spare_valid_r;
-  assign snoop_left = avail_r & SNOOP_POOL;
-  assign recall_left = avail_r & RECALL_POOL;
 
+  // Class picks
   always_comb begin
-    shared_left = avail_r & SHARED_POOL;
+    logic [SHARED_PARTS-1:0] shared_left;
+    cand_used = '0;
+    got = '0;
+    pick_line = '0;
 
-    pick[LCLASS_FILL] = want[LCLASS_FILL] ? lowest_one(shared_left) : '0;
-    shared_left = shared_left & ~pick[LCLASS_FILL];
-
-    pick[LCLASS_WB] = want[LCLASS_WB] ? highest_one(shared_left) : '0;
-    shared_left = shared_left & ~pick[LCLASS_WB];
-
-    if (!want[LCLASS_SNOOP]) begin
-      pick[LCLASS_SNOOP] = '0;
-    end else if (snoop_left != '0) begin
-      pick[LCLASS_SNOOP] = lowest_one(snoop_left);
-    end else begin
-      pick[LCLASS_SNOOP] = lowest_one(shared_left);
+    asks = want;
+    if (want[LCLASS_SNOOP] && cand_valid_r[CAND_SNOOP]) begin
+      asks[LCLASS_SNOOP] = 1'b0;
+      got[LCLASS_SNOOP] = 1'b1;
+      pick_line[LCLASS_SNOOP] = cand_line_r[CAND_SNOOP];
+      cand_used[CAND_SNOOP] = 1'b1;
     end
-    shared_left = shared_left & ~pick[LCLASS_SNOOP];
+    if (want[LCLASS_RECALL] && cand_valid_r[CAND_RECALL]) begin
+      asks[LCLASS_RECALL] = 1'b0;
+      got[LCLASS_RECALL] = 1'b1;
+      pick_line[LCLASS_RECALL] = cand_line_r[CAND_RECALL];
+      cand_used[CAND_RECALL] = 1'b1;
+    end
 
-    if (!want[LCLASS_RECALL]) begin
-      pick[LCLASS_RECALL] = '0;
-    end else if (recall_left != '0) begin
-      pick[LCLASS_RECALL] = lowest_one(recall_left);
-    end else begin
-      pick[LCLASS_RECALL] = highest_one(shared_left);
+    shared_left = cand_valid_r[CAND_SHARED+:SHARED_PARTS];
+    for (int unsigned rank = 0; rank < NUM_LINE_CLASSES; rank++) begin
+      line_class_e requester;
+      logic        taken;
+      requester = line_class_e'(first_class_r + CLASS_W'(rank));
+      taken = 1'b0;
+      for (int unsigned part = 0; part < SHARED_PARTS; part++) begin
+        if (asks[requester] && shared_left[part] && !taken) begin
+          taken = 1'b1;
+          shared_left[part] = 1'b0;
+          got[requester] = 1'b1;
+          pick_line[requester] = cand_line_r[CAND_SHARED+part];
+          cand_used[CAND_SHARED+part] = 1'b1;
+        end
+      end
     end
   end
 
+  // Candidate searches
+  assign cand_load = ~cand_valid_r | cand_used;
+
   always_comb begin
-    picked = '0;
-    for (int unsigned class_idx = 0; class_idx < NUM_LINE_CLASSES; class_idx++) begin
-      got[class_idx] = pick[class_idx] != '0;
-      picked = picked | pick[class_idx];
+    loaded = '0;
+    for (int unsigned cand = 0; cand < NUM_CANDS; cand++) begin
+      found[cand] = lowest_one(avail_r & CAND_POOL[cand]);
+      if (cand_load[cand]) loaded = loaded | found[cand];
     end
   end
 
@@ -92,12 +154,34 @@ module rpf_line_buffer
     end
   end
 
-  // Every pick is kept, because a class only picks while its spare is empty.
+  // A candidate leaves the free vector when it is found, and a reset starts
+  // with one candidate in every part, so offers are up in the second cycle
+  // after reset. Every pick is kept, because a class only picks while its
+  // spare is empty.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       avail_r <= '1;
+      for (int unsigned cand = 0; cand < NUM_CANDS; cand++) begin
+        avail_r[CAND_RESET_LINE[cand]] <= 1'b0;
+      end
+      cand_valid_r  <= '1;
+      first_class_r <= LCLASS_FILL;
     end else begin
-      avail_r <= (avail_r & ~picked) | freed;
+      avail_r <= (avail_r & ~loaded) | freed;
+      for (int unsigned cand = 0; cand < NUM_CANDS; cand++) begin
+        if (cand_load[cand]) cand_valid_r[cand] <= found[cand] != '0;
+      end
+      first_class_r <= line_class_e'(first_class_r + 1'b1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned cand = 0; cand < NUM_CANDS; cand++) begin
+      if (!i_rst_n) begin
+        cand_line_r[cand] <= CAND_RESET_LINE[cand];
+      end else if (cand_load[cand]) begin
+        cand_line_r[cand] <= line_of(found[cand]);
+      end
     end
   end
 
@@ -106,9 +190,6 @@ module rpf_line_buffer
     logic     spare_valid_nxt;
     line_id_t offer_line_nxt;
     line_id_t spare_line_nxt;
-    line_id_t pick_line;
-
-    assign pick_line = line_of(pick[class_idx]);
 
     always_comb begin
       offer_valid_nxt = offer_valid_r[class_idx];
@@ -120,10 +201,10 @@ module rpf_line_buffer
         spare_valid_nxt = 1'b0;
       end else if (i_alloc[class_idx] || !offer_valid_r[class_idx]) begin
         offer_valid_nxt = got[class_idx];
-        offer_line_nxt  = pick_line;
+        offer_line_nxt  = pick_line[class_idx];
       end else if (got[class_idx]) begin
         spare_valid_nxt = 1'b1;
-        spare_line_nxt  = pick_line;
+        spare_line_nxt  = pick_line[class_idx];
       end
     end
 
@@ -305,9 +386,6 @@ module rpf_line_buffer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_alloc[class_idx] |-> o_alloc_ready[class_idx]);
 
-    a_pick_one_hot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[class_idx]));
-
     a_spare_behind_offer :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         spare_valid_r[class_idx] |-> offer_valid_r[class_idx]
@@ -320,16 +398,29 @@ module rpf_line_buffer
         i_free_valid[port] |-> 32'(i_free_line[port]) < NUM_LINES);
   end
 
+  for (genvar cand = 0; cand < NUM_CANDS; cand++) begin : g_cand_assert
+    a_cand_in_pool :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cand_valid_r[cand] |-> CAND_POOL[cand][cand_line_r[cand]] && !avail_r[cand_line_r[cand]]);
+
+    a_found_one_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(found[cand]));
+  end
+
   a_reserves_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((pick[LCLASS_FILL] | pick[LCLASS_WB]) & ~SHARED_POOL) == '0
-      && (pick[LCLASS_SNOOP] & RECALL_POOL) == '0
-      && (pick[LCLASS_RECALL] & SNOOP_POOL) == '0);
+      (!got[LCLASS_FILL] || SHARED_POOL[pick_line[LCLASS_FILL]])
+      && (!got[LCLASS_WB] || SHARED_POOL[pick_line[LCLASS_WB]])
+      && (!got[LCLASS_SNOOP] || !RECALL_POOL[pick_line[LCLASS_SNOOP]])
+      && (!got[LCLASS_RECALL] || !SNOOP_POOL[pick_line[LCLASS_RECALL]]));
 
-  a_picks_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (pick[0] & pick[1]) == '0 && (pick[0] & pick[2]) == '0 && (pick[0] & pick[3]) == '0
-      && (pick[1] & pick[2]) == '0 && (pick[1] & pick[3]) == '0 && (pick[2] & pick[3]) == '0);
+  for (genvar first = 0; first < NUM_LINE_CLASSES; first++) begin : g_pick_assert
+    for (genvar second = first + 1; second < NUM_LINE_CLASSES; second++) begin : g_pair
+      a_picks_distinct :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          got[first] && got[second] |-> pick_line[first] != pick_line[second]);
+    end
+  end
 
 `ifndef SYNTHESIS
   // Lines held by users, tracked here only to check allocation and free.
