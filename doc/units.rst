@@ -213,6 +213,14 @@ directory's results.
   the granule unique and unclaimed and the tracker holds no writeback claim
   for it. A snoop outcome writes the kept state only while the directory
   still shows the granule present.
+- A claim can outlive the release of its recall entry until a snoop takes
+  it or the tracker takes its writeback. The lookup then still hits, but
+  ``live`` is low and ``entry`` names nothing. Only a hit with ``live`` high
+  may lead to a command that names an entry (``RCMD_GONE_CLEAN`` from a
+  snoop outcome or an Evict, ``RCMD_CLAIM_BY_WB``, ``RCMD_SET_UNIQUE``). A
+  completion that meets a claim without a live entry replays, and a snoop
+  takes such a claim with ``RCMD_TAKEN``, which the recall engine finds by
+  granule.
 - The recall lookup must follow these rules after a command, and the slice
   applies the same rules in its P2 merge:
 
@@ -235,9 +243,11 @@ directory's results.
      * - ``RCMD_TAKEN``
        - claim cleared
      * - ``RCMD_RELEASE``
-       - the entry cleared, except a claim not yet taken, which still shows
-         as hit and claimed with its line and state I until its
-         ``RCMD_TAKEN`` or its hand-off to the tracker
+       - the entry cleared and ``live`` low, except a claim not yet taken,
+         which still shows as hit and claimed with its line and state I
+         until its ``RCMD_TAKEN`` or its hand-off to the tracker
+     * - allocation at P3
+       - hit and ``live``, with the state the allocation carries
 
 - Atomic checks follow the read rule for now. The interface has no way yet
   for a slice to start a single-granule recall, which the atomic unit will

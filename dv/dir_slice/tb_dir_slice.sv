@@ -436,6 +436,7 @@ module tb_dir_slice;
     bit orphan;
     bit taken_now;
     bit rcl_hit;
+    bit rcl_live;
     logic [1:0] rcl_gs;
     bit rcl_msg;
     bit rcl_claimed;
@@ -489,6 +490,7 @@ module tb_dir_slice;
     orphan = m_orphan_line.exists(op.granule);
     taken_now = m_orphan_taken.exists(op.granule) && m_orphan_taken[op.granule] == when;
     rcl_hit = recall >= 0 || orphan || taken_now;
+    rcl_live = recall >= 0;
     rcl_gs = (recall >= 0) ? m_rcl_gs[recall][gidx] : GS_I;
     rcl_msg = recall >= 0 && m_rcl_msg[recall][gidx];
     rcl_claimed = orphan || (recall >= 0 && m_rcl_claimed[recall][gidx]);
@@ -538,7 +540,7 @@ module tb_dir_slice;
       end
 
       DOP_SNP_OUTCOME: begin
-        if (rcl_hit && op.state == GS_I && rcl_gs != GS_I && !rcl_claimed) begin
+        if (rcl_live && op.state == GS_I && rcl_gs != GS_I && !rcl_claimed) begin
           if (fresh) begin
             code = DRES_REPLAY;
           end else begin
@@ -568,7 +570,7 @@ module tb_dir_slice;
             end
           end
           DREQ_WRITEBACK: begin
-            if (rcl_hit && rcl_gs == GS_U && !rcl_claimed) begin
+            if (rcl_live && rcl_gs == GS_U && !rcl_claimed) begin
               if (fresh) begin
                 code = DRES_WAIT;
               end else begin
@@ -589,7 +591,7 @@ module tb_dir_slice;
             if (normal_hit && dir_gs != GS_I) begin
               e.write  = W_STATE;
               e.new_gs = GS_I;
-            end else if (rcl_hit && rcl_gs != GS_I && !rcl_claimed) begin
+            end else if (rcl_live && rcl_gs != GS_I && !rcl_claimed) begin
               if (fresh) begin
                 code = DRES_WAIT;
               end else begin
@@ -610,7 +612,7 @@ module tb_dir_slice;
         if (op.req == DREQ_READ_SHARED || op.req == DREQ_READ_UNIQUE
             || op.req == DREQ_CLEAN_UNIQUE) begin
           if (rcl_hit) begin
-            if (op.req != DREQ_CLEAN_UNIQUE || fresh) begin
+            if (op.req != DREQ_CLEAN_UNIQUE || fresh || !rcl_live) begin
               code = DRES_REPLAY;
             end else begin
               e.rcl_cmd_valid = 1;
@@ -1214,6 +1216,7 @@ module tb_dir_slice;
         rcl_cam.claimed = m_rcl_claimed[entry][rcl_cam_gidx];
         rcl_cam.claim_line = m_rcl_line[entry][rcl_cam_gidx];
         rcl_cam.ue = m_rcl_ue[entry];
+        rcl_cam.live = 1;
       end else begin
         rcl_cam.claim_line = line_id_t'(rnd(96));
       end
@@ -2404,7 +2407,7 @@ module tb_dir_slice;
     phase = "orphan claim";
     quiet_config();
     for (int distance = 1; distance <= 3; distance++) begin
-      for (int follower = 0; follower < 4; follower++) begin
+      for (int follower = 0; follower < 5; follower++) begin
         region_t    region;
         granule_t   granule;
         line_id_t   line;
@@ -2414,9 +2417,9 @@ module tb_dir_slice;
         dir_op_t    second;
         dir_res_t   got;
         string      what;
-        region = make_region(860 + 4 * distance + follower, 123);
+        region = make_region(860 + 5 * distance + follower, 123);
         granule = granule_join(region, 5'd7);
-        line = line_id_t'(50 + 4 * distance + follower);
+        line = line_id_t'(50 + 5 * distance + follower);
 
         // recall entry of the victim, its answer claimed
         entry = -1;
@@ -2446,7 +2449,11 @@ module tb_dir_slice;
           0: second = lookup_op(region, 7, FSNP_UNIQUE);
           1: second = check_op(region, 7, DREQ_READ_SHARED);
           2: second = check_op(region, 7, DREQ_WRITEBACK);
-          default: second = complete_op(region, 7, GS_U);
+          3: second = complete_op(region, 7, GS_U);
+          default: begin
+            second = complete_op(region, 7, GS_U);
+            second.req = DREQ_CLEAN_UNIQUE;
+          end
         endcase
         pair_seen[5][kind_of(second.opc)][distance-1] = 0;
         issue_pair(release_op, second, distance, got);
@@ -2463,7 +2470,12 @@ module tb_dir_slice;
           end
           1: check(got.res == DRES_WAIT, {"read did not wait for the released claim: ", what});
           2: check(got.res == DRES_WB_TAKEN, {"writeback of a claimed granule: ", what});
-          default: check(got.res == DRES_REPLAY, {"completion over the released claim: ", what});
+          3: check(got.res == DRES_REPLAY, {"completion over the released claim: ", what});
+          default: begin
+            // The claim has no entry left, so nothing may name one.
+            check(got.res == DRES_REPLAY && !last_rcl_cmd_valid, {
+                  "upgrade completion over the released claim: ", what});
+          end
         endcase
 
         // the tracker takes a claim left behind, and its writeback then leaves

@@ -201,6 +201,7 @@ module tb_recall_engine;
   int late_answers;  // answers to discard after another op ended the granule
   int leaving_views;
   int released_claim_views;
+  int live_claim_views;
   int pending_claims[$];  // region * G + granule of claims not yet gone
 
   function automatic void fail(string text);
@@ -359,15 +360,23 @@ module tb_recall_engine;
     int g;
     bit leaving_ok;
     bit claim_open;
+    bit live_now;
     rcl_cam_t c;
     c = cam[d];
     r = region_index(cam_region[d]);
     g = int'(cam_gidx[d]);
     if (r < 0) begin
-      if (c.hit || c.claimed) fail("lookup hit for a region never recalled");
+      if (c.hit || c.claimed || c.live) fail("lookup hit for a region never recalled");
       return;
     end
     claim_open = (g_claim_cyc[r][g] < cyc) && (g_claim_end[r][g] >= cyc);
+
+    // The live flag tells a claim that outlived its entry from a claim in a live entry.
+    live_now = (rg_alloc_cyc[r] < cyc) && (rg_rel_cyc[r] >= cyc);
+    if (c.live != live_now)
+      fail($sformatf("lookup live %0d, expected %0d (region %0d granule %0d)", c.live, live_now,
+                     r, g));
+    if (c.claimed && live_now) live_claim_views++;
 
     // DIRECTORY RULES ON THIS VIEW
     // While a claim holds the data, a snoop gets the data or waits and a read waits. A
@@ -934,6 +943,7 @@ module tb_recall_engine;
     late_answers = 0;
     leaving_views = 0;
     released_claim_views = 0;
+    live_claim_views = 0;
     lines_out = 0;
     for (int l = 0; l < NUM_LINES; l++) line_free[l] = 1;
     for (int d = 0; d < D; d++) taken_cand[d] = 0;
@@ -998,14 +1008,15 @@ module tb_recall_engine;
     if (claims_made != claims_handed + claims_taken) fail("claims lost");
     if (claims_taken == 0) fail("no claim was taken by a snoop");
     if (lost_marks == 0 || set_uniques == 0 || late_answers == 0 || leaving_views == 0 ||
-        released_claim_views == 0)
+        released_claim_views == 0 || live_claim_views == 0)
       fail($sformatf(
-           "a case was not reached: lost %0d, set-unique %0d, late %0d, leaving %0d, released %0d",
+           "a case was not reached: lost %0d, set-unique %0d, late %0d, leaving %0d, released %0d, live %0d",
            lost_marks,
            set_uniques,
            late_answers,
            leaving_views,
-           released_claim_views
+           released_claim_views,
+           live_claim_views
            ));
     for (int r = 0; r < nreg; r++) begin
       for (int g = 0; g < G; g++) begin
@@ -1021,7 +1032,8 @@ module tb_recall_engine;
              nreg, messages, claims_made, claims_taken, ue_worst, seed);
     $display("      lost marks %0d, set-unique %0d, late answers %0d, claims seen leaving %0d",
              lost_marks, set_uniques, late_answers, leaving_views);
-    $display("      claims seen after their release %0d", released_claim_views);
+    $display("      claims seen after their release %0d, in a live entry %0d", released_claim_views,
+             live_claim_views);
     $finish;
   end
 

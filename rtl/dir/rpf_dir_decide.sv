@@ -74,6 +74,7 @@ module rpf_dir_decide
   logic    unknown;
   gstate_e dir_gs;
   logic    recall;
+  logic    recall_live;
   gstate_e recall_gs;
   logic    upgrade;
   logic    invalidating;
@@ -83,6 +84,7 @@ module rpf_dir_decide
   assign unknown = hit_ue || (i_quarantined && !hit_any);
   assign dir_gs = unknown ? GS_U : (hit_any ? hit_gs : GS_I);
   assign recall = i_lookup.rcl.hit;
+  assign recall_live = i_lookup.rcl.live;
   assign recall_gs = i_lookup.rcl.gstate;
   assign upgrade = i_lookup.trk.upgrade_unsent || i_lookup.trk.upgrade_at_home;
   assign invalidating = (op.snp_op == FSNP_UNIQUE) || (op.snp_op == FSNP_CLEAN_INVALID);
@@ -143,7 +145,7 @@ module rpf_dir_decide
       end
 
       DOP_SNP_OUTCOME: begin
-        if (recall && op.state == GS_I && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
+        if (recall_live && op.state == GS_I && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
           if (i_lookup.rcl_fresh) begin
             res = DRES_REPLAY;
           end else begin
@@ -174,7 +176,7 @@ module rpf_dir_decide
             end
           end
           DREQ_WRITEBACK: begin
-            if (recall && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
+            if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
               if (i_lookup.rcl_fresh) begin
                 res = DRES_WAIT;
               end else begin
@@ -195,7 +197,7 @@ module rpf_dir_decide
             if (normal_hit && dir_gs != GS_I) begin
               write  = WR_STATE;
               new_gs = GS_I;
-            end else if (recall && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
+            end else if (recall_live && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
               if (i_lookup.rcl_fresh) begin
                 res = DRES_WAIT;
               end else begin
@@ -217,7 +219,9 @@ module rpf_dir_decide
       DOP_COMPLETE: begin
         if (op.req inside {DREQ_READ_SHARED, DREQ_READ_UNIQUE, DREQ_CLEAN_UNIQUE}) begin
           if (recall) begin
-            if (op.req != DREQ_CLEAN_UNIQUE || i_lookup.rcl_fresh) begin
+            // A claim without its entry has no entry to complete into, so the update waits
+            // until the claim is handed to the tracker.
+            if (op.req != DREQ_CLEAN_UNIQUE || i_lookup.rcl_fresh || !recall_live) begin
               res = DRES_REPLAY;
             end else begin
               rcl_cmd_valid = 1'b1;

@@ -412,7 +412,8 @@ module rpf_dir_slice
           msg_sent: 1'b0,
           claimed: i_rcl_cam.claimed,
           claim_line: i_rcl_cam.claim_line,
-          ue: o_rcl_alloc.ue
+          ue: o_rcl_alloc.ue,
+          live: 1'b1
       };
       rcl_fresh = 1'b1;
     end
@@ -431,7 +432,8 @@ module rpf_dir_slice
             msg_sent: 1'b0,
             claimed: i_rcl_cam.claimed,
             claim_line: i_rcl_cam.claim_line,
-            ue: 1'b0
+            ue: 1'b0,
+            live: 1'b0
         };
         rcl_fresh = 1'b0;
       end else if (p3_same_granule) begin

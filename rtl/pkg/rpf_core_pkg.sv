@@ -238,13 +238,14 @@ package rpf_core_pkg;
   } trk_cam_t;
 
   typedef struct packed {
-    logic hit;  // region under recall
+    logic hit;  // region under recall, or a claim on the granule
     rcl_id_t entry;
     gstate_e gstate;  // granule state held by the recall entry
     logic msg_sent;  // recall message gone to the slice, not answered
     logic claimed;  // recall holds the granule's dirty data
     line_id_t claim_line;
     logic ue;
+    logic live;  // a recall entry holds the region, not only a claim that outlived its entry
   } rcl_cam_t;
 
   // DIRECTORY P3 SIDE EFFECTS

@@ -76,6 +76,7 @@ module rpf_rcl_cam
       o_cam[d].ue = ue;
       o_cam[d].claimed = i_claimed[d];
       o_cam[d].claim_line = i_claim_line[d];
+      o_cam[d].live = hit;
     end
   end
 
