@@ -62,7 +62,7 @@ The last column names the tests and runs that cover each finding, and says where
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium
      - A recall reserve of at least one line per directory slice that only recall data uses.
-     - Line buffer unit test (the snoop and recall reserves are never taken by other classes). The full stress test is not written.
+     - Line buffer unit test (the snoop and recall reserves are never taken by other classes) and top-level ``review_recall_slots``: recall answers 150 to 300 cycles late at a 400-cycle home, 15 regions with recall messages at the slices at once and all 60 read-class requests open, and everything completes. The ports do not show recall slots or lines, so the test counts regions with messages out and open requests. Reads and slice writebacks were seen holding at most 61 shared lines at once by that count, so a full line buffer together with full recall slots is not shown.
    * - DR-10
      - Victim choice (popcount and an 8-way minimum) and the P3 write and bypass do not fit one 3,125 ps stage (about 3.3 to 3.9 ns).
      - high
@@ -87,7 +87,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A victim recall sends ``SSNP_RECALL`` for G to slice 2, which holds G S and has a CleanUnique for G not yet checked. The upgrade is checked after the message left and goes to the home as CleanUnique. The slice answers the recall I, then receives ``SRSP_COMP`` and holds G U with no data.
      - high
      - An upgrade whose check finds that a recall message for its granule has already gone to the slice is sent as ReadUnique. Its fill waits for that recall to end.
-     - Directory slice unit test (a CleanUnique check meeting a recall entry converts, against its model). A top-level directed test is not written.
+     - Directory slice unit test (a CleanUnique check meeting a recall entry converts, against its model) and top-level ``review_recall_then_upgrade`` (ReadUnique only, and the fill reaches the slice after its recall answer).
    * - R2-2
      - The atomic unit's acquisition of G is at the head of G's chain and a slice CleanUnique for G is chained behind it. The acquisition's check starts a recall of G from the slice. If that recall waited for every outstanding upgrade, it would wait for the CleanUnique, which waits for the acquisition, which waits for the recall. Waiting for a request held under Retry also ties the recall to the home's grant policy.
      - high
@@ -102,7 +102,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A stream of slice writebacks keeps all four reserved tracker entries busy. Claimed recall writebacks never get an entry, the recall lines stay full, the next victim recall cannot send its messages for dirty granules, and reads that need its way replay forever.
      - medium
      - Of the four entries reserved for writebacks and Evicts, one is reserved further for claimed recall and atomic-unit writebacks. These never wait behind another request, so the entry always frees.
-     - Tracker unit test (the last free entry is kept for claimed writebacks, checked by its assertions). The saturation stress test is not written.
+     - Tracker unit test (the last free entry is kept for claimed writebacks, checked by its assertions) and top-level ``review_saturation``: 60 read-class requests open at once, slice writebacks and dirty recall claims in the same run, and everything completes with memory correct.
    * - R2-5
      - Snoops arrive one per cycle for regions of one directory slice. Snoop lookups win its arbiter every cycle, a completion update never issues, the fill never reaches its slice and the read's CompAck is never sent.
      - medium

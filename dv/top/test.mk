@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_review.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -31,7 +31,8 @@ TOP_DIRECTED := \
 	reset_mid_traffic access_first_cycle apb_registers apb_first_cycle \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
-	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
+	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
+	review_recall_then_upgrade review_saturation review_recall_slots
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
 

@@ -18,7 +18,7 @@ static u64 region_number(int region) { return 0x12000 + u64(region); }
 
 u64 region_base(int region) { return region_number(region) << 11; }
 
-static u64 granule_in(u64 region, int slice, int index) {
+u64 granule_in(u64 region, int slice, int index) {
   int found = 0;
   for (int gidx = 0; gidx < 32; gidx++) {
     u64 granule = (region << 5) | u64(gidx);
@@ -30,7 +30,7 @@ static u64 granule_in(u64 region, int slice, int index) {
 u64 granule_on(int slice, int region, int index) { return granule_in(region_number(region), slice, index); }
 
 // Regions that share one directory set and directory slice
-static std::vector<u64> conflict_regions(int set, int count) {
+std::vector<u64> conflict_regions(int set, int count) {
   std::vector<u64> regions;
   int dslice = -1;
   for (u64 tag = 0x300; int(regions.size()) < count; tag++) {
@@ -42,12 +42,12 @@ static std::vector<u64> conflict_regions(int set, int count) {
 }
 
 // HELPERS
-static void start(Bench& b) {
+void start(Bench& b) {
   b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
   b.run(INIT_CYCLES + 24);
 }
 
-static void issue(Bench& b, int slice, int op, u64 granule) {
+void issue(Bench& b, int slice, int op, u64 granule) {
   Slice& s = *b.slices[slice];
   bool ok = false;
   switch (op) {
@@ -62,9 +62,9 @@ static void issue(Bench& b, int slice, int op, u64 granule) {
                 gstate_name(s.state(granule)));
 }
 
-static bool settle(Bench& b, int limit = 5000) { return b.drain(limit); }
+bool settle(Bench& b, int limit) { return b.drain(limit); }
 
-static void expect_state(Bench& b, int slice, u64 granule, int state) {
+void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
     b.env.error("test: slice %d holds granule %" PRIx64 " %s, expected %s", slice, granule,
                 gstate_name(b.slices[slice]->state(granule)), gstate_name(state));
@@ -1281,7 +1281,7 @@ namespace tb {
 // Each case of the protocol model becomes a test. Region 0 of a conflict set
 // holds granule A on slice 0, and regions 1 to 7 fill the other ways with two
 // granules each, so a read of region 8 makes region 0 the victim.
-static void fill_set(Bench& b, const std::vector<u64>& regions) {
+void fill_set(Bench& b, const std::vector<u64>& regions) {
   for (int way = 1; way < 8; way++) {
     issue(b, way % 8, SREQ_READ_SHARED, granule_in(regions[way], way % 8, 0));
     issue(b, (way + 3) % 8, SREQ_READ_SHARED, granule_in(regions[way], (way + 3) % 8, 1));
@@ -1289,7 +1289,7 @@ static void fill_set(Bench& b, const std::vector<u64>& regions) {
   }
 }
 
-static void take_victim(Bench& b, const std::vector<u64>& regions) {
+void take_victim(Bench& b, const std::vector<u64>& regions) {
   issue(b, 5, SREQ_READ_SHARED, granule_in(regions[8], 5, 0));
 }
 
@@ -1305,7 +1305,7 @@ static int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = 
 
 // Calls the action once, in the cycle a message of the given opcode for the
 // granule transfers to its slice, before the slice sees it.
-static void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
   auto previous = b.monitor;
   auto fired = std::make_shared<bool>(false);
   b.monitor = [&b, granule, op, action, previous, fired](const AgentIn& in, const AgentOut& out) {

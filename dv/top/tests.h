@@ -3,6 +3,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "bench.h"
 
@@ -25,5 +26,16 @@ struct TestRegistration {
 // Addresses used by the tests
 u64 granule_on(int slice, int region, int index = 0);  // index-th granule of region owned by slice
 u64 region_base(int region);
+u64 granule_in(u64 region, int slice, int index);
+std::vector<u64> conflict_regions(int set, int count);  // regions of one directory set and slice
+
+// Test steps
+void start(Bench& b);
+void issue(Bench& b, int slice, int op, u64 granule);
+bool settle(Bench& b, int limit = 5000);
+void expect_state(Bench& b, int slice, u64 granule, int state);
+void fill_set(Bench& b, const std::vector<u64>& regions);  // ways 1 to 7 of the set, two granules each
+void take_victim(Bench& b, const std::vector<u64>& regions);
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
 
 }  // namespace tb
