@@ -8,7 +8,9 @@ module tb_snoop_engine;
   localparam int unsigned P3_DELAY = 3;  // lookup accepted at P0, result at P3
   localparam int unsigned SNOOP_LINES = 40;  // lines 0 to 39 serve the snoop class
   localparam int unsigned CLAIM_LINE_BASE = 64;  // claim lines named by TAKE_DATA results
-  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned WATCHDOG = 200000;  // cycles
+  localparam int unsigned ERROR_LIMIT = 50;
+  localparam int unsigned TXN_TRIES = 64;  // random picks before a txn scan
 
   // CLOCK AND RESET
   logic clk;
@@ -192,6 +194,10 @@ module tb_snoop_engine;
   function automatic void fail(string text);
     $display("ERROR cycle %0d: %s", cyc, text);
     errors++;
+    if (errors >= ERROR_LIMIT) begin
+      $display("FAIL: stopped after %0d errors", errors);
+      $fatal(1);
+    end
   endfunction
 
   function automatic int pct(int unsigned percent);
@@ -224,10 +230,31 @@ module tb_snoop_engine;
     return sn[id].keep_s ? GS_S : GS_I;
   endfunction
 
+  function automatic bit txn_busy(fab_txn_t txn);
+    int owner;
+    if (!txn_owner.exists(int'(txn))) return 0;
+    owner = txn_owner[int'(txn)];
+    return !sn[owner].responded || cyc - sn[owner].resp_cyc < 8;
+  endfunction
+
   // New snoop for the generator
-  function automatic void new_snoop();
+  // A txn is reused only once its last snoop has been answered for a while. When every txn is
+  // still in use the generator waits for a later cycle, so a run whose snoops are never
+  // answered keeps its clock going until the watchdog ends it.
+  function automatic bit new_snoop();
     int id;
+    int tries;
     fab_txn_t txn;
+    tries = 0;
+    do begin
+      txn = fab_txn_t'($urandom);
+      tries++;
+    end while (txn_busy(txn) && tries < TXN_TRIES);
+    for (int step = 0; step < (1 << FAB_TXN_W) && txn_busy(txn); step++) begin
+      txn = txn + fab_txn_t'(1);
+    end
+    if (txn_busy(txn)) return 0;
+
     id = next_id++;
     sn[id].acc_cyc = 0;
     sn[id].forwarded = 0;
@@ -249,12 +276,6 @@ module tb_snoop_engine;
     gran_owner[next_granule] = id;
     next_granule = next_granule + granule_t'(1 + ($urandom % 7) * 32);
     sn[id].op = fsnp_op_e'($urandom % 3);
-    // A txn is reused only once its last snoop has been answered for a while.
-    do begin
-      txn = fab_txn_t'($urandom);
-    end while (txn_owner.exists(
-        int'(txn)
-    ) && (!sn[txn_owner[int'(txn)]].responded || cyc - sn[txn_owner[int'(txn)]].resp_cyc < 8));
     txn_owner[int'(txn)] = id;
     sn[id].txn = txn;
     sn[id].waits_left = pct(wait_pct) ? 1 + int'($urandom % 3) : 0;
@@ -264,6 +285,7 @@ module tb_snoop_engine;
     sn[id].has_line = (sn[id].scen == SC_FWD_U) || (sn[id].scen == SC_FWD_UE);
     sn[id].tag = -1;
     gen_q.push_back(id);
+    return 1;
   endfunction
 
   function automatic dir_res_t lookup_result(int id, int tag);
@@ -312,8 +334,7 @@ module tb_snoop_engine;
         id = gen_q.pop_front();
         sn[id].acc_cyc = cyc;
       end
-      if (gen_budget > 0 && gen_q.size() < 2) begin
-        new_snoop();
+      if (gen_budget > 0 && gen_q.size() < 2 && new_snoop()) begin
         gen_budget--;
       end
       if (gen_q.size() > 0) begin
@@ -784,10 +805,12 @@ module tb_snoop_engine;
     $finish;
   end
 
-  initial begin
-    #(WATCHDOG * 10);
-    $display("FAIL: watchdog at cycle %0d", cyc);
-    $fatal(1);
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (cyc >= WATCHDOG) begin
+      $display("FAIL: watchdog at cycle %0d", cyc);
+      $fatal(1);
+    end
   end
 
 endmodule
