@@ -19,11 +19,13 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 WORK = ROOT / "build" / "mutants"
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
 COPIED = ["Makefile", "rtl", "dv", "tools", ".rules.verible_lint"]
 BUILD_ERROR = re.compile(
     r"%Error: Exiting due to|%Error-[A-Z]|: error: |Cannot find file|Can't write file|No such file or directory"
 )
 WALL_LIMIT_S = 600
+EQUIV_LIMIT_S = 3600
 
 
 def read_rows():
@@ -108,10 +110,33 @@ def run_one(row):
     return row, "survived", ""
 
 
+def prove_one(row):
+    """Equivalence of the original and the faulty copy by the row's eqy script."""
+    script = EQUIV / f"{row['id']}.eqy"
+    copy = prepare(row)
+    if copy is None:
+        return row, "line-gone", ""
+    try:
+        result = subprocess.run(
+            ["eqy", "-f", "-j", "1", "-d", str(copy / "eqy"), str(script)],
+            cwd=ROOT,
+            capture_output=True,
+            text=True,
+            timeout=EQUIV_LIMIT_S,
+        )
+    except subprocess.TimeoutExpired:
+        return row, "proof-timeout", script.name
+    (copy / "eqy.log").write_text(result.stdout + result.stderr)
+    # eqy leaves a file named after its verdict in its work folder.
+    proved = result.returncode == 0 and (copy / "eqy" / "PASS").exists()
+    return row, "proved" if proved else "not-proved", script.name
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=None, help="only rows in these unit folders")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--equiv", action="store_true", help="run the eqy proofs of dv/mutants/equiv")
     args = parser.parse_args()
 
     rows = read_rows()
@@ -121,6 +146,16 @@ def main():
         print("mutants: no rows selected")
         return 1
     waivers = read_waivers()
+
+    if args.equiv:
+        rows = [row for row in rows if (EQUIV / f"{row['id']}.eqy").exists()]
+        failures = 0
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for row, outcome, script in pool.map(prove_one, rows):
+                failures += outcome != "proved"
+                print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{script}")
+        print(f"{len(rows) - failures} passed, {failures} failed")
+        return 1 if failures or not rows else 0
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
