@@ -101,7 +101,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | issue | reason |
 |---|---|
 | Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
+| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, crossbar and register file, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
 | Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
@@ -110,4 +110,5 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI), and the M26 proof was stopped after 30 minutes in its partition step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
+| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
