@@ -65,7 +65,8 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
-	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 \
+	review_recall_then_upgrade review_saturation review_recall_slots
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
 	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
