@@ -3,7 +3,7 @@
 # Units whose rows are all caught or waived; their rows run in CI. The snoop engine (M13
 # survives) and the recall engine (M26 and M27 survive) wait for their equivalence proofs,
 # whose eqy scripts are in dv/mutants/equiv and run with mutants-equiv.
-MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab
+MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-all mutants-equiv
