@@ -64,7 +64,7 @@ void issue(Bench& b, int slice, int op, u64 granule) {
 
 bool settle(Bench& b, int limit) { return b.drain(limit); }
 
-static void expect_state(Bench& b, int slice, u64 granule, int state) {
+void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
     b.env.error("test: slice %d holds granule %" PRIx64 " %s, expected %s", slice, granule,
                 gstate_name(b.slices[slice]->state(granule)), gstate_name(state));
@@ -1400,7 +1400,7 @@ namespace tb {
 // Each case of the protocol model becomes a test. Region 0 of a conflict set
 // holds granule A on slice 0, and regions 1 to 7 fill the other ways with two
 // granules each, so a read of region 8 makes region 0 the victim.
-static void fill_set(Bench& b, const std::vector<u64>& regions) {
+void fill_set(Bench& b, const std::vector<u64>& regions) {
   for (int way = 1; way < 8; way++) {
     issue(b, way % 8, SREQ_READ_SHARED, granule_in(regions[way], way % 8, 0));
     issue(b, (way + 3) % 8, SREQ_READ_SHARED, granule_in(regions[way], (way + 3) % 8, 1));
@@ -1408,7 +1408,7 @@ static void fill_set(Bench& b, const std::vector<u64>& regions) {
   }
 }
 
-static void take_victim(Bench& b, const std::vector<u64>& regions) {
+void take_victim(Bench& b, const std::vector<u64>& regions) {
   issue(b, 5, SREQ_READ_SHARED, granule_in(regions[8], 5, 0));
 }
 
@@ -1424,7 +1424,7 @@ static int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = 
 
 // Calls the action once, in the cycle a message of the given opcode for the
 // granule transfers to its slice, before the slice sees it.
-static void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
   auto previous = b.monitor;
   auto fired = std::make_shared<bool>(false);
   b.monitor = [&b, granule, op, action, previous, fired](const AgentIn& in, const AgentOut& out) {

@@ -34,5 +34,9 @@ std::vector<u64> conflict_regions(int set, int count);  // regions of one direct
 void start(Bench& b);  // through initialisation, with the snoop answer bound set
 void issue(Bench& b, int slice, int op, u64 granule);
 bool settle(Bench& b, int limit = 5000);
+void expect_state(Bench& b, int slice, u64 granule, int state);
+void fill_set(Bench& b, const std::vector<u64>& regions);  // ways 1 to 7 of the set, two granules each
+void take_victim(Bench& b, const std::vector<u64>& regions);
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
 
 }  // namespace tb

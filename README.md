@@ -92,14 +92,15 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 28 deliberate test bugs drawn so far for the ten built unit folders, 22
-are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the eight unit
-folders whose rows are all caught or waived (`make mutants`). The fence engine's three rows
-were run after its unit test passed. The crossbar's and tracker's rows were not run again after
-the fence changes to those units, except M01, which ran past the wall-clock limit on a loaded
-machine while its testbench was being built.
+Of the 68 top-level runs, 67 pass and one (`perf_read_bw`) is the known failure below
+(`make test`). Of the 27 deliberate test bugs in the table for the ten built unit folders, 22
+are caught by their unit tests, two are waived as equivalent on reachable states with their
+reasons, and three survive (`make mutants-all`). CI runs the rows of the eight unit folders whose
+rows are all caught or waived (`make mutants`). The fence engine's three rows were run after its
+unit test passed, and the snoop engine's, recall engine's and line buffer's rows after their
+last changes. The crossbar's and tracker's rows were not run again after the fence changes to
+those units, except M01, which ran past the wall-clock limit on a loaded machine while its
+testbench was being built.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -109,7 +110,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 |---|---|
 | Atomic unit and RAS unit not built | Atomics are held at the slice ports forever, so slices must not send them yet, and a system-scope release on a stream with an atomic outstanding never completes. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
+| Clock missed on the unbuffered netlist | Tracker and register file, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
@@ -118,6 +119,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
-| Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
+| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
