@@ -180,6 +180,14 @@ Units
    slices, recall messages, recall-class lines, claims handed to the
    tracker, and lookup ports (``rcl_cam_t``) for the directory slices.
 
+``rpf_atomic_unit``
+   64 lines of one granule each, held unique. Admission of atomics from the
+   crossbar, per-line queues in admission order, the ALU with result
+   forwarding, acquisitions and far atomics through the tracker, the copy of
+   a given-up line into the line buffer, claimed writebacks, a lookup port
+   (``atm_cam_t``) for the directory slices and commands from P3. See
+   `Atomic unit channels`_.
+
 Directory slice details
 -----------------------
 
@@ -242,3 +250,174 @@ directory's results.
 - Atomic checks follow the read rule for now. The interface has no way yet
   for a slice to start a single-granule recall, which the atomic unit will
   need.
+
+Atomic unit channels
+--------------------
+
+The unit keeps up to 64 lines, each one granule, and up to 32 queued atomics
+(four per slice port, which the crossbar enforces). Line data sits in a
+64-line RAM, tags and line states in flops. An atomic that hits a line joins
+that line's queue. One that misses takes a free line, which the unit then
+acquires with a ReadUnique through the tracker. A line is held from the
+cycle its second fill beat is in the RAM until it is given up. Queued
+atomics of held lines execute one per cycle over all lines, each line in
+admission order, and the result of one atomic is forwarded to the next on
+the same word, so a line can run an atomic every cycle.
+
+The ports below are grouped by the unit they face. "Always accepted" means
+the unit has no ready for the channel and takes one transfer per cycle in
+every state. On every valid/ready output, valid does not depend on ready.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 22 16 34
+
+   * - port
+     - dir
+     - type
+     - handshake
+     - timing and rules
+   * - ``i_adm_valid``, ``o_adm_ready``, ``i_adm``
+     - in
+     - ``rpf_xbar_pkg::xbar_adm_t``
+     - valid/ready
+     - ``o_adm_ready`` is high when an atomic slot and a free line are both
+       available, and depends on neither ``i_adm_valid`` nor ``i_adm``. Low
+       in the cycle after reset
+   * - ``o_rsp_valid``, ``i_rsp_ready``, ``o_rsp``
+     - out
+     - ``srsp_short_t``
+     - valid/ready
+     - one ``SRSP_ATOMIC`` per atomic. Results of one granule leave in
+       admission order. Results of different granules leave in any order.
+       The earliest result is three cycles after the admission of an atomic
+       whose line is held and idle
+   * - ``o_acq_valid``, ``i_acq_ready``, ``o_acq``
+     - out
+     - ``atm_acq_t``
+     - valid/ready
+     - a ReadUnique for ``o_acq.granule`` on behalf of line ``o_acq.line``.
+       At most one per line outstanding
+   * - ``i_acq_fill_line``
+     - in
+     - ``line_id_t``
+     - with the ``o_acq`` transfer
+     - the fill line the tracker reserved for the acquisition
+   * - ``i_fill_valid``, ``i_fill``
+     - in
+     - ``lb_wr_t``
+     - always accepted
+     - every beat that the fabric port writes into the line buffer. The unit
+       keeps the beats whose line is the fill line of an outstanding
+       acquisition, in either order
+   * - ``o_exec_valid``, ``o_exec_line``
+     - out
+     - ``atm_line_t``
+     - always accepted
+     - once per acquisition, in the cycle after the first atomic on the
+       line has executed. The tracker then sends the acquisition's CompAck
+   * - ``o_far_valid``, ``i_far_ready``, ``o_far``
+     - out
+     - ``atm_far_t``
+     - valid/ready
+     - a far atomic for line ``o_far.line``. At most one per line
+       outstanding
+   * - ``i_far_comp_valid``, ``i_far_comp``
+     - in
+     - ``atm_far_comp_t``
+     - always accepted
+     - the home's Comp of the far atomic of ``i_far_comp.line``, with the
+       old value
+   * - ``i_tmo_valid``, ``i_tmo_line``
+     - in
+     - ``atm_line_t``
+     - always accepted
+     - the tracker entry of the line's acquisition or far atomic timed out
+   * - ``i_cam_granule[D]``, ``o_cam[D]``
+     - in, out
+     - ``granule_t``, ``atm_cam_t``
+     - lookup
+     - combinational from registered state. ``held`` while the granule's
+       line is held, ``surrendered`` once its data waits in ``data_line``
+       for a snoop
+   * - ``i_cmd_valid[D]``, ``i_cmd[D]``
+     - in
+     - ``atm_cmd_t``
+     - always accepted
+     - P3 side effects, applied at the edge that ends P3. A command for a
+       granule whose line is not held is ignored
+   * - ``i_lb_snp_ready``, ``i_lb_snp_line``, ``o_lb_snp_alloc``
+     - in, in, out
+     - ``line_id_t``
+     - allocation
+     - snoop-class line for a line given up to a snoop
+   * - ``i_lb_wb_ready``, ``i_lb_wb_line``, ``o_lb_wb_alloc``
+     - in, in, out
+     - ``line_id_t``
+     - allocation
+     - writeback-class line for a line written back
+   * - ``o_lb_wr_valid``, ``i_lb_wr_ready``, ``o_lb_wr``
+     - out
+     - ``lb_wr_t``
+     - valid/ready
+     - beat 0 then beat 1 of a line given up
+   * - ``o_wb_valid``, ``i_wb_ready``, ``o_wb``
+     - out
+     - ``rcl_wb_t``
+     - valid/ready
+     - a claimed writeback for the tracker. The line leaves the unit at the
+       transfer
+   * - ``o_fence_perf_valid``, ``o_fence_perf``
+     - out
+     - ``fence_stamp_t``
+     - always accepted
+     - the stamp of an atomic once it is performed: at execution, at the
+       far Comp, or at a timeout
+   * - ``o_evt_near``, ``o_evt_far``
+     - out
+     - pulse
+     -
+     - one cycle per atomic executed in the unit, and per first send of a
+       far atomic
+
+Giving up a line
+~~~~~~~~~~~~~~~~
+
+A line is given up to a snoop, to a slice request, or to make room. In each
+case the unit stops issuing atomics on the line, waits for the ones already
+in its pipeline, allocates a line-buffer line and writes the two beats into
+it.
+
+- **Snoop.** A snoop lookup that finds the line held gets ``DRES_WAIT`` and
+  sends ``ACMD_SNOOP``. Once the beats are written, ``o_cam`` shows the line
+  ``surrendered`` with ``data_line``, and the snoop's next lookup gets
+  ``DRES_TAKE_DATA`` with that line and sends ``ACMD_TAKEN``. The line then
+  leaves the store, or goes back to acquisition when atomics are still
+  queued. That counts as a loss. A snoop that finds the line still being
+  acquired is answered from the directory as it stands.
+- **Slice request.** A request check that finds the line held gets
+  ``DRES_WAIT`` and sends ``ACMD_WRITEBACK``. The unit offers ``o_wb`` with
+  the granule and the line-buffer line, and the tracker puts that claimed
+  writeback ahead of the waiting request. Queued atomics acquire the granule
+  again behind the request.
+- **Room.** When no line is free, the unit writes back a held line whose
+  queue is empty, through ``o_wb`` as above.
+
+Far mode
+~~~~~~~~
+
+Two losses in a row for one line put it in far mode. Its queued atomics and
+new ones for the granule then leave one at a time on ``o_far``, each after
+the ``i_far_comp`` of the one before. An atomic whose operand or compare
+value is poisoned is answered with data zero and ``poison`` set instead of
+being sent. The line leaves far mode, with its loss count at zero, when its
+queue drains. Draining in near mode also clears the count.
+
+Timeouts
+~~~~~~~~
+
+``i_tmo_valid`` for a line being acquired answers every queued atomic of
+the line with data zero and ``poison`` set, and frees the line. Fill beats
+that arrive later for that acquisition are not kept. For a line in far mode
+it answers the far atomic in flight the same way, and a late
+``i_far_comp`` for it is dropped.

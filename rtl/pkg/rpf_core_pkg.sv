@@ -344,4 +344,64 @@ package rpf_core_pkg;
     logic [71:0] mask;
   } inj_t;
 
+  // ATOMIC UNIT
+  localparam int unsigned NUM_ATM_LINES = 64;
+  localparam int unsigned ATM_LINE_W = 6;
+  localparam int unsigned ATM_SLOTS_PER_PORT = 4;
+  localparam int unsigned NUM_ATM_SLOTS = NUM_SLICES * ATM_SLOTS_PER_PORT;  // 32
+  localparam int unsigned ATM_SLOT_W = 5;
+
+  typedef logic [ATM_LINE_W-1:0] atm_line_t;
+  typedef logic [ATM_SLOT_W-1:0] atm_slot_t;
+
+  // One-flit slice response: atomic results
+  typedef struct packed {
+    slice_id_t port;
+    srsp_op_e op;
+    logic [SLICE_TXN_W-1:0] txn;
+    logic [OPERAND_W-1:0] data;
+    logic poison;
+  } srsp_short_t;
+
+  // Acquisition, a ReadUnique for one line
+  typedef struct packed {
+    atm_line_t line;
+    granule_t  granule;
+  } atm_acq_t;
+
+  // Far atomic, sent to the home as FREQ_ATOMIC
+  typedef struct packed {
+    atm_line_t line;
+    addr_t addr;
+    atomic_op_e aop;
+    atomic_size_e asize;
+    logic [OPERAND_W-1:0] operand;
+    logic [OPERAND_W-1:0] compare;
+  } atm_far_t;
+
+  typedef struct packed {
+    atm_line_t line;
+    logic [OPERAND_W-1:0] result;
+    logic poison;
+  } atm_far_comp_t;
+
+  // Lookup read by the directory slices at P2
+  typedef struct packed {
+    logic held;  // CompData in, line not yet given up
+    logic surrendered;  // given up to a snoop, data waits in data_line
+    line_id_t data_line;
+  } atm_cam_t;
+
+  // P3 side effects on a held line
+  typedef enum logic [1:0] {
+    ACMD_SNOOP = 2'd0,  // a snoop wants the line: finish, copy out, surrender
+    ACMD_TAKEN = 2'd1,  // the snoop took the surrendered data and its line
+    ACMD_WRITEBACK = 2'd2  // a slice request needs the granule: write the line back
+  } atm_cmd_e;
+
+  typedef struct packed {
+    atm_cmd_e cmd;
+    granule_t granule;
+  } atm_cmd_t;
+
 endpackage
