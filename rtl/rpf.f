@@ -50,6 +50,9 @@ xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv
 xbar/rpf_slice_xbar.sv
+atm/rpf_atm_pkg.sv
+atm/rpf_atm_alu.sv
+atm/rpf_atomic_unit.sv
 regs/rpf_regs_pkg.sv
 regs/rpf_regs.sv
 top/rpf_top.sv

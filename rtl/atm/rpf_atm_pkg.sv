@@ -1,0 +1,46 @@
+// Line states and queued operations of the atomic unit
+package rpf_atm_pkg;
+
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+
+  localparam int unsigned WORD_SEL_W = 2;  // word within a beat
+  localparam int unsigned ROW_W = ATM_LINE_W + 1;  // RAM row: line and beat
+  localparam int unsigned QCOUNT_W = ATM_SLOT_W + 1;
+  localparam int unsigned RSP_DEPTH = 4;
+  localparam int unsigned FILL_DEPTH = 6;
+
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [QCOUNT_W-1:0] qcount_t;
+
+  typedef enum logic [2:0] {
+    LS_FREE = 3'd0,
+    LS_ACQ_WAIT = 3'd1,  // acquisition to send
+    LS_ACQ = 3'd2,  // acquisition sent, fill awaited
+    LS_HELD = 3'd3,
+    LS_DRAIN = 3'd4,  // giving up, atomics still in the pipeline
+    LS_COPY = 3'd5,  // beats going into a line-buffer line
+    LS_SURRENDER = 3'd6,  // data in the line buffer, waiting for the snoop to take it
+    LS_WRITEBACK = 3'd7  // claimed writeback offered to the tracker
+  } line_state_e;
+
+  typedef struct packed {
+    slice_id_t port;
+    logic [SLICE_TXN_W-1:0] txn;
+    atm_line_t line;
+    logic beat;
+    logic [WORD_SEL_W-1:0] word;
+    logic high;  // 32-bit atomic on the upper half of its word
+    atomic_op_e aop;
+    atomic_size_e asize;
+    logic [OPERAND_W-1:0] operand;
+    logic [OPERAND_W-1:0] compare;
+    logic operand_poison;
+    logic compare_poison;
+  } atm_op_t;
+
+  function automatic row_t row_of(atm_line_t line, logic beat);
+    return {line, beat};
+  endfunction
+
+endpackage
