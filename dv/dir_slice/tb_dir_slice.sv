@@ -51,6 +51,10 @@ module tb_dir_slice;
   logic       rcl_slot_avail;
   logic       rcl_cmd_valid;
   rcl_cmd_t   rcl_cmd;
+  // The model holds no atomic lines, so the atomic unit's lookup and commands stay idle.
+  granule_t   atm_cam_granule;
+  logic       atm_cmd_valid;
+  atm_cmd_t   atm_cmd;
   logic       starve;
   err_event_t err;
   logic       evt_ce;
@@ -91,6 +95,8 @@ module tb_dir_slice;
       .o_rcl_cam_region  (rcl_cam_region),
       .o_rcl_cam_gidx    (rcl_cam_gidx),
       .i_rcl_cam         (rcl_cam),
+      .o_atm_cam_granule (atm_cam_granule),
+      .i_atm_cam         ('0),
       .o_trk_cmd_valid   (trk_cmd_valid),
       .o_trk_cmd         (trk_cmd),
       .o_rcl_alloc_valid (rcl_alloc_valid),
@@ -98,6 +104,8 @@ module tb_dir_slice;
       .i_rcl_slot_avail  (rcl_slot_avail),
       .o_rcl_cmd_valid   (rcl_cmd_valid),
       .o_rcl_cmd         (rcl_cmd),
+      .o_atm_cmd_valid   (atm_cmd_valid),
+      .o_atm_cmd         (atm_cmd),
       .o_starve          (starve),
       .o_err             (err),
       .o_evt_ce          (evt_ce),
@@ -562,6 +570,26 @@ module tb_dir_slice;
 
       DOP_CHECK: begin
         case (op.req)
+          // An atomic acquisition recalls the region of its granule when the owning slice holds
+          // the granule. It waits without a recall slot, and while any recall holds its region.
+          DREQ_ATOMIC_ACQ: begin
+            if (rcl_hit || unknown) begin
+              code = DRES_WAIT;
+            end else if (normal_hit && dir_gs != GS_I) begin
+              code = DRES_WAIT;
+              if (slot_avail) begin
+                e.write = W_CLEAR;
+                e.target = hit_way;
+                e.alloc_valid = 1;
+                e.alloc.region = region;
+                e.alloc.way = way_t'(hit_way);
+                e.alloc.ue = 0;
+                for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+                  e.alloc.gstates[2*granule+:2] = m_gs[set][hit_way][granule];
+                end
+              end
+            end
+          end
           DREQ_CLEAN_UNIQUE: begin
             if ((rcl_hit && rcl_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
               code = DRES_CONVERT;

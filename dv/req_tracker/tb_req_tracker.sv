@@ -148,6 +148,8 @@ module tb_req_tracker;
       .i_rcl_wb_valid    (rcl_wb_valid),
       .o_rcl_wb_ready    (rcl_wb_ready),
       .i_rcl_wb          (rcl_wb),
+      .i_atm_exec_valid  (1'b0),
+      .i_atm_exec_line   ('0),
       .o_err             (err),
       .o_evt_read        (evt_read),
       .o_evt_writeback   (evt_writeback)

@@ -105,6 +105,15 @@ module rpf_dir_decide
   logic        alloc_valid;
   logic        rcl_cmd_valid;
   rcl_cmd_e    rcl_cmd;
+  logic        atm_cmd_valid;
+  atm_cmd_e    atm_cmd;
+  logic        region_recall;  // an atomic acquisition recalls the region of its granule
+  logic        atm_held;
+  logic        slice_request;
+
+  assign atm_held = i_lookup.atm.held;
+  assign slice_request = op.req inside {DREQ_READ_SHARED, DREQ_READ_UNIQUE, DREQ_CLEAN_UNIQUE,
+                                        DREQ_WRITEBACK, DREQ_EVICT};
 
   always_comb begin
     res = DRES_DONE;
@@ -118,10 +127,24 @@ module rpf_dir_decide
     alloc_valid = 1'b0;
     rcl_cmd_valid = 1'b0;
     rcl_cmd = RCMD_GONE_CLEAN;
+    atm_cmd_valid = 1'b0;
+    atm_cmd = ACMD_SNOOP;
+    region_recall = 1'b0;
 
     unique case (op.opc)
       DOP_SNP_LOOKUP: begin
-        if (i_lookup.trk.wb_claimed) begin
+        // An atomic line finishes its operation in progress and is copied out before the snoop
+        // takes it, so the first lookup waits.
+        if (atm_held) begin
+          atm_cmd_valid = 1'b1;
+          if (i_lookup.atm.surrendered) begin
+            res = DRES_TAKE_DATA;
+            line = i_lookup.atm.data_line;
+            atm_cmd = ACMD_TAKEN;
+          end else begin
+            res = DRES_WAIT;
+          end
+        end else if (i_lookup.trk.wb_claimed) begin
           res = DRES_TAKE_DATA;
           line = i_lookup.trk.wb_line;
           trk_cmd_valid = 1'b1;
@@ -168,6 +191,19 @@ module rpf_dir_decide
 
       DOP_CHECK: begin
         unique case (op.req)
+          // The whole region is recalled, as for a victim, so that no second recall entry can
+          // ever name it. The acquisition checks again once the recall is over.
+          DREQ_ATOMIC_ACQ: begin
+            if (recall || unknown) begin
+              res = DRES_WAIT;
+            end else if (normal_hit && dir_gs != GS_I) begin
+              res = DRES_WAIT;
+              write = WR_STATE;
+              new_gs = GS_I;
+              alloc_valid = 1'b1;
+              region_recall = 1'b1;
+            end
+          end
           DREQ_CLEAN_UNIQUE: begin
             if ((recall && recall_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
               res = DRES_CONVERT;
@@ -212,6 +248,14 @@ module rpf_dir_decide
             end
           end
         endcase
+        // A slice request for a granule the atomic unit holds waits behind the unit's writeback.
+        if (slice_request && atm_held) begin
+          res = DRES_WAIT;
+          write = WR_NONE;
+          rcl_cmd_valid = 1'b0;
+          atm_cmd_valid = 1'b1;
+          atm_cmd = ACMD_WRITEBACK;
+        end
       end
 
       DOP_COMPLETE: begin
@@ -283,6 +327,9 @@ module rpf_dir_decide
       WR_STATE: begin
         // The way stays valid while any granule is present, the op's or another.
         target_entry = '{valid: (new_gs != GS_I) || hit_others, tag: hit_tag, gstates: updated};
+        if (region_recall) begin
+          target_entry = '{valid: 1'b0, tag: hit_tag, gstates: '0};
+        end
         if (!target_entry.valid) begin
           target_count = '0;
         end else if ((new_gs != GS_I) == (dir_gs != GS_I)) begin
@@ -321,7 +368,7 @@ module rpf_dir_decide
     o_decision.res = '{
         opc: op.opc,
         tag: op.tag,
-        res: slot_wait ? DRES_REPLAY : res,
+        res: (slot_wait && (op.opc != DOP_CHECK)) ? DRES_REPLAY : res,
         state: seen_gs,
         fwd_op: fwd_op,
         line: (op.opc == DOP_RCL_OUTCOME) ? op.line : line,
@@ -345,6 +392,16 @@ module rpf_dir_decide
         ue: 1'b0,
         gstates: victim_entry.gstates
     };
+    if (region_recall) begin
+      o_decision.alloc = '{
+          region: region_of_granule(op.granule),
+          way: hit_way,
+          ue: 1'b0,
+          gstates: hit_gstates
+      };
+    end
+    o_decision.atm_cmd_valid = i_valid && atm_cmd_valid;
+    o_decision.atm_cmd = '{cmd: atm_cmd, granule: op.granule};
     o_decision.rcl_cmd_valid = i_valid && rcl_cmd_valid;
     o_decision.rcl_cmd = '{cmd: rcl_cmd, entry: recall_entry, granule: op.granule};
   end
@@ -352,7 +409,9 @@ module rpf_dir_decide
   // ASSERTIONS
   always_comb begin
     assert final (!(o_decision.alloc_valid && !i_slot_avail));
-    assert final (!(alloc_valid && (write != WR_ALLOC || i_lookup.ce != '0)));
+    assert final (!(alloc_valid && !region_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
+    assert final (!(region_recall && (write != WR_STATE || !normal_hit)));
+    assert final (!(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
     assert final (!(write == WR_ALLOC && hit_any));
     assert final (!(write == WR_STATE && !normal_hit));
     assert final (!(write == WR_CLEAR && !hit_ue));

@@ -84,6 +84,7 @@ package rpf_dir_pkg;
     trk_cam_t                  trk;
     rcl_cam_t                  rcl;
     logic                      rcl_fresh;        // recall entry allocated by P3 ahead, id unknown
+    atm_cam_t                  atm;
   } lookup_t;
 
   // DECISION OF P3
@@ -113,6 +114,8 @@ package rpf_dir_pkg;
     rcl_alloc_t  alloc;
     logic        rcl_cmd_valid;
     rcl_cmd_t    rcl_cmd;
+    logic        atm_cmd_valid;
+    atm_cmd_t    atm_cmd;
   } decision_t;
 
   // GRANULE STATE HELPERS

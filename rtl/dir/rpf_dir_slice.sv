@@ -44,6 +44,8 @@ module rpf_dir_slice
     output region_t    o_rcl_cam_region,
     output gidx_t      o_rcl_cam_gidx,
     input  rcl_cam_t   i_rcl_cam,
+    output granule_t   o_atm_cam_granule,
+    input  atm_cam_t   i_atm_cam,
     // side effects
     output logic       o_trk_cmd_valid,
     output trk_cmd_t   o_trk_cmd,
@@ -52,6 +54,8 @@ module rpf_dir_slice
     input  logic       i_rcl_slot_avail,
     output logic       o_rcl_cmd_valid,
     output rcl_cmd_t   o_rcl_cmd,
+    output logic       o_atm_cmd_valid,
+    output atm_cmd_t   o_atm_cmd,
     // status and errors
     output logic       o_starve,
     output err_event_t o_err,
@@ -459,6 +463,18 @@ module rpf_dir_slice
     end
   end
 
+  // A snoop that takes an atomic line at P3 leaves it gone for the operation behind.
+  atm_cam_t atm_merged;
+
+  assign o_atm_cam_granule = p2_r.op.granule;
+
+  always_comb begin
+    atm_merged = i_atm_cam;
+    if (p3_same_granule && decision.atm_cmd_valid && (decision.atm_cmd.cmd == ACMD_TAKEN)) begin
+      atm_merged = '0;
+    end
+  end
+
   // P2: LOOKUP RESULT
   // The granule's state in every way is read out here, which keeps the granule select off P3.
   lookup_t lookup;
@@ -481,6 +497,7 @@ module rpf_dir_slice
     lookup.trk = trk_merged;
     lookup.rcl = rcl_merged;
     lookup.rcl_fresh = rcl_fresh;
+    lookup.atm = atm_merged;
   end
 
   // STAGE REGISTERS
@@ -699,6 +716,8 @@ module rpf_dir_slice
   assign o_trk_cmd = decision.trk_cmd;
   assign o_rcl_cmd_valid = decision.rcl_cmd_valid;
   assign o_rcl_cmd = decision.rcl_cmd;
+  assign o_atm_cmd_valid = decision.atm_cmd_valid;
+  assign o_atm_cmd = decision.atm_cmd;
 
   assign o_rcl_alloc_valid = decision.alloc_valid || ue_handoff;
 

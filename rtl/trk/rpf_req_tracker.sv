@@ -81,6 +81,10 @@ module rpf_req_tracker
     output logic     o_rcl_wb_ready,
     input  rcl_wb_t  i_rcl_wb,
 
+    // ATOMIC UNIT
+    input logic      i_atm_exec_valid,
+    input atm_line_t i_atm_exec_line,
+
     // ERRORS AND EVENTS
     output err_event_t o_err,
     output logic       o_evt_read,
@@ -368,7 +372,7 @@ module rpf_req_tracker
   logic    [N-1:0] send_direct;
   assign fill_entry = i_rxdat.entry;
   assign fill_offer = rxdat_take && (entry[fill_entry].phase == PH_HOME)
-      && !entry[fill_entry].timed_out;
+      && !entry[fill_entry].timed_out && (entry[fill_entry].kind != KIND_ATOMIC_ACQ);
 
   always_comb begin
     fill_update = update_payload[fill_entry];
@@ -517,6 +521,26 @@ module rpf_req_tracker
       .o_bypass_taken  (bypass_unused[0]),
       .o_accept        (rsp_accept)
   );
+
+  // An acquisition's CompAck waits for the first atomic on its line, which the unit names by line.
+  logic [N-1:0] atm_done;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      atm_done[index] = i_atm_exec_valid && entry[index].busy
+          && (entry[index].kind == KIND_ATOMIC_ACQ) && (entry[index].phase == PH_RESPOND)
+          && (entry[index].txn[ATM_LINE_W-1:0] == i_atm_exec_line);
+    end
+  end
+
+  logic [N-1:0] rsp_done;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      rsp_done[index] = (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(index)))
+          || atm_done[index];
+    end
+  end
 
   // CompAck goes straight out when the slice's acceptance arrives and no other CompAck waits.
   logic     ack_offer;
@@ -683,8 +707,8 @@ module rpf_req_tracker
         .i_tx_accept     (tx_accept[index]),
         .i_rsp_load      (rsp_load[index]),
         .i_rsp_accept    (rsp_accept[index]),
-        .i_rsp_done      (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(index))),
-        .i_ack_direct    (ack_direct_taken),
+        .i_rsp_done      (rsp_done[index]),
+        .i_ack_direct    (ack_direct_taken && (i_rsp_done_entry == trk_id_t'(index))),
         .i_ack_load      (ack_load[index]),
         .i_ack_accept    (ack_accept[index]),
         .i_ack_sent      (i_acked_valid && (i_acked_entry == trk_id_t'(index))),
@@ -776,6 +800,13 @@ module rpf_req_tracker
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((check_acc_d[slice] & ~in_check) == '0) && ((update_acc_d[slice] & ~in_update) == '0));
   end
+
+  a_atm_exec_one_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atm_exec_valid |-> $onehot(atm_done));
+
+  a_atm_not_slice_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rsp_done_valid |-> entry[i_rsp_done_entry].kind != KIND_ATOMIC_ACQ);
 
   a_line_free_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_free_accept));

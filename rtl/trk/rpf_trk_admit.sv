@@ -264,7 +264,7 @@ module rpf_trk_admit
       evt_read_r <= 1'b0;
       evt_writeback_r <= 1'b0;
     end else begin
-      evt_read_r <= adm_fire && adm_read;
+      evt_read_r <= adm_fire && adm_read && (i_adm.op != SREQ_ATOMIC);
       evt_writeback_r <= (adm_fire && (i_adm.op == SREQ_WRITEBACK)) || rcl_fire;
     end
   end
@@ -298,7 +298,7 @@ module rpf_trk_admit
   a_adm_op_coherent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_valid |-> i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE, SREQ_CLEAN_UNIQUE,
-                                     SREQ_WRITEBACK, SREQ_EVICT});
+                                     SREQ_WRITEBACK, SREQ_EVICT, SREQ_ATOMIC});
 
   a_direct_check_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_check_taken));

@@ -73,6 +73,7 @@ module rpf_trk_entry
   logic write_op;
   logic evict_op;
   logic read_op;
+  logic acquire;
   logic head;
   logic lost_now;
   logic bumped_now;
@@ -84,6 +85,7 @@ module rpf_trk_entry
                                      || (entry_r.kind == KIND_CLAIMED_WB);
   assign evict_op = entry_r.giveback ? entry_r.gb_evict : (entry_r.kind == KIND_EVICT);
   assign read_op = !entry_r.giveback && read_kind && !upgrade;
+  assign acquire = (entry_r.kind == KIND_ATOMIC_ACQ);
   assign head = !entry_r.has_prev;
   assign lost_now = entry_r.lost || i_lost;
   assign bumped_now = entry_r.bumped || i_insert_ahead;
@@ -109,7 +111,7 @@ module rpf_trk_entry
     if (fire) begin
       entry_upd.timed_out = 1'b1;
       entry_upd.err_pend  = 1'b1;
-      if (read_kind && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
+      if (read_kind && !acquire && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
         entry_upd.rsp = RSP_WANT;
       end
     end
@@ -224,6 +226,12 @@ module rpf_trk_entry
           entry_upd.dbid = i_rxdat_dbid;
           if (entry_r.timed_out) begin
             entry_upd.phase = PH_ACK;
+          end else if (acquire) begin
+            // The fill went into the atomic unit as it was written, so the line goes back now.
+            // The unit reports its first atomic in place of the slice's acceptance.
+            entry_upd.rsp = RSP_OUT;
+            entry_upd.line_free = 1'b1;
+            entry_upd.phase = PH_RESPOND;
           end else begin
             entry_upd.phase = i_update_direct ? PH_UPDATING : PH_UPDATE;
           end
@@ -436,6 +444,7 @@ module rpf_trk_entry
           o_view.tx_op = (entry_r.as_ru || lost_now) ? FREQ_READ_UNIQUE : FREQ_CLEAN_UNIQUE;
         end
         KIND_EVICT: o_view.tx_op = FREQ_EVICT;
+        KIND_ATOMIC_ACQ: o_view.tx_op = FREQ_READ_UNIQUE;
         default: o_view.tx_op = FREQ_WRITEBACK;
       endcase
     end
@@ -445,6 +454,7 @@ module rpf_trk_entry
       KIND_READ_UNIQUE: o_view.dir_req = DREQ_READ_UNIQUE;
       KIND_CLEAN_UNIQUE: o_view.dir_req = entry_r.as_ru ? DREQ_READ_UNIQUE : DREQ_CLEAN_UNIQUE;
       KIND_EVICT: o_view.dir_req = DREQ_EVICT;
+      KIND_ATOMIC_ACQ: o_view.dir_req = DREQ_ATOMIC_ACQ;
       default: o_view.dir_req = DREQ_WRITEBACK;
     endcase
 
@@ -538,7 +548,7 @@ module rpf_trk_entry
   a_check_result_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid && (entry_r.phase == PH_CHECK) |->
-      ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE})
+      ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_ATOMIC_ACQ})
           && (i_res inside {DRES_DONE, DRES_WAIT}))
       || ((entry_r.kind == KIND_CLEAN_UNIQUE) && (i_res inside {DRES_DONE, DRES_CONVERT}))
       || ((entry_r.kind == KIND_WRITEBACK) && (i_res inside {DRES_DONE, DRES_WB_TAKEN, DRES_WAIT}))

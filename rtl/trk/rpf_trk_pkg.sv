@@ -20,7 +20,8 @@ package rpf_trk_pkg;
     KIND_CLEAN_UNIQUE = 3'd2,
     KIND_WRITEBACK    = 3'd3,
     KIND_EVICT        = 3'd4,
-    KIND_CLAIMED_WB   = 3'd5
+    KIND_CLAIMED_WB   = 3'd5,
+    KIND_ATOMIC_ACQ   = 3'd6   // atomic unit line: ReadUnique, fill to the unit
   } trk_kind_e;
 
   // PHASES
@@ -146,16 +147,19 @@ package rpf_trk_pkg;
       SREQ_READ_UNIQUE: return KIND_READ_UNIQUE;
       SREQ_CLEAN_UNIQUE: return KIND_CLEAN_UNIQUE;
       SREQ_WRITEBACK: return KIND_WRITEBACK;
+      SREQ_ATOMIC: return KIND_ATOMIC_ACQ;
       default: return KIND_EVICT;
     endcase
   endfunction
 
   function automatic logic sreq_is_read_class(sreq_op_e op);
-    return (op == SREQ_READ_SHARED) || (op == SREQ_READ_UNIQUE) || (op == SREQ_CLEAN_UNIQUE);
+    return (op == SREQ_READ_SHARED) || (op == SREQ_READ_UNIQUE) || (op == SREQ_CLEAN_UNIQUE)
+        || (op == SREQ_ATOMIC);
   endfunction
 
   function automatic logic kind_is_read_class(trk_kind_e kind);
-    return (kind == KIND_READ_SHARED) || (kind == KIND_READ_UNIQUE) || (kind == KIND_CLEAN_UNIQUE);
+    return (kind == KIND_READ_SHARED) || (kind == KIND_READ_UNIQUE) || (kind == KIND_CLEAN_UNIQUE)
+        || (kind == KIND_ATOMIC_ACQ);
   endfunction
 
   function automatic dir_req_e dreq_of_sreq(sreq_op_e op);
@@ -164,6 +168,7 @@ package rpf_trk_pkg;
       SREQ_READ_UNIQUE: return DREQ_READ_UNIQUE;
       SREQ_CLEAN_UNIQUE: return DREQ_CLEAN_UNIQUE;
       SREQ_WRITEBACK: return DREQ_WRITEBACK;
+      SREQ_ATOMIC: return DREQ_ATOMIC_ACQ;
       default: return DREQ_EVICT;
     endcase
   endfunction
