@@ -207,15 +207,75 @@ module rpf_top
   logic                                           fab_evt_parity;
   logic                                           fab_evt_poison;
 
-  // ATOMIC AND FENCE ADMISSION
-  // The atomic unit and the fence engine are not built yet, so their
-  // admission channels are never ready and nothing reads them.
+  // FENCE ADMISSION
+  // The fence engine is not built yet, so its admission channel is never
+  // ready and nothing reads it.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           atm_adm_valid;
-  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
   logic                                           fence_adm_valid;
   rpf_xbar_pkg::xbar_adm_t                        fence_adm;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // ATOMIC UNIT CHANNELS
+  logic                                           atm_adm_valid;
+  logic                                           atm_adm_ready;
+  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
+  // The crossbar has no one-flit response input yet, so results are
+  // taken here and go no further.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           atm_rsp_valid;
+  srsp_short_t                                    atm_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           atm_acq_valid;
+  atm_acq_t                                       atm_acq;
+  logic                                           atm_exec_valid;
+  atm_line_t                                      atm_exec_line;
+  logic                                           atm_wb_valid;
+  logic                                           atm_wb_ready;
+  rcl_wb_t                                        atm_wb;
+  granule_t                [               D-1:0] atm_cam_granule;
+  atm_cam_t                [               D-1:0] atm_cam;
+  logic                    [               D-1:0] atm_cmd_valid;
+  atm_cmd_t                [               D-1:0] atm_cmd;
+  logic                                           atm_lb_snp_alloc;
+  logic                                           atm_lb_wb_alloc;
+  logic                                           atm_lb_wr_valid;
+  lb_wr_t                                         atm_lb_wr;
+  logic                                           atm_evt_near;
+
+  // SHARED CHANNELS
+  // Acquisitions enter the tracker on the crossbar's admission channel and go
+  // first. Atomic-unit lines share the crossbar's line-buffer write port, where
+  // the unit goes first, and the snoop and writeback allocation ports, where it
+  // goes last. Its claimed writebacks share the recall engine's channel, behind it.
+  logic                                           xbar_adm_valid;
+  trk_adm_t                                       xbar_adm;
+  logic                                           xbar_lb_alloc;
+  logic                                           xbar_lb_wr_valid;
+  lb_wr_t                                         xbar_lb_wr;
+  logic                                           snp_lb_alloc;
+  logic                                           rcl_wb_out_valid;
+  rcl_wb_t                                        rcl_wb_out;
+  logic                                           rcl_wb_out_ready;
+
+  trk_adm_t                                       acq_adm;
+
+  always_comb begin
+    acq_adm = '0;
+    acq_adm.op = SREQ_ATOMIC;
+    acq_adm.txn = SLICE_TXN_W'(atm_acq.line);
+    acq_adm.granule = atm_acq.granule;
+  end
+
+  assign adm_valid = atm_acq_valid || xbar_adm_valid;
+  assign adm = atm_acq_valid ? acq_adm : xbar_adm;
+  assign lb_alloc[LCLASS_WB] = xbar_lb_alloc || atm_lb_wb_alloc;
+  assign lb_alloc[LCLASS_SNOOP] = snp_lb_alloc || atm_lb_snp_alloc;
+  assign lb_wr_valid[LB_PORT_XBAR] = atm_lb_wr_valid || xbar_lb_wr_valid;
+  assign lb_wr[LB_PORT_XBAR] = atm_lb_wr_valid ? atm_lb_wr : xbar_lb_wr;
+  assign rcl_wb_valid = rcl_wb_out_valid || atm_wb_valid;
+  assign rcl_wb = rcl_wb_out_valid ? rcl_wb_out : atm_wb;
+  assign rcl_wb_out_ready = rcl_wb_ready;
+  assign atm_wb_ready = rcl_wb_ready && !rcl_wb_out_valid;
 
   // SLICE CROSSBAR
   rpf_slice_xbar u_slice_xbar (
@@ -234,17 +294,17 @@ module rpf_top
       .i_ssnp_rsp_valid      (i_ssnp_rsp_valid),
       .o_ssnp_rsp_ready      (o_ssnp_rsp_ready),
       .i_ssnp_rsp            (i_ssnp_rsp),
-      .o_trk_adm_valid       (adm_valid),
-      .i_trk_adm_ready_read  (adm_ready_read),
-      .i_trk_adm_ready_wb    (adm_ready_wb),
-      .o_trk_adm             (adm),
+      .o_trk_adm_valid       (xbar_adm_valid),
+      .i_trk_adm_ready_read  (adm_ready_read && !atm_acq_valid),
+      .i_trk_adm_ready_wb    (adm_ready_wb && !atm_acq_valid),
+      .o_trk_adm             (xbar_adm),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
       .o_trk_rsp_done_valid  (rsp_done_valid),
       .o_trk_rsp_done_entry  (rsp_done_entry),
       .o_atm_adm_valid       (atm_adm_valid),
-      .i_atm_adm_ready       (1'b0),
+      .i_atm_adm_ready       (atm_adm_ready),
       .o_atm_adm             (atm_adm),
       .o_fence_adm_valid     (fence_adm_valid),
       .i_fence_adm_ready     (1'b0),
@@ -265,10 +325,10 @@ module rpf_top
       .o_rcl_msg_rsp         (rcl_msg_rsp),
       .i_lb_alloc_ready      (lb_alloc_ready[LCLASS_WB]),
       .i_lb_alloc_line       (lb_alloc_line[LCLASS_WB]),
-      .o_lb_alloc            (lb_alloc[LCLASS_WB]),
-      .o_lb_wr_valid         (lb_wr_valid[LB_PORT_XBAR]),
-      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR]),
-      .o_lb_wr               (lb_wr[LB_PORT_XBAR]),
+      .o_lb_alloc            (xbar_lb_alloc),
+      .o_lb_wr_valid         (xbar_lb_wr_valid),
+      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !atm_lb_wr_valid),
+      .o_lb_wr               (xbar_lb_wr),
       .o_lb_rd_valid         (lb_rd_valid[LB_PORT_XBAR]),
       .i_lb_rd_ready         (lb_rd_ready[LB_PORT_XBAR]),
       .o_lb_rd               (lb_rd[LB_PORT_XBAR]),
@@ -430,6 +490,8 @@ module rpf_top
       .i_rcl_wb_valid    (rcl_wb_valid),
       .o_rcl_wb_ready    (rcl_wb_ready),
       .i_rcl_wb          (rcl_wb),
+      .i_atm_exec_valid  (atm_exec_valid),
+      .i_atm_exec_line   (atm_exec_line),
       .o_err             (trk_err),
       .o_evt_read        (trk_evt_read),
       .o_evt_writeback   (trk_evt_writeback)
@@ -468,7 +530,7 @@ module rpf_top
       .o_cam_hit         (snp_cam_hit),
       .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_SNOOP]),
       .i_lb_alloc_line   (lb_alloc_line[LCLASS_SNOOP]),
-      .o_lb_alloc        (lb_alloc[LCLASS_SNOOP]),
+      .o_lb_alloc        (snp_lb_alloc),
       .o_lb_free_valid   (lb_free_valid[LB_FREE_SNOOP]),
       .o_lb_free_line    (lb_free_line[LB_FREE_SNOOP]),
       .o_err             (snp_err),
@@ -516,9 +578,9 @@ module rpf_top
       .o_lb_alloc        (lb_alloc[LCLASS_RECALL]),
       .o_lb_free_valid   (lb_free_valid[LB_FREE_RECALL]),
       .o_lb_free_line    (lb_free_line[LB_FREE_RECALL]),
-      .o_wb_valid        (rcl_wb_valid),
-      .i_wb_ready        (rcl_wb_ready),
-      .o_wb              (rcl_wb),
+      .o_wb_valid        (rcl_wb_out_valid),
+      .i_wb_ready        (rcl_wb_out_ready),
+      .o_wb              (rcl_wb_out),
       .o_err             (rcl_err),
       .o_evt_recall      (rcl_evt_recall)
   );
@@ -560,6 +622,8 @@ module rpf_top
         .o_rcl_cam_region  (rcl_cam_region[dslice]),
         .o_rcl_cam_gidx    (rcl_cam_gidx[dslice]),
         .i_rcl_cam         (rcl_cam[dslice]),
+        .o_atm_cam_granule (atm_cam_granule[dslice]),
+        .i_atm_cam         (atm_cam[dslice]),
         .o_trk_cmd_valid   (trk_cmd_valid[dslice]),
         .o_trk_cmd         (trk_cmd[dslice]),
         .o_rcl_alloc_valid (rcl_alloc_valid[dslice]),
@@ -567,12 +631,53 @@ module rpf_top
         .i_rcl_slot_avail  (rcl_slot_avail[dslice]),
         .o_rcl_cmd_valid   (rcl_cmd_valid[dslice]),
         .o_rcl_cmd         (rcl_cmd[dslice]),
+        .o_atm_cmd_valid   (atm_cmd_valid[dslice]),
+        .o_atm_cmd         (atm_cmd[dslice]),
         .o_starve          (dir_starve[dslice]),
         .o_err             (dir_err[dslice]),
         .o_evt_ce          (dir_evt_ce[dslice]),
         .o_evt_ue          (dir_evt_ue[dslice])
     );
   end
+
+  // ATOMIC UNIT
+  rpf_atomic_unit u_atomic_unit (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_adm_valid    (atm_adm_valid),
+      .o_adm_ready    (atm_adm_ready),
+      .i_adm          (atm_adm),
+      .o_rsp_valid    (atm_rsp_valid),
+      .i_rsp_ready    (1'b1),
+      .o_rsp          (atm_rsp),
+      .o_acq_valid    (atm_acq_valid),
+      .i_acq_ready    (adm_ready_read),
+      .o_acq          (atm_acq),
+      .i_acq_fill_line(lb_alloc_line[LCLASS_FILL]),
+      .i_fill_valid   (lb_wr_valid[LB_PORT_FABRIC] && lb_wr_ready[LB_PORT_FABRIC]),
+      .i_fill         (lb_wr[LB_PORT_FABRIC]),
+      .o_exec_valid   (atm_exec_valid),
+      .o_exec_line    (atm_exec_line),
+      .i_tmo_valid    (1'b0),
+      .i_tmo_line     ('0),
+      .o_wb_valid     (atm_wb_valid),
+      .i_wb_ready     (atm_wb_ready),
+      .o_wb           (atm_wb),
+      .i_cam_granule  (atm_cam_granule),
+      .o_cam          (atm_cam),
+      .i_cmd_valid    (atm_cmd_valid),
+      .i_cmd          (atm_cmd),
+      .i_lb_snp_ready (lb_alloc_ready[LCLASS_SNOOP] && !snp_lb_alloc),
+      .i_lb_snp_line  (lb_alloc_line[LCLASS_SNOOP]),
+      .o_lb_snp_alloc (atm_lb_snp_alloc),
+      .i_lb_wb_ready  (lb_alloc_ready[LCLASS_WB] && !xbar_lb_alloc),
+      .i_lb_wb_line   (lb_alloc_line[LCLASS_WB]),
+      .o_lb_wb_alloc  (atm_lb_wb_alloc),
+      .o_lb_wr_valid  (atm_lb_wr_valid),
+      .i_lb_wr_ready  (lb_wr_ready[LB_PORT_XBAR]),
+      .o_lb_wr        (atm_lb_wr),
+      .o_evt_near     (atm_evt_near)
+  );
 
   // REGISTERS
   logic evt_timeout;
@@ -610,7 +715,7 @@ module rpf_top
       .i_evt_timeout     (evt_timeout),
       .i_evt_read        (trk_evt_read),
       .i_evt_writeback   (trk_evt_writeback),
-      .i_evt_atomic_near (1'b0),
+      .i_evt_atomic_near (atm_evt_near),
       .i_evt_atomic_far  (1'b0)
   );
 
