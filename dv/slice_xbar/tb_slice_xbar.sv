@@ -19,6 +19,12 @@ module tb_slice_xbar;
   logic init_done;
 
   initial clk = 1'b0;
+
+  // The one-flit response sources are driven by later tests.
+  assign atm_rsp_valid = 1'b0;
+  assign atm_rsp = '0;
+  assign fence_rsp_valid = 1'b0;
+  assign fence_rsp = '0;
   always #5 clk = ~clk;
 
   // DUT PORTS
@@ -49,6 +55,12 @@ module tb_slice_xbar;
   logic                            fence_adm_valid;
   logic                            fence_adm_ready;
   xbar_adm_t                       fence_adm;
+  logic                            atm_rsp_valid;
+  logic                            atm_rsp_ready;
+  srsp_short_t                     atm_rsp;
+  logic                            fence_rsp_valid;
+  logic                            fence_rsp_ready;
+  srsp_short_t                     fence_rsp;
   logic                            snp_msg_valid;
   logic                            snp_msg_ready;
   slice_snp_t                      snp_msg;
@@ -171,6 +183,12 @@ module tb_slice_xbar;
       .o_fence_adm_valid     (fence_adm_valid),
       .i_fence_adm_ready     (fence_adm_ready),
       .o_fence_adm           (fence_adm),
+      .i_atm_rsp_valid       (atm_rsp_valid),
+      .o_atm_rsp_ready       (atm_rsp_ready),
+      .i_atm_rsp             (atm_rsp),
+      .i_fence_rsp_valid     (fence_rsp_valid),
+      .o_fence_rsp_ready     (fence_rsp_ready),
+      .i_fence_rsp           (fence_rsp),
       .i_snp_msg_valid       (snp_msg_valid),
       .o_snp_msg_ready       (snp_msg_ready),
       .i_snp_msg             (snp_msg),
@@ -464,6 +482,7 @@ module tb_slice_xbar;
       exp.req.compare = flit.data[127:64];
       exp.req.operand_poison = flit.poison[0];
       exp.req.compare_poison = flit.poison[1];
+      exp.req.stamp = '0;
       exp.data[0] = flit.data;
       exp.poison[0] = flit.poison;
     end

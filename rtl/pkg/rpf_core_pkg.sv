@@ -344,6 +344,24 @@ package rpf_core_pkg;
     logic [71:0] mask;
   } inj_t;
 
+  // FENCES AND ONE-FLIT RESPONSES
+  // Up to four releases of a stream are open beside its current epoch, so
+  // epoch numbers modulo eight never alias.
+  localparam int unsigned FENCE_EPOCH_W = 3;
+
+  typedef struct packed {
+    logic [STREAM_W-1:0] stream;
+    logic [FENCE_EPOCH_W-1:0] epoch;
+  } fence_stamp_t;
+
+  typedef struct packed {
+    slice_id_t port;
+    srsp_op_e op;
+    logic [SLICE_TXN_W-1:0] txn;
+    logic [63:0] data;
+    logic poison;
+  } srsp_short_t;
+
   // ATOMIC UNIT
   localparam int unsigned NUM_ATM_LINES = 64;
   localparam int unsigned ATM_LINE_W = 6;
@@ -353,15 +371,6 @@ package rpf_core_pkg;
 
   typedef logic [ATM_LINE_W-1:0] atm_line_t;
   typedef logic [ATM_SLOT_W-1:0] atm_slot_t;
-
-  // One-flit slice response: atomic results
-  typedef struct packed {
-    slice_id_t port;
-    srsp_op_e op;
-    logic [SLICE_TXN_W-1:0] txn;
-    logic [OPERAND_W-1:0] data;
-    logic poison;
-  } srsp_short_t;
 
   // Acquisition, a ReadUnique for one line
   typedef struct packed {

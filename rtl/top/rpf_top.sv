@@ -213,6 +213,8 @@ module rpf_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           fence_adm_valid;
   rpf_xbar_pkg::xbar_adm_t                        fence_adm;
+  logic                                           atm_rsp_ready;
+  logic                                           fence_rsp_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ATOMIC UNIT CHANNELS
@@ -309,6 +311,12 @@ module rpf_top
       .o_fence_adm_valid     (fence_adm_valid),
       .i_fence_adm_ready     (1'b0),
       .o_fence_adm           (fence_adm),
+      .i_atm_rsp_valid       (1'b0),
+      .o_atm_rsp_ready       (atm_rsp_ready),
+      .i_atm_rsp             ('0),
+      .i_fence_rsp_valid     (1'b0),
+      .o_fence_rsp_ready     (fence_rsp_ready),
+      .i_fence_rsp           ('0),
       .i_snp_msg_valid       (snp_msg_valid),
       .o_snp_msg_ready       (snp_msg_ready),
       .i_snp_msg             (snp_msg),

@@ -37,6 +37,13 @@ module rpf_slice_xbar
     output logic                            o_fence_adm_valid,
     input  logic                            i_fence_adm_ready,
     output xbar_adm_t                       o_fence_adm,
+    // atomic results and fence completions
+    input  logic                            i_atm_rsp_valid,
+    output logic                            o_atm_rsp_ready,
+    input  srsp_short_t                     i_atm_rsp,
+    input  logic                            i_fence_rsp_valid,
+    output logic                            o_fence_rsp_ready,
+    input  srsp_short_t                     i_fence_rsp,
     // snoop engine
     input  logic                            i_snp_msg_valid,
     output logic                            o_snp_msg_ready,
@@ -92,6 +99,14 @@ module rpf_slice_xbar
   logic           [NUM_SLICES-1:0]                  head_valid;
   req_entry_t     [NUM_SLICES-1:0]                  head;
   logic           [NUM_SLICES-1:0]                  head_pop;
+
+  logic           [NUM_SLICES-1:0]                  short_push;
+  logic           [NUM_SLICES-1:0]                  short_ready;
+  srsp_short_t    [NUM_SLICES-1:0]                  short_rsp;
+  logic           [NUM_SLICES-1:0]                  atm_rsp_here;
+  logic           [NUM_SLICES-1:0]                  atm_rsp_room;
+  logic           [NUM_SLICES-1:0]                  fence_rsp_here;
+  logic           [NUM_SLICES-1:0]                  fence_rsp_room;
 
   logic           [NUM_SLICES-1:0]                  rsp_push;
   logic           [NUM_SLICES-1:0]                  rsp_ready;
@@ -158,29 +173,52 @@ module rpf_slice_xbar
     );
 
     rpf_xbar_egress u_egress (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_init_done (i_init_done),
-        .i_rsp_valid (rsp_push[port]),
-        .o_rsp_ready (rsp_ready[port]),
-        .i_rsp       (i_trk_rsp),
-        .i_err_valid (err_rsp_valid[port]),
-        .o_err_ready (err_rsp_ready[port]),
-        .i_err_txn   (err_rsp_txn[port]),
-        .o_rd_req    (rd_req[port]),
-        .o_rd        (rd[port]),
-        .i_rd_grant  (rd_grant[port]),
-        .i_rdata     (i_lb_rdata),
-        .o_free_req  (free_req[port]),
-        .o_free_line (free_line[port]),
-        .i_free_grant(free_grant[port]),
-        .o_done_req  (done_req[port]),
-        .o_done_entry(done_entry[port]),
-        .i_done_grant(done_grant[port]),
-        .o_srsp_valid(o_srsp_valid[port]),
-        .i_srsp_ready(i_srsp_ready[port]),
-        .o_srsp      (o_srsp[port])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_init_done  (i_init_done),
+        .i_rsp_valid  (rsp_push[port]),
+        .o_rsp_ready  (rsp_ready[port]),
+        .i_rsp        (i_trk_rsp),
+        .i_short_valid(short_push[port]),
+        .o_short_ready(short_ready[port]),
+        .i_short      (short_rsp[port]),
+        .o_rd_req     (rd_req[port]),
+        .o_rd         (rd[port]),
+        .i_rd_grant   (rd_grant[port]),
+        .i_rdata      (i_lb_rdata),
+        .o_free_req   (free_req[port]),
+        .o_free_line  (free_line[port]),
+        .i_free_grant (free_grant[port]),
+        .o_done_req   (done_req[port]),
+        .o_done_entry (done_entry[port]),
+        .i_done_grant (done_grant[port]),
+        .o_srsp_valid (o_srsp_valid[port]),
+        .i_srsp_ready (i_srsp_ready[port]),
+        .o_srsp       (o_srsp[port])
     );
+
+    // One-flit responses enter one a cycle, protocol errors first, then
+    // fence completions, then atomic results. Every source decides from
+    // queue space alone, so the ports' readies never wait on each other.
+    assign atm_rsp_here[port] = i_atm_rsp_valid && i_atm_rsp.port == port;
+    assign fence_rsp_here[port] = i_fence_rsp_valid && i_fence_rsp.port == port;
+    assign err_rsp_ready[port] = short_ready[port];
+    assign fence_rsp_room[port] = short_ready[port] && !err_rsp_valid[port];
+    assign atm_rsp_room[port] = fence_rsp_room[port] && !fence_rsp_here[port];
+    assign short_push[port] = err_rsp_valid[port] || fence_rsp_here[port] && fence_rsp_room[port] ||
+        atm_rsp_here[port] && atm_rsp_room[port];
+
+    always_comb begin
+      short_rsp[port] = i_atm_rsp;
+      if (err_rsp_valid[port]) begin
+        short_rsp[port]      = '0;
+        short_rsp[port].port = slice_id_t'(port);
+        short_rsp[port].op   = SRSP_ERROR;
+        short_rsp[port].txn  = err_rsp_txn[port];
+      end else if (fence_rsp_here[port]) begin
+        short_rsp[port] = i_fence_rsp;
+      end
+    end
 
     assign snp_push[port] = i_snp_msg_valid && i_snp_msg.port == port;
     assign rcl_push[port] = i_rcl_msg_valid && i_rcl_msg.port == port;
@@ -231,6 +269,10 @@ module rpf_slice_xbar
     rsp_push = '0;
     rsp_push[i_trk_rsp.port] = i_trk_rsp_valid && o_trk_rsp_ready;
   end
+
+  // ONE-FLIT RESPONSE ENTRY
+  assign o_atm_rsp_ready   = atm_rsp_room[i_atm_rsp.port];
+  assign o_fence_rsp_ready = fence_rsp_room[i_fence_rsp.port];
 
   // ADMISSION
   logic       [NUM_SLICES-1:0] adm_eligible;
@@ -760,6 +802,27 @@ module rpf_slice_xbar
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_msg_valid |-> !msg_is_recall(
       i_snp_msg.msg.id
   ));
+
+  atm_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_atm_rsp_valid && !o_atm_rsp_ready |=> i_atm_rsp_valid && $stable(
+      i_atm_rsp
+  ));
+
+  fence_rsp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fence_rsp_valid && !o_fence_rsp_ready |=> i_fence_rsp_valid && $stable(
+      i_fence_rsp
+  ));
+
+  atm_rsp_is_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_atm_rsp_valid |-> i_atm_rsp.op == SRSP_ATOMIC);
+
+  fence_rsp_is_fence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fence_rsp_valid |-> i_fence_rsp.op == SRSP_FENCE && i_fence_rsp.data == '0 &&
+        !i_fence_rsp.poison);
 
   rcl_msg_is_recall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rcl_msg_valid |-> msg_is_recall(

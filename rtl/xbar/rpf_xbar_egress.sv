@@ -4,48 +4,48 @@ module rpf_xbar_egress
   import rpf_core_pkg::*;
   import rpf_xbar_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_init_done,
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_init_done,
     // tracker responses for this port
-    input  logic                        i_rsp_valid,
-    output logic                        o_rsp_ready,
-    input  trk_rsp_t                    i_rsp,
-    // protocol error responses
-    input  logic                        i_err_valid,
-    output logic                        o_err_ready,
-    input  logic      [SLICE_TXN_W-1:0] i_err_txn,
+    input  logic        i_rsp_valid,
+    output logic        o_rsp_ready,
+    input  trk_rsp_t    i_rsp,
+    // one-flit responses: protocol errors, atomic results, fence completions
+    input  logic        i_short_valid,
+    output logic        o_short_ready,
+    input  srsp_short_t i_short,
     // line buffer read, data in the next cycle
-    output logic                        o_rd_req,
-    output lb_rd_t                      o_rd,
-    input  logic                        i_rd_grant,
-    input  lb_rdata_t                   i_rdata,
+    output logic        o_rd_req,
+    output lb_rd_t      o_rd,
+    input  logic        i_rd_grant,
+    input  lb_rdata_t   i_rdata,
     // line free
-    output logic                        o_free_req,
-    output line_id_t                    o_free_line,
-    input  logic                        i_free_grant,
+    output logic        o_free_req,
+    output line_id_t    o_free_line,
+    input  logic        i_free_grant,
     // done report
-    output logic                        o_done_req,
-    output trk_id_t                     o_done_entry,
-    input  logic                        i_done_grant,
+    output logic        o_done_req,
+    output trk_id_t     o_done_entry,
+    input  logic        i_done_grant,
     // slice response channel
-    output logic                        o_srsp_valid,
-    input  logic                        i_srsp_ready,
-    output srsp_t                       o_srsp
+    output logic        o_srsp_valid,
+    input  logic        i_srsp_ready,
+    output srsp_t       o_srsp
 );
 
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   // SOURCE QUEUES
-  logic                       rsp_valid;
-  logic                       rsp_pop;
-  // The port field has already routed the response here.
+  logic        rsp_valid;
+  logic        rsp_pop;
+  // The port fields have already routed the responses here.
   /* verilator lint_off UNUSEDSIGNAL */
-  trk_rsp_t                   rsp_head;
+  trk_rsp_t    rsp_head;
+  srsp_short_t short_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       err_valid;
-  logic                       err_pop;
-  logic     [SLICE_TXN_W-1:0] err_head;
+  logic        short_valid;
+  logic        short_pop;
 
   rpf_fifo #(
       .WIDTH($bits(trk_rsp_t)),
@@ -66,17 +66,17 @@ module rpf_xbar_egress
   );
 
   rpf_fifo #(
-      .WIDTH(SLICE_TXN_W),
-      .DEPTH(ERR_QUEUE_DEPTH)
-  ) u_err_queue (
+      .WIDTH($bits(srsp_short_t)),
+      .DEPTH(SHORT_QUEUE_DEPTH)
+  ) u_short_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_err_valid),
-      .o_push_ready(o_err_ready),
-      .i_push_data (i_err_txn),
-      .o_pop_valid (err_valid),
-      .i_pop_ready (err_pop),
-      .o_pop_data  (err_head),
+      .i_push_valid(i_short_valid),
+      .o_push_ready(o_short_ready),
+      .i_push_data (i_short),
+      .o_pop_valid (short_valid),
+      .i_pop_ready (short_pop),
+      .o_pop_data  (short_head),
       // Only the head is looked at.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
@@ -87,8 +87,8 @@ module rpf_xbar_egress
   logic                        second_beat_r;  // beat 1 of a data response is next
   logic                        second_beat_nxt;
   logic                        read_wait_r;  // read asked last cycle and not granted
-  logic                        prefer_err_r;
-  logic                        prefer_err_nxt;
+  logic                        prefer_short_r;
+  logic                        prefer_short_nxt;
   logic                        free_pending_r;
   logic                        free_pending_nxt;
   line_id_t                    free_line_r;
@@ -114,7 +114,7 @@ module rpf_xbar_egress
   logic                        done_push;
 
   // MESSAGE CHOICE
-  logic                        pick_err;
+  logic                        pick_short;
   logic                        pick_rsp;
   logic                        data_msg;
   logic                        last_beat;
@@ -122,12 +122,13 @@ module rpf_xbar_egress
   logic                        frees_line;
   logic                        rsp_go;
   logic                        issue_rsp;
-  logic                        issue_err;
+  logic                        issue_short;
 
   // A read that has been asked for keeps its message, so the request to
   // the shared read port stays up until it is granted.
-  assign pick_err = !second_beat_r && !read_wait_r && err_valid && (!rsp_valid || prefer_err_r);
-  assign pick_rsp = !pick_err && rsp_valid;
+  assign pick_short = !second_beat_r && !read_wait_r && short_valid &&
+      (!rsp_valid || prefer_short_r);
+  assign pick_rsp = !pick_short && rsp_valid;
 
   assign data_msg = rsp_head.op == SRSP_DATA;
   assign last_beat = !data_msg || second_beat_r;
@@ -142,22 +143,22 @@ module rpf_xbar_egress
   assign o_rd.line = rsp_head.line;
   assign o_rd.beat = second_beat_r;
   assign issue_rsp = rsp_go && (!needs_read || i_rd_grant);
-  assign issue_err = pick_err && out_space;
+  assign issue_short = pick_short && out_space;
 
   assign rsp_pop = issue_rsp && last_beat;
-  assign err_pop = issue_err;
+  assign short_pop = issue_short;
 
   always_comb begin
     second_beat_nxt  = second_beat_r;
-    prefer_err_nxt   = prefer_err_r;
+    prefer_short_nxt = prefer_short_r;
     free_pending_nxt = free_pending_r;
     if (issue_rsp) begin
       second_beat_nxt = data_msg && !second_beat_r;
     end
     if (issue_rsp && last_beat) begin
-      prefer_err_nxt = 1'b1;
-    end else if (issue_err) begin
-      prefer_err_nxt = 1'b0;
+      prefer_short_nxt = 1'b1;
+    end else if (issue_short) begin
+      prefer_short_nxt = 1'b0;
     end
     if (issue_rsp && frees_line) begin
       free_pending_nxt = 1'b1;
@@ -168,10 +169,12 @@ module rpf_xbar_egress
 
   always_comb begin
     stage_nxt = '0;
-    if (issue_err) begin
-      stage_nxt.rsp.op   = SRSP_ERROR;
-      stage_nxt.rsp.txn  = err_head;
-      stage_nxt.rsp.last = 1'b1;
+    if (issue_short) begin
+      stage_nxt.rsp.op         = short_head.op;
+      stage_nxt.rsp.txn        = short_head.txn;
+      stage_nxt.rsp.last       = 1'b1;
+      stage_nxt.rsp.data[63:0] = short_head.data;
+      stage_nxt.rsp.poison[0]  = short_head.poison;
     end else begin
       stage_nxt.rsp.op    = rsp_head.op;
       stage_nxt.rsp.txn   = rsp_head.txn;
@@ -184,7 +187,7 @@ module rpf_xbar_egress
   end
 
   always_ff @(posedge i_clk) begin
-    if (issue_rsp || issue_err) begin
+    if (issue_rsp || issue_short) begin
       stage_r        <= stage_nxt;
       stage_read_r   <= issue_rsp && needs_read;
       stage_poison_r <= issue_rsp && data_msg && rsp_head.poison_all;
@@ -253,15 +256,15 @@ module rpf_xbar_egress
     if (!i_rst_n) begin
       second_beat_r  <= 1'b0;
       read_wait_r    <= 1'b0;
-      prefer_err_r   <= 1'b0;
+      prefer_short_r <= 1'b0;
       free_pending_r <= 1'b0;
       stage_valid_r  <= 1'b0;
     end else begin
       second_beat_r  <= second_beat_nxt;
       read_wait_r    <= o_rd_req && !i_rd_grant;
-      prefer_err_r   <= prefer_err_nxt;
+      prefer_short_r <= prefer_short_nxt;
       free_pending_r <= free_pending_nxt;
-      stage_valid_r  <= issue_rsp || issue_err;
+      stage_valid_r  <= issue_rsp || issue_short;
     end
   end
 
@@ -290,8 +293,12 @@ module rpf_xbar_egress
   out_push_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_valid_r |-> out_push_ready);
 
-  err_push_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_err_valid |-> o_err_ready);
+  short_push_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_short_valid |-> o_short_ready);
+
+  short_is_one_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    short_valid |-> short_head.op inside {SRSP_ATOMIC, SRSP_FENCE, SRSP_ERROR});
 
   rsp_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_valid |-> o_rsp_ready);

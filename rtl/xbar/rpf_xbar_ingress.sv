@@ -243,6 +243,7 @@ module rpf_xbar_ingress
     entry.req.compare        = pin_flit.data[2*OPERAND_W-1:OPERAND_W];
     entry.req.operand_poison = pin_flit.poison[0];
     entry.req.compare_poison = pin_flit.poison[1];
+    entry.req.stamp          = '0;
     entry.wb_line            = is_wb ? line_r : '0;
   end
 

@@ -8,7 +8,7 @@ package rpf_xbar_pkg;
   localparam int unsigned PIN_DEPTH = 2;  // request and snoop-response pin buffers
   localparam int unsigned REQ_QUEUE_DEPTH = 4;
   localparam int unsigned RSP_QUEUE_DEPTH = 4;
-  localparam int unsigned ERR_QUEUE_DEPTH = 2;
+  localparam int unsigned SHORT_QUEUE_DEPTH = 2;  // one-flit responses
   localparam int unsigned OUT_DEPTH = 3;  // response beats at the pins
   localparam int unsigned DONE_DEPTH = 2;
   localparam int unsigned SNP_QUEUE_DEPTH = 4;
@@ -55,6 +55,7 @@ package rpf_xbar_pkg;
     logic [OPERAND_W-1:0] compare;
     logic operand_poison;
     logic compare_poison;
+    fence_stamp_t stamp;  // writes and releases
   } xbar_adm_t;
 
   typedef struct packed {
