@@ -26,6 +26,7 @@ module tb_atm_unit;
   logic                            acq_valid;
   logic                            acq_ready;
   atm_acq_t                        acq;
+  logic                            acq_pending;
   line_id_t                        acq_fill_line;
   logic                            fill_valid;
   lb_wr_t                          fill;
@@ -63,6 +64,7 @@ module tb_atm_unit;
       .o_acq_valid    (acq_valid),
       .i_acq_ready    (acq_ready),
       .o_acq          (acq),
+      .o_acq_pending  (acq_pending),
       .i_acq_fill_line(acq_fill_line),
       .i_fill_valid   (fill_valid),
       .i_fill         (fill),

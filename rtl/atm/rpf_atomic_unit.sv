@@ -24,6 +24,7 @@ module rpf_atomic_unit
     output logic      o_acq_valid,
     input  logic      i_acq_ready,
     output atm_acq_t  o_acq,
+    output logic      o_acq_pending,
     input  line_id_t  i_acq_fill_line,
     input  logic      i_fill_valid,
     input  lb_wr_t    i_fill,
@@ -482,6 +483,9 @@ module rpf_atomic_unit
     end
   end
 
+  // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
+  // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
+  assign o_acq_pending = adm_r_valid || acq_pick_valid || acq_valid_r;
   assign o_acq_valid = acq_valid_r;
   assign o_acq.line = acq_line_r;
   assign o_acq.granule = granule_r[acq_line_r];

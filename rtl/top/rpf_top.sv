@@ -213,7 +213,6 @@ module rpf_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           fence_adm_valid;
   rpf_xbar_pkg::xbar_adm_t                        fence_adm;
-  logic                                           atm_rsp_ready;
   logic                                           fence_rsp_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -221,13 +220,11 @@ module rpf_top
   logic                                           atm_adm_valid;
   logic                                           atm_adm_ready;
   rpf_xbar_pkg::xbar_adm_t                        atm_adm;
-  // The crossbar has no one-flit response input yet, so results are
-  // taken here and go no further.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           atm_rsp_valid;
+  logic                                           atm_rsp_ready;
   srsp_short_t                                    atm_rsp;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                           atm_acq_valid;
+  logic                                           atm_acq_pending;
   atm_acq_t                                       atm_acq;
   logic                                           atm_exec_valid;
   atm_line_t                                      atm_exec_line;
@@ -246,7 +243,8 @@ module rpf_top
 
   // SHARED CHANNELS
   // Acquisitions enter the tracker on the crossbar's admission channel and go
-  // first. Atomic-unit lines share the crossbar's line-buffer write port, where
+  // first, and the crossbar admits nothing to the tracker while one may be on
+  // its way, which keeps each granule's chain in admission order. Atomic-unit lines share the crossbar's line-buffer write port, where
   // the unit goes first, and the snoop and writeback allocation ports, where it
   // goes last. Its claimed writebacks share the recall engine's channel, behind it.
   logic                                           xbar_adm_valid;
@@ -297,8 +295,8 @@ module rpf_top
       .o_ssnp_rsp_ready      (o_ssnp_rsp_ready),
       .i_ssnp_rsp            (i_ssnp_rsp),
       .o_trk_adm_valid       (xbar_adm_valid),
-      .i_trk_adm_ready_read  (adm_ready_read && !atm_acq_valid),
-      .i_trk_adm_ready_wb    (adm_ready_wb && !atm_acq_valid),
+      .i_trk_adm_ready_read  (adm_ready_read && !atm_acq_pending),
+      .i_trk_adm_ready_wb    (adm_ready_wb && !atm_acq_pending),
       .o_trk_adm             (xbar_adm),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
@@ -311,9 +309,9 @@ module rpf_top
       .o_fence_adm_valid     (fence_adm_valid),
       .i_fence_adm_ready     (1'b0),
       .o_fence_adm           (fence_adm),
-      .i_atm_rsp_valid       (1'b0),
+      .i_atm_rsp_valid       (atm_rsp_valid),
       .o_atm_rsp_ready       (atm_rsp_ready),
-      .i_atm_rsp             ('0),
+      .i_atm_rsp             (atm_rsp),
       .i_fence_rsp_valid     (1'b0),
       .o_fence_rsp_ready     (fence_rsp_ready),
       .i_fence_rsp           ('0),
@@ -656,11 +654,12 @@ module rpf_top
       .o_adm_ready    (atm_adm_ready),
       .i_adm          (atm_adm),
       .o_rsp_valid    (atm_rsp_valid),
-      .i_rsp_ready    (1'b1),
+      .i_rsp_ready    (atm_rsp_ready),
       .o_rsp          (atm_rsp),
       .o_acq_valid    (atm_acq_valid),
       .i_acq_ready    (adm_ready_read),
       .o_acq          (atm_acq),
+      .o_acq_pending  (atm_acq_pending),
       .i_acq_fill_line(lb_alloc_line[LCLASS_FILL]),
       .i_fill_valid   (lb_wr_valid[LB_PORT_FABRIC] && lb_wr_ready[LB_PORT_FABRIC]),
       .i_fill         (lb_wr[LB_PORT_FABRIC]),
