@@ -45,6 +45,10 @@ Units
    * - ``rpf_recall_engine``
      - 1
      - 16 region recalls and the table of claimed dirty data
+   * - ``rpf_atomic_unit``
+     - 1
+     - 64 unique lines, per-line queues of atomics, the ALU with result
+       forwarding, acquisitions through the tracker
    * - ``rpf_line_buffer``
      - 1
      - 96 lines of 64 bytes with poison, in two banks by beat
@@ -52,7 +56,7 @@ Units
      - 1
      - APB4 registers, first-error capture, counters, interrupt
 
-The atomic unit, the fence engine and the RAS unit (scrub sequencing across
+The fence engine and the RAS unit (scrub sequencing across
 slices, the uncorrectable-error queue, timeout thresholds) are specified but
 not built yet. Until the RAS unit exists each directory slice scrubs its own
 sets and hands its uncorrectable regions straight to the recall engine.
@@ -87,6 +91,9 @@ bits map to ASAP7 ``fakeregfile_128x64`` macros; smaller ones are flops.
    * - line buffer
      - two banks of 96 x 256
      - 8
+   * - atomic line data
+     - 128 x 256 (64 lines of two beats)
+     - 4
 
 A way holds the 72-bit state codeword (64 state bits) and two copies of the
 38-bit tag codeword (30-bit tag and valid bit). The second tag copy lets a
@@ -156,6 +163,35 @@ merges them into the next operation's lookup results itself.
 A victim region's way is reused by the allocating update at once. From that
 P3 on, the recall entry is the record of the old region, and every later
 operation on one of its granules is applied to the recall entry instead.
+
+Atomic unit
+-----------
+
+The unit keeps 64 lines, each one granule, with data in a RAM of two rows a
+line and tags, states and poison bits in flops. Up to 32 atomics wait in
+slots, four for each slice port, linked into one queue per line in admission
+order. Admission is registered before the line search, so the 64-entry
+compare starts from a register.
+
+Execution takes three stages. S0 picks a held line with a queued atomic in
+round robin and reads its row. S1 selects the word and runs the ALU. S2
+writes the new word back with a word mask. A row read in the cycle of a
+write returns the old row, so S1 takes the word from S2 when the atomic just
+ahead wrote it, and from the register of the write before that one when the
+atomic two ahead did. With both forwards a line runs one atomic every cycle.
+Results go into a four-entry queue toward the crossbar, and S0 issues only
+while the queue and the atomic in S1 leave room.
+
+Fill beats are taken from the fabric port's writes into the line buffer. The
+unit maps the fill line of each acquisition back to its own line and writes
+the beats into its RAM through a small queue, because results own the write
+port. The queue stops issue while it holds two beats or more, which bounds it
+at four. A line becomes held in the cycle after its second beat is in the
+RAM. The tracker frees the fill line at the fill, and sends CompAck once the
+unit reports the first atomic on the line.
+
+A line that is given up drains its atomics from S1 and S2, and a copy engine
+then reads both rows into a line-buffer line, one line at a time.
 
 Flow control and forward progress
 ---------------------------------

@@ -247,9 +247,21 @@ directory's results.
          as hit and claimed with its line and state I until its
          ``RCMD_TAKEN`` or its hand-off to the tracker
 
-- Atomic checks follow the read rule for now. The interface has no way yet
-  for a slice to start a single-granule recall, which the atomic unit will
-  need.
+- An atomic acquisition's check waits while any recall entry holds its
+  region or the region is under uncorrectable-error recovery. When the
+  directory shows the owning slice holding the granule, the check recalls the
+  whole region as for a victim: the way is written invalid and the region
+  goes to the recall engine with every present granule (this needs
+  ``i_rcl_slot_avail``, and the check waits without it). The acquisition
+  gets ``DRES_WAIT`` and checks again later, behind any claimed writeback
+  the recall hands to the tracker. Recalling the region rather than the one
+  granule keeps every region in at most one recall entry.
+- The atomic unit's lookup comes first at P3. A snoop lookup that finds a
+  held line gets ``DRES_WAIT`` with ``ACMD_SNOOP``, or ``DRES_TAKE_DATA``
+  with the line's ``data_line`` and ``ACMD_TAKEN`` once the line is
+  surrendered. A slice request's check that finds a held line gets
+  ``DRES_WAIT`` with ``ACMD_WRITEBACK``. An ``ACMD_TAKEN`` at P3 clears the
+  lookup of the operation at P2 behind it.
 
 Atomic unit channels
 --------------------
@@ -298,6 +310,15 @@ every state. On every valid/ready output, valid does not depend on ready.
      - valid/ready
      - a ReadUnique for ``o_acq.granule`` on behalf of line ``o_acq.line``.
        At most one per line outstanding
+   * - ``o_acq_pending``
+     - out
+     - level
+     -
+     - high from the cycle after an atomic's admission until its
+       acquisition, if any, has been offered on ``o_acq``, and while any
+       line waits to acquire. The crossbar admits no slice request to the
+       tracker while it is high, so an acquisition joins its granule's chain
+       ahead of every slice request admitted after its atomic
    * - ``i_acq_fill_line``
      - in
      - ``line_id_t``
@@ -321,13 +342,13 @@ every state. On every valid/ready output, valid does not depend on ready.
      - ``atm_far_t``
      - valid/ready
      - a far atomic for line ``o_far.line``. At most one per line
-       outstanding
+       outstanding. Not built yet
    * - ``i_far_comp_valid``, ``i_far_comp``
      - in
      - ``atm_far_comp_t``
      - always accepted
      - the home's Comp of the far atomic of ``i_far_comp.line``, with the
-       old value
+       old value. Not built yet
    * - ``i_tmo_valid``, ``i_tmo_line``
      - in
      - ``atm_line_t``
@@ -372,13 +393,14 @@ every state. On every valid/ready output, valid does not depend on ready.
      - ``fence_stamp_t``
      - always accepted
      - the stamp of an atomic once it is performed: at execution, at the
-       far Comp, or at a timeout
+       far Comp, or at a timeout. Not built yet, because the admission
+       carries no stamp so far
    * - ``o_evt_near``, ``o_evt_far``
      - out
      - pulse
      -
      - one cycle per atomic executed in the unit, and per first send of a
-       far atomic
+       far atomic (``o_evt_far`` is not built yet)
 
 Giving up a line
 ~~~~~~~~~~~~~~~~
@@ -406,7 +428,8 @@ it.
 Far mode
 ~~~~~~~~
 
-Two losses in a row for one line put it in far mode. Its queued atomics and
+Far mode is not built yet. Lines keep acquiring near, however often they are
+lost. The plan is as follows. Two losses in a row for one line put it in far mode. Its queued atomics and
 new ones for the granule then leave one at a time on ``o_far``, each after
 the ``i_far_comp`` of the one before. An atomic whose operand or compare
 value is poisoned is answered with data zero and ``poison`` set instead of
@@ -416,7 +439,9 @@ queue drains. Draining in near mode also clears the count.
 Timeouts
 ~~~~~~~~
 
-``i_tmo_valid`` for a line being acquired answers every queued atomic of
+The tracker does not drive ``i_tmo_valid`` yet, so an acquisition that
+times out leaves its atomics waiting. In the unit, ``i_tmo_valid`` for a
+line being acquired answers every queued atomic of
 the line with data zero and ``poison`` set, and frees the line. Fill beats
 that arrive later for that acquisition are not kept. For a line in far mode
 it answers the far atomic in flight the same way, and a late

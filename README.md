@@ -76,6 +76,13 @@ synchronous active-low reset drive the block.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
 - APB4 registers, first-error capture, counters, injection and interrupt.
+- The atomic unit, near mode: 64 unique lines, all ten operations in both sizes with poison,
+  per-line queues in admission order, one atomic per cycle on a held line with result
+  forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
+  atomic, a region recall first when the owning slice holds the granule, snoops that take a
+  held line with its data, slice requests that wait behind the line's writeback, and
+  writeback of an idle line when all 64 are in use. Results reach the slices as one-flit
+  `SRSP_ATOMIC` responses through the crossbar.
 
 ## Measured results
 
@@ -83,7 +90,7 @@ synchronous active-low reset drive the block.
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
-| eight slices, one address, an atomic every two cycles | not measured: the atomic unit is not built | |
+| eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5; the run itself fails on the reference-model issue below | `make test-top-pending` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
@@ -99,7 +106,15 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| Fence engine and RAS unit not built | Fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| The top-level reference model never allows the CompAck of an atomic acquisition | Every near atomic therefore ends in the error "CompAck for txn N ... before the slice accepted its response", so `atomic_near_add`, `atomic_far_mode`, `atomic_ops_exact` and `perf_atomic_rate` stay in `make test-top-pending`. The specification sends that CompAck once the first atomic has executed. With the reference model changed in a scratch copy to allow it, all four pass on seed 1 |
+| `model_cex_6` fails | See the report of the atomic-unit work; the case is listed in `dv/top/FAILURES.rst` once analysed |
+| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note |
+| Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
+| Atomic fence stamps not reported | The atomic unit has no `o_fence_perf` output yet, and the crossbar drives the stamp zero |
+| An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
+| Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
+| The atomic unit's testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. The top-level tests are |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
 | Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
@@ -109,4 +124,4 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
-| The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
+| The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
