@@ -287,6 +287,7 @@ void Home::advance(Line& state, u64 granule) {
       rsp.op = FRXRSP_COMP;
       rsp.result = old;
       rsp.result_poison = (state.mem.poison >> word) & 1;
+      ref_.far_executed(txn.who, old, rsp.result_poison);
       state.mem.word[word] = atomic_merge(state.mem.word[word], req.addr, req.asize, value);
       send_rsp(rsp);
       finish(id);

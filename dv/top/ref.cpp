@@ -143,6 +143,7 @@ void Ref::srsp(int slice, const SRsp& flit) {
 
   // Fill data against the CompData the agent received
   if (flit.op == SRSP_DATA) {
+    if (req.home_txn < 0) bind_acquisition(key);
     auto home = home_txns_.find(req.home_txn);
     if (req.home_txn < 0 || home == home_txns_.end() || home->second.compdata_mask != 3) {
       env_.error("ref: slice %d SRSP_DATA for granule %" PRIx64 " before both CompData beats", slice, req.granule);
@@ -360,6 +361,9 @@ void Ref::txreq(const FReq& flit) {
   if (read_class && state.dirty_pending && state.snoop < 0 && !cfg.timeouts)
     env_.error("ref: %s txn %d for granule %" PRIx64 " sent to the home before the GPU dirty data of the granule left",
                freq_name(flit.op), flit.txn, granule);
+  if (flit.op <= FREQ_CLEAN_UNIQUE && atomic_line_held(granule) && state.snoop < 0)
+    env_.error("ref: %s txn %d for granule %" PRIx64 " sent while the atomic unit holds the line", freq_name(flit.op),
+               flit.txn, granule);
 
   switch (flit.op) {
     case FREQ_READ_SHARED:
@@ -384,9 +388,16 @@ void Ref::txreq(const FReq& flit) {
       if (!ok && flit.op == FREQ_READ_UNIQUE && atomic_pending_[granule] > 0) {
         ok = true;
         req_key = -1;
+        txn.acquisition = true;
         if (state.slice_state != GS_I)
           env_.error("ref: atomic acquisition of granule %" PRIx64 " sent while slice %d holds it %s", granule, owner,
                      gstate_name(state.slice_state));
+      } else if (ok && flit.op == FREQ_READ_UNIQUE && existing == home_txns_.end() && atomic_pending_[granule] > 0) {
+        // Either the slice's request or an acquisition. The slice's fill or the
+        // CompAck without one tells them apart later.
+        txn.maybe_slice_req = req_key;
+        txn.owner_state = state.slice_state;
+        req_key = -1;
       }
       if (!ok) {
         env_.error("ref: TXREQ %s granule %" PRIx64 " matches no slice request", freq_name(flit.op), granule);
@@ -405,6 +416,12 @@ void Ref::txreq(const FReq& flit) {
         wb_claims_[granule]--;
       break;
     case FREQ_ATOMIC: {
+      far_atomics_sent++;
+      if (state.slice_state != GS_I)
+        env_.error("ref: far atomic to %" PRIx64 " sent while slice %d holds the granule %s", flit.addr, owner,
+                   gstate_name(state.slice_state));
+      if (atomic_line_held(granule) && state.snoop < 0)
+        env_.error("ref: far atomic to %" PRIx64 " sent while the atomic unit holds the line", flit.addr);
       int match = -1;
       for (size_t index = 0; index < atomics_.size() && match < 0; index++) {
         const Atomic& atomic = atomics_[index];
@@ -457,6 +474,7 @@ void Ref::txrsp(const FTxRsp& flit) {
   dbid_to_txn_.erase(found);
   auto txn = home_txns_.find(id);
   if (txn == home_txns_.end()) return;
+  if (txn->second.acquisition || txn->second.maybe_slice_req >= 0) atomic_line_start(id);
   if (!txn->second.ack_allowed)
     env_.error("ref: CompAck for txn %d granule %" PRIx64 " before the slice accepted its response", id, txn->second.granule);
   if (g(txn->second.granule).home_active == id) g(txn->second.granule).home_active = -1;
@@ -605,6 +623,7 @@ void Ref::check_snoop_answer(int id, bool with_data, int state, const Data* data
   }
   if (!with_data && shadow.dirty_pending)
     env_.error("ref: snoop granule %" PRIx64 " answered without data while GPU dirty data has not left", granule);
+  if (!with_data) atomic_line_end(granule, nullptr);
   if (timed_out) {
     // The home now holds poisoned data and the GPU copy no longer counts.
     timeout_snoops++;
@@ -633,6 +652,7 @@ void Ref::check_snoop_answer(int id, bool with_data, int state, const Data* data
 
 void Ref::data_sent(u64 granule, const Data& data, const char* what) {
   Granule& state = g(granule);
+  atomic_line_end(granule, &data);
   performed(granule, env_.cycle + 1);
   if (!has_latest(granule))
     env_.error("ref: %s for granule %" PRIx64 " that was never written", what, granule);
@@ -738,7 +758,9 @@ void Ref::gpu_write(u64 granule, const Data& data) {
   if (state.home_state != GS_U)
     env_.error("ref: GPU writes granule %" PRIx64 " while the agent holds %s at the home", granule,
                gstate_name(state.home_state));
+  if (atomic_line_held(granule)) env_.error("ref: GPU writes granule %" PRIx64 " while the atomic unit holds it", granule);
   latest_[granule] = data;
+  atomic_write(granule, data);
   state.dirty_pending = true;
   state.dirtied = true;
 }
@@ -749,6 +771,7 @@ void Ref::cpu_write(u64 granule, const Data& data) {
   if (state.home_state != GS_I)
     env_.error("ref: CPU writes granule %" PRIx64 " while the agent holds %s", granule, gstate_name(state.home_state));
   latest_[granule] = data;
+  atomic_write(granule, data);
 }
 
 void Ref::cpu_read(u64 granule, const Data& data, const char* what) {
@@ -816,8 +839,12 @@ void Ref::sreq_other(int slice, const SReq& flit) {
     words_[word_addr] = {word, (data.poison >> ((flit.addr >> 3) & 7)) & 1, word};
   }
   atomic_pending_[granule]++;
-  unsettled_.insert(granule);
   atomic_granules_.insert(granule);
+  if (!histories_.count(granule)) {
+    histories_[granule];
+    atomic_write(granule, latest_[granule]);
+  }
+  histories_[granule].ports[slice].push_back(int(atomics_.size()));
   atomic_open_[key] = int(atomics_.size());
   Write write;
   write.stream = flit.stream;
@@ -891,17 +918,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
     word.value = atomic_merge(word.value, atomic.addr, atomic.asize, value);
     word.poison |= (atomic.poison & 1) | (atomic.aop == AOP_CAS ? (atomic.poison >> 1) & 1 : 0);
   }
-  if (--atomic_pending_[granule] == 0) {
-    Data data = latest_[granule];
-    for (const auto& [addr, expected] : words_)
-      if (granule_of(addr) == granule) {
-        int index = int((addr >> 3) & 7);
-        data.word[index] = expected.value;
-        data.poison = (data.poison & ~(1 << index)) | (expected.poison << index);
-      }
-    latest_[granule] = data;
-    unsettled_.erase(granule);
-  }
+  atomic_pending_[granule]--;
   for (Write& write : writes_)
     if (write.atomic == int(&atomic - &atomics_[0])) write.performed = true;
   return true;
@@ -913,7 +930,281 @@ void Ref::performed(u64 granule, u64 before) {
     if (write.granule == granule && write.accepted < before && write.atomic < 0) write.performed = true;
 }
 
+// HOME ORDER OF ATOMICS
+// A granule's value in home order changes by writes, by far atomics at the
+// home, and by the atomic unit between the CompData of an acquisition and the
+// data leaving again. The near atomics of each such line must chain from the
+// data that came in to the data that left, keeping each port's order.
+bool Ref::atomic_line_held(u64 granule) const {
+  auto found = histories_.find(granule);
+  return found != histories_.end() && found->second.line_held;
+}
+
+void Ref::atomic_write(u64 granule, const Data& data) {
+  auto found = histories_.find(granule);
+  if (found == histories_.end()) return;
+  AtomicEvent event;
+  event.kind = EV_WRITE;
+  event.data = data;
+  event.cycle = env_.cycle;
+  found->second.events.push_back(event);
+}
+
+void Ref::bind_acquisition(int req_key) {
+  for (auto& [id, txn] : home_txns_)
+    if (txn.maybe_slice_req == req_key) {
+      txn.maybe_slice_req = -1;
+      txn.slice_req = req_key;
+      slice_reqs_[req_key].sent_home = true;
+      slice_reqs_[req_key].home_txn = id;
+      return;
+    }
+}
+
+void Ref::atomic_line_start(int txn_id) {
+  HomeTxn& txn = home_txns_[txn_id];
+  if (txn.maybe_slice_req >= 0 && txn.owner_state != GS_I)
+    env_.error("ref: atomic acquisition of granule %" PRIx64 " sent while slice %d holds it %s", txn.granule,
+               owner_slice(txn.granule), gstate_name(txn.owner_state));
+  txn.acquisition = true;
+  txn.maybe_slice_req = -1;
+  txn.ack_allowed = true;
+  if (txn.compdata_mask != 3) return;
+  AtomicHistory& history = histories_[txn.granule];
+  if (history.line_held) env_.error("ref: second acquisition of granule %" PRIx64 " while its line is held", txn.granule);
+  history.line_held = true;
+  AtomicEvent event;
+  event.kind = EV_START;
+  event.data = txn.fill;
+  event.has_data = true;
+  event.cycle = env_.cycle;
+  history.events.push_back(event);
+  unsettled_.insert(txn.granule);
+}
+
+bool Ref::atomic_line_end(u64 granule, const Data* data) {
+  auto found = histories_.find(granule);
+  if (found == histories_.end() || !found->second.line_held) return false;
+  AtomicHistory& history = found->second;
+  history.line_held = false;
+  AtomicEvent event;
+  event.kind = EV_END;
+  if (data) {
+    event.data = *data;
+    event.has_data = true;
+    latest_[granule] = *data;
+  }
+  event.cycle = env_.cycle;
+  history.events.push_back(event);
+  unsettled_.erase(granule);
+  return true;
+}
+
+void Ref::far_executed(int txn, u64 result, int poison) {
+  auto found = far_open_.find(txn);
+  if (found == far_open_.end()) {
+    env_.error("ref: the home performed far atomic txn %d that matches no atomic", txn);
+    return;
+  }
+  const Atomic& atomic = atomics_[found->second];
+  u64 granule = granule_of(atomic.addr);
+  AtomicHistory& history = histories_[granule];
+  if (history.line_held) env_.error("ref: far atomic to %" PRIx64 " performed while the atomic unit holds the line", atomic.addr);
+  AtomicEvent event;
+  event.kind = EV_FAR;
+  event.atomic = found->second;
+  event.result = result;
+  event.poison = poison;
+  event.cycle = env_.cycle;
+  history.events.push_back(event);
+
+  // Memory in home order moves on at once, so later reads are checked.
+  latest(granule);
+  Data& data = latest_[granule];
+  int word = int((atomic.addr >> 3) & 7);
+  u64 old = atomic_field(data.word[word], atomic.addr, atomic.asize);
+  int old_poison = (data.poison >> word) & 1;
+  if (old != result || old_poison != poison)
+    env_.error("ref: far atomic to %" PRIx64 " found %016" PRIx64 " poison %d at the home, latest write has %016" PRIx64
+               " poison %d",
+               atomic.addr, result, poison, old, old_poison);
+  u64 value = atomic_apply(atomic.aop, atomic.asize, old, atomic.operand, atomic.compare);
+  data.word[word] = atomic_merge(data.word[word], atomic.addr, atomic.asize, value);
+  int add = (atomic.poison & 1) | (atomic.aop == AOP_CAS ? (atomic.poison >> 1) & 1 : 0);
+  data.poison |= add << word;
+}
+
+void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
+  struct State {
+    size_t heads[NUM_SLICES] = {};
+    Data value;
+  };
+  auto matches = [&](const Atomic& atomic, const Data& value) {
+    int word = int((atomic.addr >> 3) & 7);
+    return atomic_field(value.word[word], atomic.addr, atomic.asize) == atomic.result &&
+           ((value.poison >> word) & 1) == atomic.result_poison;
+  };
+  auto apply = [&](const Atomic& atomic, Data value) {
+    int word = int((atomic.addr >> 3) & 7);
+    u64 old = atomic_field(value.word[word], atomic.addr, atomic.asize);
+    value.word[word] = atomic_merge(value.word[word], atomic.addr, atomic.asize,
+                                    atomic_apply(atomic.aop, atomic.asize, old, atomic.operand, atomic.compare));
+    value.poison |= ((atomic.poison & 1) | (atomic.aop == AOP_CAS ? (atomic.poison >> 1) & 1 : 0)) << word;
+    return value;
+  };
+  auto same = [](const Data& a, const Data& b) {
+    if (a.poison != b.poison) return false;
+    for (int w = 0; w < WORDS; w++)
+      if (a.word[w] != b.word[w]) return false;
+    return true;
+  };
+  // A poisoned operand answered zero and poisoned may have been skipped at the head of a far queue.
+  auto skippable = [](const Atomic& atomic) {
+    return (atomic.poison & 3) && atomic.result == 0 && atomic.result_poison == 1 && !atomic.far;
+  };
+  auto head = [&](const State& state, int port) -> const Atomic* {
+    if (state.heads[port] >= history.ports[port].size()) return nullptr;
+    return &atomics_[history.ports[port][state.heads[port]]];
+  };
+  auto near_head = [&](const State& state, int port) -> const Atomic* {
+    const Atomic* atomic = head(state, port);
+    return atomic && !atomic->far && atomic->answered ? atomic : nullptr;
+  };
+  // Near atomics that leave the value as it is, and skipped ones, take their
+  // earliest place, which never narrows the choices of the atomics behind them.
+  auto settle_heads = [&](State& state) {
+    for (bool moved = true; moved;) {
+      moved = false;
+      for (int port = 0; port < NUM_SLICES; port++) {
+        const Atomic* atomic = near_head(state, port);
+        if (!atomic) continue;
+        bool fits = matches(*atomic, state.value);
+        if ((fits && same(apply(*atomic, state.value), state.value)) || (!fits && skippable(*atomic))) {
+          state.heads[port]++;
+          moved = true;
+        }
+      }
+    }
+  };
+
+  // Depth-first search over the events and, within a line, over the port
+  // heads. It branches only where two ports could both have seen one value
+  // and changed it, and a dead end later takes it back to the last branch.
+  // The values of poisoned words are compared where a chain allows it,
+  // because atomics operate on them and later results show them.
+  bool exact = true;
+  long budget = 0;
+  size_t furthest = 0;
+  State stuck;
+  // Orders of atomics on different words lead to the same state, so a state
+  // that has failed once is not searched again.
+  std::set<std::string> failed;
+  auto key_of = [&](size_t index, const State& state) {
+    std::string key(reinterpret_cast<const char*>(&index), sizeof index);
+    key.append(reinterpret_cast<const char*>(state.heads), sizeof state.heads);
+    key.append(reinterpret_cast<const char*>(state.value.word), sizeof state.value.word);
+    key.push_back(char(state.value.poison));
+    return key;
+  };
+  std::function<bool(size_t, State)> replay;
+  std::function<bool(size_t, State&, const Data&)> chain = [&](size_t index, State& state, const Data& target) -> bool {
+    if (--budget < 0) return false;
+    settle_heads(state);
+    std::string key = key_of(index, state);
+    if (failed.count(key)) return false;
+    if (exact ? same(state.value, target) : state.value == target) {
+      State after = state;
+      after.value = target;
+      if (replay(index + 1, after)) return true;
+    }
+    for (int port = 0; port < NUM_SLICES; port++) {
+      const Atomic* atomic = near_head(state, port);
+      if (!atomic) continue;
+      for (int skip = 0; skip < 2; skip++) {
+        if (skip ? !skippable(*atomic) : !matches(*atomic, state.value)) continue;
+        State next = state;
+        next.heads[port]++;
+        if (!skip) next.value = apply(*atomic, state.value);
+        if (chain(index, next, target)) return true;
+        if (budget < 0) return false;
+      }
+    }
+    failed.insert(key);
+    return false;
+  };
+  replay = [&](size_t index, State state) -> bool {
+    if (index >= furthest) {
+      furthest = index;
+      stuck = state;
+    }
+    if (index == history.events.size()) {
+      settle_heads(state);
+      for (int port = 0; port < NUM_SLICES; port++)
+        if (near_head(state, port)) return false;
+      return true;
+    }
+    const AtomicEvent& event = history.events[index];
+    switch (event.kind) {
+      case EV_WRITE:
+        state.value = event.data;
+        return replay(index + 1, state);
+      case EV_START:
+        if (index > 0 && state.value != event.data) return false;
+        state.value = event.data;
+        return replay(index + 1, state);
+      case EV_END:
+        return chain(index, state, event.has_data ? event.data : state.value);
+      case EV_FAR: {
+        const Atomic& atomic = atomics_[event.atomic];
+        settle_heads(state);
+        if (head(state, atomic.slice) != &atomic) return false;
+        int word = int((atomic.addr >> 3) & 7);
+        if (atomic_field(state.value.word[word], atomic.addr, atomic.asize) != event.result ||
+            int((state.value.poison >> word) & 1) != event.poison)
+          return false;
+        state.heads[atomic.slice]++;
+        state.value = apply(atomic, state.value);
+        return replay(index + 1, state);
+      }
+    }
+    return false;
+  };
+
+  if (history.line_held) {
+    env_.error("ref: atomic line of granule %" PRIx64 " still held at the end, so its results were not checked", granule);
+    return;
+  }
+  bool found = false;
+  for (int pass = 0; pass < 2 && !found; pass++) {
+    exact = pass == 0;
+    budget = 1000000;
+    failed.clear();
+    furthest = 0;
+    found = replay(0, State());
+  }
+  if (found) return;
+
+  // Report where the home order could go no further
+  const AtomicEvent* event = furthest < history.events.size() ? &history.events[furthest] : nullptr;
+  static const char* kinds[] = {"write", "acquisition CompData", "line given up", "far atomic at the home"};
+  env_.error("ref: atomic results to granule %" PRIx64 " fit no sequential order of the home's%s. It stops at the %s in cycle "
+             "%" PRIu64 " with the granule at %s",
+             granule, budget < 0 ? " (search undecided)" : "", event ? kinds[event->kind] : "end of the test",
+             event ? event->cycle : env_.cycle, stuck.value.str().c_str());
+  if (event && event->has_data) printf("  the event carries %s\n", event->data.str().c_str());
+  for (int port = 0; port < NUM_SLICES; port++)
+    for (size_t at = stuck.heads[port]; at < history.ports[port].size() && at < stuck.heads[port] + 3; at++) {
+      const Atomic& atomic = atomics_[history.ports[port][at]];
+      printf("  waiting: slice %d txn %d addr %" PRIx64 " aop %d size %d operand %016" PRIx64 " compare %016" PRIx64
+             " poison %d result %016" PRIx64 " poison %d%s\n",
+             port, atomic.txn, atomic.addr, atomic.aop, atomic.asize, atomic.operand, atomic.compare, atomic.poison,
+             atomic.result, atomic.result_poison, atomic.far ? " far" : "");
+    }
+}
+
 void Ref::check_atomic_order() {
+  for (auto& [granule, history] : histories_) replay_atomics(granule, history);
+
   // Only words that saw nothing but 64-bit ADDs of distinct one-bit operands
   std::map<u64, std::vector<const Atomic*>> by_word;
   std::map<u64, u64> bits;
@@ -974,6 +1265,7 @@ void Ref::reset() {
   atomic_pending_.clear();
   unsettled_.clear();
   words_.clear();
+  histories_.clear();
   fence_open_.clear();
   error_expected_.clear();
   for (Write& write : writes_) write.performed = true;

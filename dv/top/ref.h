@@ -51,7 +51,10 @@ class Ref {
   void cpu_write(u64 granule, const Data& data);
   void cpu_read(u64 granule, const Data& data, const char* what);
   bool settled(u64 granule) const { return !unsettled_.count(granule); }
-  void set_latest(u64 granule, const Data& data) { latest_[granule] = data; }
+  void set_latest(u64 granule, const Data& data) {
+    latest_[granule] = data;
+    atomic_write(granule, data);
+  }
   std::function<Data(u64)> initial_value;  // memory content of a granule nobody has written
   bool has_latest(u64 granule) const { return latest_.count(granule) != 0; }
   const Data& latest(u64 granule) {
@@ -64,6 +67,9 @@ class Ref {
   void end_of_cycle();
   void final_checks();  // after drain and flush
   void check_atomic_order();  // ADD atomics with one-bit operands form one sequential order
+  void far_executed(int txn, u64 result, int poison);  // the home performs a far atomic
+  bool atomic_line_held(u64 granule) const;
+  int far_atomics_sent = 0;
   bool quiet() const;   // nothing outstanding anywhere
   std::string pending_summary() const;
 
@@ -107,6 +113,9 @@ class Ref {
     bool wdata_valid = false;
     Data wdata;
     int slice_req = -1;         // key into slice_reqs_, -1 for claimed writebacks
+    bool acquisition = false;   // ReadUnique of the atomic unit
+    int maybe_slice_req = -1;   // ReadUnique that is either an acquisition or this slice request
+    int owner_state = GS_I;     // owning slice's shadow when the flit left
   };
   struct HomeSnoop {
     int op = 0;
@@ -174,6 +183,29 @@ class Ref {
   std::map<int, int> fence_open_;      // slice*256+txn to fences_ index
   std::vector<Write> writes_;
   std::map<int, u64> error_expected_;  // slice*256+txn of requests that must get SRSP_ERROR
+
+  // Home order of each granule that atomics touch, replayed at the end
+  enum { EV_WRITE, EV_START, EV_END, EV_FAR };
+  struct AtomicEvent {
+    int kind = EV_WRITE;
+    Data data;
+    bool has_data = false;
+    int atomic = -1;
+    u64 result = 0;
+    int poison = 0;
+    u64 cycle = 0;
+  };
+  struct AtomicHistory {
+    std::vector<AtomicEvent> events;
+    std::vector<int> ports[NUM_SLICES];  // atomics_ indices in port order
+    bool line_held = false;
+  };
+  std::map<u64, AtomicHistory> histories_;
+  void atomic_write(u64 granule, const Data& data);
+  void atomic_line_start(int txn);
+  bool atomic_line_end(u64 granule, const Data* data);
+  void bind_acquisition(int req_key);
+  void replay_atomics(u64 granule, AtomicHistory& history);
   void sreq_other(int slice, const SReq& flit);
   bool srsp_other(int slice, const SRsp& flit);
   void performed(u64 granule, u64 before);

@@ -25,6 +25,7 @@ void Slice::reset() {
   pending_.clear();
   txn_granule_.clear();
   txn_other_.clear();
+  atomic_granule_.clear();
   atomics_out_ = fences_out_ = 0;
   sreq_q_.clear();
   sreq_presented_ = false;
@@ -50,8 +51,15 @@ int Slice::fills_in_flight() const {
 }
 
 // REQUESTS
+bool Slice::atomic_pending(u64 granule) const {
+  for (const auto& [txn, target] : atomic_granule_)
+    if (target == granule) return true;
+  return false;
+}
+
 bool Slice::issue(int op, u64 granule) {
   if (pending_.count(granule) || int(pending_.size()) >= cfg.max_outstanding) return false;
+  if (atomic_pending(granule)) return false;
   int txn = alloc_txn();
   if (txn < 0) return false;
   SReq flit;
@@ -92,7 +100,7 @@ bool Slice::clean_unique(u64 granule) {
 
 bool Slice::writeback(u64 granule) {
   auto found = cache_.find(granule);
-  if (found == cache_.end() || !found->second.dirty || pending_.count(granule)) return false;
+  if (found == cache_.end() || !found->second.dirty || pending_.count(granule) || atomic_pending(granule)) return false;
   if (int(pending_.size()) >= cfg.max_outstanding) return false;
   wb_buffer_[granule] = found->second.data;
   wb_given_[granule] = false;
@@ -102,7 +110,7 @@ bool Slice::writeback(u64 granule) {
 
 bool Slice::evict(u64 granule) {
   auto found = cache_.find(granule);
-  if (found == cache_.end() || found->second.dirty || pending_.count(granule)) return false;
+  if (found == cache_.end() || found->second.dirty || pending_.count(granule) || atomic_pending(granule)) return false;
   if (int(pending_.size()) >= cfg.max_outstanding) return false;
   cache_.erase(found);
   return issue(SREQ_EVICT, granule);
@@ -135,6 +143,7 @@ bool Slice::raw_request(const SReq& flit, bool two_beats) {
 }
 
 bool Slice::atomic(u64 addr, int aop, int asize, u64 operand, u64 compare, int poison, int stream) {
+  if (pending_.count(granule_of(addr))) return false;
   int txn = alloc_txn();
   if (txn < 0 || atomics_out_ >= 4) return false;
   SReq flit;
@@ -149,6 +158,7 @@ bool Slice::atomic(u64 addr, int aop, int asize, u64 operand, u64 compare, int p
   flit.data[1] = compare;
   sreq_q_.push_back(flit);
   txn_other_[txn] = SREQ_ATOMIC;
+  atomic_granule_[txn] = granule_of(addr);
   atomics_out_++;
   return true;
 }
@@ -336,6 +346,7 @@ void Slice::complete(const SRsp& flit) {
   auto other = txn_other_.find(flit.txn);
   if (other != txn_other_.end()) {
     if (other->second == SREQ_ATOMIC) {
+      atomic_granule_.erase(flit.txn);
       atomics_out_--;
       atomic_results++;
       result_cycles.push_back(env_.cycle);

@@ -54,6 +54,7 @@ class Slice {
   bool atomic(u64 addr, int aop, int asize, u64 operand, u64 compare = 0, int poison = 0, int stream = 0);
   bool fence(int stream, int kind, int scope);
   int atomics_outstanding() const { return atomics_out_; }
+  bool atomic_pending(u64 granule) const;
   int fences_outstanding() const { return fences_out_; }
   int atomic_results = 0;
   std::vector<u64> result_cycles;
@@ -96,6 +97,7 @@ class Slice {
   std::map<u64, Pending> pending_;    // by granule
   std::map<int, u64> txn_granule_;    // by txn
   std::map<int, int> txn_other_;      // atomics and fences, by txn
+  std::map<int, u64> atomic_granule_; // granule of each outstanding atomic, by txn
   int atomics_out_ = 0;
   int fences_out_ = 0;
   std::deque<SReq> sreq_q_;
