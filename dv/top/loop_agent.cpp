@@ -14,6 +14,14 @@ namespace tb {
 // 4 sends a lost CleanUnique unconverted, 5 returns a wrong atomic result,
 // 6 completes releases without waiting for their writes, 7 gives the first
 // RX credits in the cycle initialisation ends instead of two cycles later.
+// Atomic unit: 8 answers a snoop to a held line from the directory and keeps
+// the line, 9 returns the new value of a near atomic instead of the old one,
+// 10 sends an acquisition or far atomic without recalling the slice's copy,
+// 11 sends a slice request for a held line without writing the line back,
+// 12 swaps two queued atomics of one port, 13 leaves the directory unchanged
+// after an atomic's recall, 14 counts a snoop during an acquisition as a
+// loss, 15 executes one near atomic every four cycles instead of one per
+// cycle.
 int loop_fault = 0;
 
 // Ends initialisation two cycles before INIT_CYCLES, so the harness is not
@@ -21,7 +29,9 @@ int loop_fault = 0;
 constexpr int LOOP_INIT_END = INIT_CYCLES - 2;
 
 // Agent for testing the models without the RTL. Its directory has no capacity
-// limit, so it recalls only for atomics, and it runs every atomic far.
+// limit, so it recalls only for atomics. Atomics run near in a line of their
+// own, with no limit on lines, and far after two losses in a row.
+constexpr int LOOP_ACQUIRE = 100;  // request opcode of an acquisition
 class LoopAgent : public Dut {
  public:
   const char* name() const override { return "loop agent"; }
@@ -63,6 +73,10 @@ class LoopAgent : public Dut {
     SSnpRsp first;
     Data data;
   };
+  struct AtomicLine {
+    Data data;
+    bool dirty = false;
+  };
 
   AgentIn in_;
   AgentOut out_;
@@ -92,8 +106,18 @@ class LoopAgent : public Dut {
   SReq wb_first_[NUM_SLICES];
   SSnpRsp recall_first_[NUM_SLICES];
   bool wb_half_[NUM_SLICES] = {};
+  std::map<u64, AtomicLine> lines_;
+  int atomics_open_[NUM_SLICES] = {};  // until the slice accepts the result
+  std::deque<FSnp> held_snoops_;       // snoops that wait for a recall answer
+  std::map<u64, bool> release_snoops_;
+  std::map<u64, int> losses_;
+  std::set<u64> far_;
+  u64 next_near_ = 0;
 
   void do_reset();
+  int atomics_queued(u64 granule);
+  void execute(const std::shared_ptr<Req>& req, AtomicLine& line);
+  void write_line_back(u64 granule);
   int alloc_tracker();
   void check(u64 granule);
   void snoop_in(const FSnp& flit);
@@ -221,9 +245,10 @@ void LoopAgent::tick() {
     tx_credits_[1]--;
     if (txrsp_q_.front().op == FTXRSP_COMP_ACK) {
       u64 granule = trackers_[txrsp_ack_.front()].granule;
+      bool acquisition = trackers_[txrsp_ack_.front()].req->op == LOOP_ACQUIRE;
       trackers_.erase(txrsp_ack_.front());
       txrsp_ack_.pop_front();
-      chain_[granule].pop_front();
+      if (!acquisition) chain_[granule].pop_front();
       deferred_.push_back(granule);
     }
     txrsp_q_.pop_front();
@@ -239,6 +264,7 @@ void LoopAgent::tick() {
     if (out.srsp_valid[slice] && in.srsp_ready[slice]) {
       SRsp flit = srsp_q_[slice].front();
       srsp_q_[slice].pop_front();
+      if (flit.op == SRSP_ATOMIC) atomics_open_[slice]--;
       if (flit.last) {
         auto found = awaiting_accept_.find(slice * 256 + flit.txn);
         if (found != awaiting_accept_.end()) {
@@ -283,11 +309,8 @@ void LoopAgent::tick() {
     if (flit.op == SREQ_WRITEBACK) req->flit.stream = wb_first_[slice].stream;
     if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
     if (flit.op == SREQ_ATOMIC) {
-      int outstanding = 0;
-      for (const auto& [granule, chain] : chain_)
-        for (const auto& other : chain) outstanding += other->slice == slice && other->op == SREQ_ATOMIC;
       bool aligned = flit.asize ? (flit.addr & 7) == 0 : (flit.addr & 3) == 0;
-      if (!aligned || flit.aop > AOP_CAS || outstanding >= 4) {
+      if (!aligned || flit.aop > AOP_CAS || atomics_open_[slice] >= 4) {
         SRsp rsp;
         rsp.op = SRSP_ERROR;
         rsp.txn = flit.txn;
@@ -296,6 +319,7 @@ void LoopAgent::tick() {
         req->performed = true;
         continue;
       }
+      atomics_open_[slice]++;
     }
     if (flit.op == SREQ_WRITEBACK) {
       for (int w = 0; w < BEAT_WORDS; w++) {
@@ -321,7 +345,8 @@ void LoopAgent::tick() {
       }
       u64 granule = recalls_[flit.id];
       recalls_.erase(flit.id);
-      dir_[granule] = GS_I;
+      if (loop_fault != 13) dir_[granule] = GS_I;
+      release_snoops_[granule] = true;
       if (flit.dirty) {
         // The recalled data goes home ahead of the atomic that needed it.
         auto req = std::make_shared<Req>();
@@ -363,6 +388,14 @@ void LoopAgent::tick() {
       data.poison = (snoop.first.poison & 15) | ((flit.poison & 15) << 4);
     }
     answer_snoop(flit.id, flit.state, flit.dirty, data);
+  }
+
+  // Snoops held behind a recall see its outcome
+  if (!release_snoops_.empty()) {
+    release_snoops_.clear();
+    std::deque<FSnp> held;
+    held.swap(held_snoops_);
+    for (const FSnp& snoop : held) snoop_in(snoop);
   }
 
   // Fences complete in ingress order per stream
@@ -456,6 +489,10 @@ void LoopAgent::tick() {
           trackers_.erase(flit.txn);
           chain_[granule].pop_front();
           if (req->slice < 0 && !chain_[granule].empty()) chain_[granule].front()->phase = 0;
+          if (!atomics_queued(granule)) {
+            far_.erase(granule);
+            losses_[granule] = 0;
+          }
           check(granule);
         }
       }
@@ -471,7 +508,18 @@ void LoopAgent::tick() {
       trk.fill.poison |= ((flit.poison | bad) & 15) << (4 * flit.beat);
       trk.state = flit.state;
       trk.dbid = flit.dbid;
-      if (++trk.beats == 2) {
+      if (++trk.beats == 2 && trk.req->op == LOOP_ACQUIRE) {
+        lines_[trk.granule].data = trk.fill;
+        lines_[trk.granule].dirty = false;
+        chain_[trk.granule].pop_front();
+        check(trk.granule);
+        FTxRsp ack;
+        ack.op = FTXRSP_COMP_ACK;
+        ack.txn = trk.dbid;
+        ack.set_parity();
+        txrsp_q_.push_back(ack);
+        txrsp_ack_.push_back(flit.txn);
+      } else if (trk.beats == 2) {
         auto req = trk.req;
         dir_[trk.granule] = trk.state;
         for (int beat = 0; beat < 2; beat++) {
@@ -520,8 +568,48 @@ void LoopAgent::check(u64 granule) {
       chain.pop_front();
       continue;
     }
+    auto line = lines_.find(granule);
+    if (req->op != SREQ_ATOMIC && slice >= 0 && line != lines_.end() && loop_fault != 11) {
+      for (const auto& [id, trk] : trackers_)
+        if (trk.granule == granule) return;
+      write_line_back(granule);
+      return;
+    }
+    if (req->op == SREQ_ATOMIC && !far_.count(granule) && line != lines_.end()) {
+      if (now_ < next_near_) return;
+      next_near_ = now_ + (loop_fault == 15 ? 4 : 1);
+      if (loop_fault == 12 && chain.size() > 1 && chain[1]->op == SREQ_ATOMIC && chain[1]->slice == slice) {
+        auto second = chain[1];
+        chain.erase(chain.begin() + 1);
+        execute(second, line->second);
+      }
+      execute(req, line->second);
+      chain.pop_front();
+      if (!atomics_queued(granule)) losses_[granule] = 0;
+      continue;
+    }
+    if (req->op == SREQ_ATOMIC && (state == GS_I || loop_fault == 10) && !far_.count(granule)) {
+      int reads = 0;
+      for (const auto& [index, trk] : trackers_) reads += trk.op != FREQ_WRITEBACK;
+      if (reads >= 60) return;
+      int id = alloc_tracker();
+      if (id < 0) return;
+      auto acquire = std::make_shared<Req>();
+      acquire->op = LOOP_ACQUIRE;
+      acquire->slice = -1;
+      acquire->granule = granule;
+      acquire->phase = 1;
+      acquire->tracker = id;
+      chain.push_front(acquire);
+      Tracker& trk = trackers_[id];
+      trk.op = FREQ_READ_UNIQUE;
+      trk.granule = granule;
+      trk.req = acquire;
+      txreq_q_.push_back(id);
+      return;
+    }
     if (req->op == SREQ_ATOMIC) {
-      if (state != GS_I) {
+      if (state != GS_I && !(loop_fault == 10 && far_.count(granule))) {
         int id = 512 + gidx_of(granule);
         while (recalls_.count(id)) id += 32;
         recalls_[id] = granule;
@@ -573,6 +661,11 @@ void LoopAgent::check(u64 granule) {
 
 void LoopAgent::snoop_in(const FSnp& flit) {
   u64 granule = flit.granule;
+  for (const auto& [message, recalled] : recalls_)
+    if (recalled == granule) {
+      held_snoops_.push_back(flit);
+      return;
+    }
   int id = -1;
   for (int slot = 0; slot < 32 && id < 0; slot++)
     if (!snoops_.count(slot)) id = slot;
@@ -580,6 +673,17 @@ void LoopAgent::snoop_in(const FSnp& flit) {
   snoop.op = flit.op;
   snoop.txn = flit.txn;
   snoop.granule = granule;
+  auto line = lines_.find(granule);
+  if (line != lines_.end() && loop_fault != 8) {
+    AtomicLine taken = line->second;
+    lines_.erase(line);
+    if (atomics_queued(granule) && ++losses_[granule] >= 2) far_.insert(granule);
+    answer_snoop(id, GS_I, taken.dirty, taken.data);
+    return;
+  }
+  if (loop_fault == 14)
+    for (const auto& [index, trk] : trackers_)
+      if (trk.granule == granule && trk.req && trk.req->op == LOOP_ACQUIRE && ++losses_[granule] >= 2) far_.insert(granule);
   if (dir_[granule] != GS_I && loop_fault != 1) {
     SSnp message;
     message.op = flit.op;
@@ -628,6 +732,58 @@ void LoopAgent::answer_snoop(int id, int state, bool dirty, const Data& data) {
     dat.set_parity();
     txdat_q_.push_back(dat);
   }
+}
+
+}  // namespace tb
+
+namespace tb {
+
+int LoopAgent::atomics_queued(u64 granule) {
+  int count = 0;
+  for (const auto& req : chain_[granule]) count += req->op == SREQ_ATOMIC;
+  return count;
+}
+
+void LoopAgent::execute(const std::shared_ptr<Req>& req, AtomicLine& line) {
+  const SReq& atomic = req->flit;
+  int word = int((atomic.addr >> 3) & 7);
+  u64 old = atomic_field(line.data.word[word], atomic.addr, atomic.asize);
+  int poisoned = (line.data.poison >> word) & 1;
+  u64 value = atomic_apply(atomic.aop, atomic.asize, old, atomic.data[0], atomic.data[1]);
+  line.data.word[word] = atomic_merge(line.data.word[word], atomic.addr, atomic.asize, value);
+  int add = (atomic.poison & 1) | (atomic.aop == AOP_CAS ? (atomic.poison >> 1) & 1 : 0);
+  line.data.poison |= add << word;
+  line.dirty = true;
+  SRsp rsp;
+  rsp.op = SRSP_ATOMIC;
+  rsp.txn = req->txn;
+  rsp.last = 1;
+  rsp.data[0] = loop_fault == 9 ? value : old;
+  rsp.poison = poisoned;
+  srsp_q_[req->slice].push_back(rsp);
+  req->performed = true;
+}
+
+// The line goes home ahead of the slice request that needs it
+void LoopAgent::write_line_back(u64 granule) {
+  AtomicLine line = lines_[granule];
+  lines_.erase(granule);
+  auto req = std::make_shared<Req>();
+  req->op = SREQ_WRITEBACK;
+  req->granule = granule;
+  req->slice = -1;
+  req->data = line.data;
+  int id = alloc_tracker();
+  Tracker& trk = trackers_[id];
+  trk.op = FREQ_WRITEBACK;
+  trk.granule = granule;
+  trk.req = req;
+  trk.fill = line.data;
+  trk.claim_valid = true;
+  req->tracker = id;
+  req->phase = 1;
+  chain_[granule].push_front(req);
+  txreq_q_.push_back(id);
 }
 
 }  // namespace tb
