@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_atomic.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -33,7 +33,13 @@ TOP_DIRECTED := \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
+# Atomic unit, pending until it is built. The random mixes also run on seeds 2 and 3.
+TOP_ATOMIC := atomic_ops_edges atomic_port_order atomic_retry_snoop atomic_acquire_snoop atomic_acquire_retry_snoop \
+	atomic_upgrade_lost atomic_far_dirty atomic_after_read_unique atomic_line_then_read atomic_line_then_read_unique \
+	atomic_read_behind_acquisition atomic_random_cpu atomic_random_retry_snoop
+TOP_ATOMIC_RANDOM := atomic_random_cpu atomic_random_retry_snoop
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
+	$(TOP_ATOMIC)
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -63,11 +69,14 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # and answers TXRSP in order, so the recall, register and timeout tests and the
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
-	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
+	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout error_log_parity ue_recovery_target \
 	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
-	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
+	5:atomic_far_dirty 6:fence_release 7:snoop_miss 8:atomic_retry_snoop 9:atomic_ops_exact 9:atomic_near_add \
+	9:atomic_ops_edges 9:atomic_random_cpu 10:atomic_far_dirty 10:atomic_after_read_unique 11:atomic_line_then_read \
+	11:atomic_line_then_read_unique 11:atomic_read_behind_acquisition 12:atomic_port_order 13:atomic_upgrade_lost \
+	14:atomic_acquire_snoop 14:atomic_acquire_retry_snoop 14:atomic_random_retry_snoop 15:perf_atomic_rate
 
 $(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
 	@mkdir -p $(TOP_BUILD)
@@ -107,4 +116,5 @@ test-top: $(TOP_BUILD)/Vrpf_top
 
 test-top-pending: $(TOP_BUILD)/Vrpf_top
 	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs_pending \
-		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)"
+		"$(foreach test,$(TOP_PENDING),$(test):1) $(foreach test,$(TOP_ATOMIC_RANDOM),$(test):2 $(test):3)" \
+		$(TOP_KNOWN) "$(TOP_PLUSARGS)"

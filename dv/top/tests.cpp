@@ -42,12 +42,12 @@ static std::vector<u64> conflict_regions(int set, int count) {
 }
 
 // HELPERS
-static void start(Bench& b) {
+void start(Bench& b) {
   b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
   b.run(INIT_CYCLES + 24);
 }
 
-static void issue(Bench& b, int slice, int op, u64 granule) {
+void issue(Bench& b, int slice, int op, u64 granule) {
   Slice& s = *b.slices[slice];
   bool ok = false;
   switch (op) {
@@ -62,7 +62,7 @@ static void issue(Bench& b, int slice, int op, u64 granule) {
                 gstate_name(s.state(granule)));
 }
 
-static bool settle(Bench& b, int limit = 5000) { return b.drain(limit); }
+bool settle(Bench& b, int limit) { return b.drain(limit); }
 
 static void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
@@ -976,30 +976,6 @@ static TestRegistration atomic_ops_exact("atomic_ops_exact", [](Bench& b) {
   b.flush_and_check();
 }, true);
 
-// Eight slices keep four ADD atomics to one address outstanding
-static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
-  start(b);
-  b.ref.cfg.atomics = true;
-  b.ref.cfg.allow_far_atomics = true;
-  u64 addr = granule_on(0, 52) << 6;
-  for (int cycle = 0; cycle < 3000; cycle++) {
-    for (int slice = 0; slice < NUM_SLICES; slice++)
-      while (b.slices[slice]->atomics_outstanding() < 4 && b.slices[slice]->atomic(addr, AOP_ADD, 1, 1)) {
-      }
-    b.run(1);
-  }
-  std::vector<u64> results;
-  for (auto& slice : b.slices) results.insert(results.end(), slice->result_cycles.begin(), slice->result_cycles.end());
-  std::sort(results.begin(), results.end());
-  int count = 0;
-  if (!results.empty())
-    for (u64 cycle : results) count += cycle >= results[0] && cycle < results[0] + 1000;
-  double rate = count / 1000.0;
-  printf("atomic_rate %.3f SRSP_ATOMIC per cycle over 1000 cycles (limit 0.5)\n", rate);
-  if (rate < 0.5) b.env.error("test: atomic rate %.3f per cycle, the specification's limit is 0.5", rate);
-  b.drain(20000);
-}, true);
-
 // PENDING: FENCE ENGINE
 // Writebacks on stream 3 from seven ports, then a system release on stream 3
 // from the eighth, with a slow home so the releases wait for Comp.
@@ -1305,7 +1281,7 @@ static int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = 
 
 // Calls the action once, in the cycle a message of the given opcode for the
 // granule transfers to its slice, before the slice sees it.
-static void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
   auto previous = b.monitor;
   auto fired = std::make_shared<bool>(false);
   b.monitor = [&b, granule, op, action, previous, fired](const AgentIn& in, const AgentOut& out) {

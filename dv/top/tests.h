@@ -26,4 +26,10 @@ struct TestRegistration {
 u64 granule_on(int slice, int region, int index = 0);  // index-th granule of region owned by slice
 u64 region_base(int region);
 
+// Steps shared by the test files
+void start(Bench& b);
+void issue(Bench& b, int slice, int op, u64 granule);
+bool settle(Bench& b, int limit = 5000);
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
+
 }  // namespace tb
