@@ -244,9 +244,10 @@ module rpf_top
   // SHARED CHANNELS
   // Acquisitions enter the tracker on the crossbar's admission channel and go
   // first, and the crossbar admits nothing to the tracker while one may be on
-  // its way, which keeps each granule's chain in admission order. Atomic-unit lines share the crossbar's line-buffer write port, where
-  // the unit goes first, and the snoop and writeback allocation ports, where it
-  // goes last. Its claimed writebacks share the recall engine's channel, behind it.
+  // its way, which keeps each granule's chain in admission order. Atomic-unit
+  // lines share the crossbar's line-buffer write port, where the unit goes
+  // first, and the snoop and writeback allocation ports, where it goes last.
+  // Its claimed writebacks share the recall engine's channel, behind it.
   logic                                           xbar_adm_valid;
   trk_adm_t                                       xbar_adm;
   logic                                           xbar_lb_alloc;

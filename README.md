@@ -107,15 +107,13 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | issue | reason |
 |---|---|
 | Fence engine and RAS unit not built | Fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
-| The top-level reference model never allows the CompAck of an atomic acquisition | Every near atomic therefore ends in the error "CompAck for txn N ... before the slice accepted its response", so `atomic_near_add`, `atomic_far_mode`, `atomic_ops_exact` and `perf_atomic_rate` stay in `make test-top-pending`. The specification sends that CompAck once the first atomic has executed. With the reference model changed in a scratch copy to allow it, all four pass on seed 1 |
-| `model_cex_6` fails | See the report of the atomic-unit work; the case is listed in `dv/top/FAILURES.rst` once analysed |
 | Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note |
 | Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
 | Atomic fence stamps not reported | The atomic unit has no `o_fence_perf` output yet, and the crossbar drives the stamp zero |
 | An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
 | Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
 | The atomic unit's testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. The top-level tests are |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency; a read still waits about 60 cycles for a tracker entry, so the 60 read-class entries are the limit |
+| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
 | Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
@@ -124,4 +122,5 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
+| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
