@@ -563,8 +563,11 @@ module tb_atm_unit;
           snoop_busy = 1'b0;
         end
       end
+      // A line already on its way to a writeback ignores the command and leaves, and the
+      // snoop would then find the tracker's claim instead.
       1: begin
         if (cam[0].surrendered) snoop_state = 2;
+        if (!cam[0].held) snoop_busy = 1'b0;
         if (++snoop_wait > WATCHDOG) begin
           fail("line never surrendered to a snoop");
           snoop_busy = 1'b0;

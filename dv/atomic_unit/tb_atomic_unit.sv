@@ -31,6 +31,7 @@ module tb_atomic_unit;
   logic                                     o_acq_valid;
   logic                                     i_acq_ready;
   atm_acq_t                                 o_acq;
+  logic                                     o_acq_pending;
   line_id_t                                 i_acq_fill_line;
   logic                                     i_fill_valid;
   lb_wr_t                                   i_fill;
@@ -68,6 +69,7 @@ module tb_atomic_unit;
       .o_acq_valid    (o_acq_valid),
       .i_acq_ready    (i_acq_ready),
       .o_acq          (o_acq),
+      .o_acq_pending  (o_acq_pending),
       .i_acq_fill_line(i_acq_fill_line),
       .i_fill_valid   (i_fill_valid),
       .i_fill         (i_fill),

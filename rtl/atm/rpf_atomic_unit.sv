@@ -65,34 +65,36 @@ module rpf_atomic_unit
   localparam int unsigned FILL_COUNT_W = $clog2(FILL_DEPTH + 1);
 
   // LINE AND SLOT REGISTERS
-  line_state_e             state_r                                                    [L];
-  line_state_e             state_nxt                                                  [L];
-  granule_t                granule_r                                                  [L];
-  logic        [    L-1:0] for_snoop_r;  // giving up to a snoop, else written back
-  logic        [    L-1:0] for_snoop_nxt;
-  logic        [    L-1:0] ack_owed_r;
-  logic        [    L-1:0] ack_owed_nxt;
-  logic        [      1:0] beats_in_r                                                 [L];
-  logic        [      1:0] beats_in_nxt                                               [L];
-  logic        [      1:0] tapped_r                                                   [L];
-  logic        [      1:0] tapped_nxt                                                 [L];
-  line_id_t                fill_line_r                                                [L];
-  line_id_t                data_line_r                                                [L];
-  line_id_t                data_line_nxt                                              [L];
-  qcount_t                 count_r                                                    [L];
-  atm_slot_t               head_r                                                     [L];
-  atm_slot_t               tail_r                                                     [L];
-  logic        [WORDS-1:0] poison_r                                                   [L];
-  logic        [WORDS-1:0] poison_nxt                                                 [L];
+  line_state_e state_r[L];
+  line_state_e state_nxt[L];
+  granule_t granule_r[L];
+  logic [L-1:0] for_snoop_r;  // giving up to a snoop, else written back
+  logic [L-1:0] for_snoop_nxt;
+  logic [L-1:0] ack_owed_r;
+  logic [L-1:0] ack_owed_nxt;
+  logic [1:0] beats_in_r[L];
+  logic [1:0] beats_in_nxt[L];
+  logic [1:0] tapped_r[L];
+  logic [1:0] tapped_nxt[L];
+  line_id_t fill_line_r[L];
+  line_id_t data_line_r[L];
+  line_id_t data_line_nxt[L];
+  qcount_t count_r[L];
+  atm_slot_t head_r[L];
+  atm_slot_t tail_r[L];
+  logic [WORDS-1:0] poison_r[L];
+  logic [WORDS-1:0] poison_nxt[L];
 
-  logic        [    S-1:0] slot_busy_r;
-  atm_op_t                 slot_op_r                                                  [S];
-  atm_slot_t               slot_next_r                                                [S];
+  logic [S-1:0] slot_busy_r;
+  atm_op_t slot_op_r[S];
+  atm_slot_t slot_next_r[S];
 
-  logic        [    L-1:0] flush_r;  // acquisition timed out, queue answered poisoned
-  logic        [    L-1:0] flush_nxt;
-  logic        [    L-1:0] line_free;
-  logic        [    L-1:0] line_held;
+  logic [L-1:0] flush_r;  // acquisition timed out, queue answered poisoned
+  logic [L-1:0] flush_nxt;
+  qcount_t flush_left_r[L];  // atomics queued at the timeout, still to answer
+  qcount_t flush_left_nxt[L];
+  logic [L-1:0] line_free;
+  logic [L-1:0] line_held;
 
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
@@ -115,7 +117,18 @@ module rpf_atomic_unit
 
   assign free_lines = $countones(line_free);
   assign free_slots = $countones(~slot_busy_r);
-  assign o_adm_ready = i_rst_n && (free_lines > $bits(
+  logic active_r;
+
+  // No atomic is taken in the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_adm_ready = active_r && (free_lines > $bits(
       free_lines
   )'(adm_r_valid)) && (free_slots > $bits(
       free_slots
@@ -214,7 +227,8 @@ module rpf_atomic_unit
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       issue_req[line] = (count_r[line] != '0)
-          && ((state_r[line] == LS_HELD) || ((state_r[line] == LS_ACQ) && flush_r[line]));
+          && ((state_r[line] == LS_HELD)
+              || ((state_r[line] == LS_ACQ) && flush_r[line] && (flush_left_r[line] != '0)));
     end
   end
 
@@ -392,7 +406,15 @@ module rpf_atomic_unit
       .o_count     (rsp_count)
   );
 
-  // CompAck of an acquisition follows the first atomic executed on its line.
+  // CompAck of an acquisition follows the first atomic executed on its line. A line given up
+  // before any atomic ran reports at its copy instead, so its acquisition still ends, and its
+  // writeback goes behind that acquisition in the granule's chain.
+  logic exec_now;
+  logic exec_copy;
+
+  assign exec_now  = executed && ack_owed_r[s1_op.line];
+  assign exec_copy = copy_start && ack_owed_r[copy_pick];
+
   logic      exec_valid_r;
   atm_line_t exec_line_r;
   logic      evt_near_r;
@@ -402,13 +424,13 @@ module rpf_atomic_unit
       exec_valid_r <= 1'b0;
       evt_near_r   <= 1'b0;
     end else begin
-      exec_valid_r <= executed && ack_owed_r[s1_op.line];
+      exec_valid_r <= exec_now || exec_copy;
       evt_near_r   <= executed;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    exec_line_r <= s1_op.line;
+    exec_line_r <= exec_now ? s1_op.line : copy_pick;
   end
 
   assign o_exec_valid = exec_valid_r;
@@ -616,7 +638,7 @@ module rpf_atomic_unit
       .o_valid(copy_pick_valid)
   );
 
-  assign copy_start = (copy_state_r == CP_IDLE) && copy_pick_valid;
+  assign copy_start = (copy_state_r == CP_IDLE) && copy_pick_valid && !exec_now;
   assign copy_snoop = for_snoop_r[copy_line_r];
   assign o_lb_snp_alloc = (copy_state_r == CP_ALLOC) && copy_snoop && i_lb_snp_ready;
   assign o_lb_wb_alloc = (copy_state_r == CP_ALLOC) && !copy_snoop && i_lb_wb_ready;
@@ -782,6 +804,7 @@ module rpf_atomic_unit
       data_line_nxt[line] = data_line_r[line];
       poison_nxt[line] = poison_r[line];
       flush_nxt[line] = flush_r[line];
+      flush_left_nxt[line] = flush_left_r[line];
 
       unique case (state_r[line])
         LS_FREE: begin
@@ -797,13 +820,14 @@ module rpf_atomic_unit
             flush_nxt[line] = 1'b0;
           end
         end
+        // Atomics admitted after a timeout were not answered by it, so they acquire again.
         LS_ACQ: begin
-          if (beats_in_r[line] == 2'b11) begin
+          if (!flush_r[line] && (beats_in_r[line] == 2'b11)) begin
             state_nxt[line] = LS_HELD;
             ack_owed_nxt[line] = 1'b1;
           end
-          if (flush_r[line] && (count_nxt[line] == '0)) begin
-            state_nxt[line] = LS_FREE;
+          if (flush_r[line] && (flush_left_nxt[line] == '0)) begin
+            state_nxt[line] = (count_nxt[line] != '0) ? LS_ACQ_WAIT : LS_FREE;
             flush_nxt[line] = 1'b0;
           end
         end
@@ -861,10 +885,17 @@ module rpf_atomic_unit
       // timeouts
       if (i_tmo_valid && (i_tmo_line == atm_line_t'(line)) && (state_r[line] == LS_ACQ)) begin
         flush_nxt[line] = 1'b1;
+        flush_left_nxt[line] = count_nxt[line];
         beats_in_nxt[line] = '0;
+      end
+      if (issue && issue_flush && (issue_line == atm_line_t'(line))) begin
+        flush_left_nxt[line] = flush_left_r[line] - 1'b1;
       end
 
       // executed atomics
+      if (exec_copy && (copy_pick == atm_line_t'(line))) begin
+        ack_owed_nxt[line] = 1'b0;
+      end
       if (executed && (s1_op.line == atm_line_t'(line))) begin
         ack_owed_nxt[line] = 1'b0;
         poison_nxt[line][s1_word_index] = s1_new_poison;
@@ -897,6 +928,7 @@ module rpf_atomic_unit
   always_ff @(posedge i_clk) begin
     for (int unsigned line = 0; line < L; line++) begin
       beats_in_r[line] <= beats_in_nxt[line];
+      flush_left_r[line] <= flush_left_nxt[line];
       tapped_r[line] <= tapped_nxt[line];
       data_line_r[line] <= data_line_nxt[line];
       poison_r[line] <= poison_nxt[line];
