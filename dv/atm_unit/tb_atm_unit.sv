@@ -27,6 +27,8 @@ module tb_atm_unit;
   logic                            acq_ready;
   atm_acq_t                        acq;
   logic                            acq_pending;
+  logic                            fence_perf_valid;
+  fence_stamp_t                    fence_perf;
   line_id_t                        acq_fill_line;
   logic                            fill_valid;
   lb_wr_t                          fill;
@@ -53,42 +55,44 @@ module tb_atm_unit;
   logic                            evt_near;
 
   rpf_atomic_unit u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_adm_valid    (adm_valid),
-      .o_adm_ready    (adm_ready),
-      .i_adm          (adm),
-      .o_rsp_valid    (rsp_valid),
-      .i_rsp_ready    (rsp_ready),
-      .o_rsp          (rsp),
-      .o_acq_valid    (acq_valid),
-      .i_acq_ready    (acq_ready),
-      .o_acq          (acq),
-      .o_acq_pending  (acq_pending),
-      .i_acq_fill_line(acq_fill_line),
-      .i_fill_valid   (fill_valid),
-      .i_fill         (fill),
-      .o_exec_valid   (exec_valid),
-      .o_exec_line    (exec_line),
-      .i_tmo_valid    (tmo_valid),
-      .i_tmo_line     (tmo_line),
-      .o_wb_valid     (wb_valid),
-      .i_wb_ready     (wb_ready),
-      .o_wb           (wb),
-      .i_cam_granule  (cam_granule),
-      .o_cam          (cam),
-      .i_cmd_valid    (cmd_valid),
-      .i_cmd          (cmd),
-      .i_lb_snp_ready (lb_snp_ready),
-      .i_lb_snp_line  (lb_snp_line),
-      .o_lb_snp_alloc (lb_snp_alloc),
-      .i_lb_wb_ready  (lb_wb_ready),
-      .i_lb_wb_line   (lb_wb_line),
-      .o_lb_wb_alloc  (lb_wb_alloc),
-      .o_lb_wr_valid  (lb_wr_valid),
-      .i_lb_wr_ready  (lb_wr_ready),
-      .o_lb_wr        (lb_wr),
-      .o_evt_near     (evt_near)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_adm_valid       (adm_valid),
+      .o_adm_ready       (adm_ready),
+      .i_adm             (adm),
+      .o_rsp_valid       (rsp_valid),
+      .i_rsp_ready       (rsp_ready),
+      .o_rsp             (rsp),
+      .o_acq_valid       (acq_valid),
+      .i_acq_ready       (acq_ready),
+      .o_acq             (acq),
+      .o_acq_pending     (acq_pending),
+      .i_acq_fill_line   (acq_fill_line),
+      .i_fill_valid      (fill_valid),
+      .i_fill            (fill),
+      .o_exec_valid      (exec_valid),
+      .o_exec_line       (exec_line),
+      .i_tmo_valid       (tmo_valid),
+      .i_tmo_line        (tmo_line),
+      .o_wb_valid        (wb_valid),
+      .i_wb_ready        (wb_ready),
+      .o_wb              (wb),
+      .i_cam_granule     (cam_granule),
+      .o_cam             (cam),
+      .i_cmd_valid       (cmd_valid),
+      .i_cmd             (cmd),
+      .i_lb_snp_ready    (lb_snp_ready),
+      .i_lb_snp_line     (lb_snp_line),
+      .o_lb_snp_alloc    (lb_snp_alloc),
+      .i_lb_wb_ready     (lb_wb_ready),
+      .i_lb_wb_line      (lb_wb_line),
+      .o_lb_wb_alloc     (lb_wb_alloc),
+      .o_lb_wr_valid     (lb_wr_valid),
+      .i_lb_wr_ready     (lb_wr_ready),
+      .o_lb_wr           (lb_wr),
+      .o_fence_perf_valid(fence_perf_valid),
+      .o_fence_perf      (fence_perf),
+      .o_evt_near        (evt_near)
   );
 
   // MODEL STATE

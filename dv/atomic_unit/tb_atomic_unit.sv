@@ -22,78 +22,82 @@ module tb_atomic_unit;
   always #5 clk = ~clk;
 
   // DUT
-  logic                                     i_adm_valid;
-  logic                                     o_adm_ready;
-  rpf_xbar_pkg::xbar_adm_t                  i_adm;
-  logic                                     o_rsp_valid;
-  logic                                     i_rsp_ready;
-  srsp_short_t                              o_rsp;
-  logic                                     o_acq_valid;
-  logic                                     i_acq_ready;
-  atm_acq_t                                 o_acq;
-  logic                                     o_acq_pending;
-  line_id_t                                 i_acq_fill_line;
-  logic                                     i_fill_valid;
-  lb_wr_t                                   i_fill;
-  logic                                     o_exec_valid;
-  atm_line_t                                o_exec_line;
-  logic                                     i_tmo_valid;
-  atm_line_t                                i_tmo_line;
-  logic                                     o_wb_valid;
-  logic                                     i_wb_ready;
-  rcl_wb_t                                  o_wb;
+  logic                                         i_adm_valid;
+  logic                                         o_adm_ready;
+  rpf_xbar_pkg::xbar_adm_t                      i_adm;
+  logic                                         o_rsp_valid;
+  logic                                         i_rsp_ready;
+  srsp_short_t                                  o_rsp;
+  logic                                         o_acq_valid;
+  logic                                         i_acq_ready;
+  atm_acq_t                                     o_acq;
+  logic                                         o_acq_pending;
+  logic                                         o_fence_perf_valid;
+  fence_stamp_t                                 o_fence_perf;
+  line_id_t                                     i_acq_fill_line;
+  logic                                         i_fill_valid;
+  lb_wr_t                                       i_fill;
+  logic                                         o_exec_valid;
+  atm_line_t                                    o_exec_line;
+  logic                                         i_tmo_valid;
+  atm_line_t                                    i_tmo_line;
+  logic                                         o_wb_valid;
+  logic                                         i_wb_ready;
+  rcl_wb_t                                      o_wb;
   granule_t                [NUM_DIR_SLICES-1:0] i_cam_granule;
   atm_cam_t                [NUM_DIR_SLICES-1:0] o_cam;
   logic                    [NUM_DIR_SLICES-1:0] i_cmd_valid;
   atm_cmd_t                [NUM_DIR_SLICES-1:0] i_cmd;
-  logic                                     i_lb_snp_ready;
-  line_id_t                                 i_lb_snp_line;
-  logic                                     o_lb_snp_alloc;
-  logic                                     i_lb_wb_ready;
-  line_id_t                                 i_lb_wb_line;
-  logic                                     o_lb_wb_alloc;
-  logic                                     o_lb_wr_valid;
-  logic                                     i_lb_wr_ready;
-  lb_wr_t                                   o_lb_wr;
-  logic                                     o_evt_near;
+  logic                                         i_lb_snp_ready;
+  line_id_t                                     i_lb_snp_line;
+  logic                                         o_lb_snp_alloc;
+  logic                                         i_lb_wb_ready;
+  line_id_t                                     i_lb_wb_line;
+  logic                                         o_lb_wb_alloc;
+  logic                                         o_lb_wr_valid;
+  logic                                         i_lb_wr_ready;
+  lb_wr_t                                       o_lb_wr;
+  logic                                         o_evt_near;
 
   rpf_atomic_unit u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_adm_valid    (i_adm_valid),
-      .o_adm_ready    (o_adm_ready),
-      .i_adm          (i_adm),
-      .o_rsp_valid    (o_rsp_valid),
-      .i_rsp_ready    (i_rsp_ready),
-      .o_rsp          (o_rsp),
-      .o_acq_valid    (o_acq_valid),
-      .i_acq_ready    (i_acq_ready),
-      .o_acq          (o_acq),
-      .o_acq_pending  (o_acq_pending),
-      .i_acq_fill_line(i_acq_fill_line),
-      .i_fill_valid   (i_fill_valid),
-      .i_fill         (i_fill),
-      .o_exec_valid   (o_exec_valid),
-      .o_exec_line    (o_exec_line),
-      .i_tmo_valid    (i_tmo_valid),
-      .i_tmo_line     (i_tmo_line),
-      .o_wb_valid     (o_wb_valid),
-      .i_wb_ready     (i_wb_ready),
-      .o_wb           (o_wb),
-      .i_cam_granule  (i_cam_granule),
-      .o_cam          (o_cam),
-      .i_cmd_valid    (i_cmd_valid),
-      .i_cmd          (i_cmd),
-      .i_lb_snp_ready (i_lb_snp_ready),
-      .i_lb_snp_line  (i_lb_snp_line),
-      .o_lb_snp_alloc (o_lb_snp_alloc),
-      .i_lb_wb_ready  (i_lb_wb_ready),
-      .i_lb_wb_line   (i_lb_wb_line),
-      .o_lb_wb_alloc  (o_lb_wb_alloc),
-      .o_lb_wr_valid  (o_lb_wr_valid),
-      .i_lb_wr_ready  (i_lb_wr_ready),
-      .o_lb_wr        (o_lb_wr),
-      .o_evt_near     (o_evt_near)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_adm_valid       (i_adm_valid),
+      .o_adm_ready       (o_adm_ready),
+      .i_adm             (i_adm),
+      .o_rsp_valid       (o_rsp_valid),
+      .i_rsp_ready       (i_rsp_ready),
+      .o_rsp             (o_rsp),
+      .o_acq_valid       (o_acq_valid),
+      .i_acq_ready       (i_acq_ready),
+      .o_acq             (o_acq),
+      .o_acq_pending     (o_acq_pending),
+      .i_acq_fill_line   (i_acq_fill_line),
+      .i_fill_valid      (i_fill_valid),
+      .i_fill            (i_fill),
+      .o_exec_valid      (o_exec_valid),
+      .o_exec_line       (o_exec_line),
+      .i_tmo_valid       (i_tmo_valid),
+      .i_tmo_line        (i_tmo_line),
+      .o_wb_valid        (o_wb_valid),
+      .i_wb_ready        (i_wb_ready),
+      .o_wb              (o_wb),
+      .i_cam_granule     (i_cam_granule),
+      .o_cam             (o_cam),
+      .i_cmd_valid       (i_cmd_valid),
+      .i_cmd             (i_cmd),
+      .i_lb_snp_ready    (i_lb_snp_ready),
+      .i_lb_snp_line     (i_lb_snp_line),
+      .o_lb_snp_alloc    (o_lb_snp_alloc),
+      .i_lb_wb_ready     (i_lb_wb_ready),
+      .i_lb_wb_line      (i_lb_wb_line),
+      .o_lb_wb_alloc     (o_lb_wb_alloc),
+      .o_lb_wr_valid     (o_lb_wr_valid),
+      .i_lb_wr_ready     (i_lb_wr_ready),
+      .o_lb_wr           (o_lb_wr),
+      .o_fence_perf_valid(o_fence_perf_valid),
+      .o_fence_perf      (o_fence_perf),
+      .o_evt_near        (o_evt_near)
   );
 
   // CHECK REPORTING
@@ -124,8 +128,8 @@ module tb_atomic_unit;
   // ATOMICS TABLE
   // Written from the Atomics section of the interface specification: every
   // operation returns the old value and writes the new one below.
-  function automatic logic [63:0] new_value(logic [3:0] aop, logic asize, logic [63:0] old, logic [63:0] operand,
-                                            logic [63:0] compare);
+  function automatic logic [63:0] new_value(logic [3:0] aop, logic asize, logic [63:0] old,
+                                            logic [63:0] operand, logic [63:0] compare);
     logic [63:0] mask;
     logic signed [63:0] old_signed, operand_signed;
     mask = asize ? '1 : 64'hFFFF_FFFF;
@@ -157,7 +161,7 @@ module tb_atomic_unit;
   typedef struct {
     logic [2:0]  port;
     logic [7:0]  txn;
-    int          granule;  // index into granules
+    int          granule;         // index into granules
     logic [47:0] addr;
     logic [3:0]  aop;
     logic        asize;
@@ -174,15 +178,15 @@ module tb_atomic_unit;
     logic        poison;
   } result_t;
 
-  granule_t    granules        [NUM_GRANULES];
-  gdata_t      home            [NUM_GRANULES];  // memory at the home
-  gdata_t      current         [NUM_GRANULES];  // what the next atomic sees while the line is held
-  bit          held            [NUM_GRANULES];  // fill delivered, line not given up
-  op_t         pending         [NUM_GRANULES][$];  // admitted, not yet placed in the order
-  result_t     expected        [NUM_GRANULES][$];  // placed, result not yet seen
-  int unsigned losses_in_row   [NUM_GRANULES];
-  bit          acked           [NUM_GRANULES];  // o_exec seen for the line, so the home may snoop it
-  bit          far_reported    [NUM_GRANULES];
+  granule_t granules[NUM_GRANULES];
+  gdata_t home[NUM_GRANULES];  // memory at the home
+  gdata_t current[NUM_GRANULES];  // what the next atomic sees while the line is held
+  bit held[NUM_GRANULES];  // fill delivered, line not given up
+  op_t pending[NUM_GRANULES][$];  // admitted, not yet placed in the order
+  result_t expected[NUM_GRANULES][$];  // placed, result not yet seen
+  int unsigned losses_in_row[NUM_GRANULES];
+  bit acked[NUM_GRANULES];  // o_exec seen for the line, so the home may snoop it
+  bit far_reported[NUM_GRANULES];
 
   function automatic int granule_index(granule_t granule);
     for (int index = 0; index < NUM_GRANULES; index++) if (granules[index] == granule) return index;
@@ -194,7 +198,8 @@ module tb_atomic_unit;
     return addr[2] ? {32'd0, word[63:32]} : {32'd0, word[31:0]};
   endfunction
 
-  function automatic logic [63:0] merge(logic [63:0] word, logic [47:0] addr, logic asize, logic [63:0] value);
+  function automatic logic [63:0] merge(logic [63:0] word, logic [47:0] addr, logic asize,
+                                        logic [63:0] value);
     if (asize) return value;
     return addr[2] ? {value[31:0], word[31:0]} : {word[63:32], value[31:0]};
   endfunction
@@ -206,7 +211,8 @@ module tb_atomic_unit;
   endfunction
 
   function automatic string show(gdata_t data);
-    return $sformatf("[%016h %016h .. %016h poison %02h]", data.word[0], data.word[1], data.word[7], data.poison);
+    return $sformatf("[%016h %016h .. %016h poison %02h]", data.word[0], data.word[1], data.word[7],
+                     data.poison);
   endfunction
 
   // Places the oldest pending atomic of a granule on the current value.
@@ -223,9 +229,15 @@ module tb_atomic_unit;
     result.data = old;
     result.poison = current[index].poison[word];
     expected[index].push_back(result);
-    current[index].word[word] = merge(current[index].word[word], op.addr, op.asize,
-                                      new_value(op.aop, op.asize, old, op.operand, op.compare));
-    if (op.operand_poison || (op.aop == 4'd9 && op.compare_poison)) current[index].poison[word] = 1'b1;
+    current[index].word[word] = merge(
+        current[index].word[word],
+        op.addr,
+        op.asize,
+        new_value(
+            op.aop, op.asize, old, op.operand, op.compare)
+    );
+    if (op.operand_poison || (op.aop == 4'd9 && op.compare_poison))
+      current[index].poison[word] = 1'b1;
   endfunction
 
   // A line given up with data: the atomics executed on it are the shortest
@@ -235,8 +247,17 @@ module tb_atomic_unit;
     if (!held[index]) fail($sformatf("granule %0d given up by %s while not held", index, how));
     while (!same(current[index], data) && pending[index].size() > 0) place(index);
     if (!same(current[index], data))
-      fail($sformatf("granule %0d given up by %s with %s, atomics in admission order give %s", index, how, show(data),
-                     show(current[index])));
+      fail($sformatf(
+           "granule %0d given up by %s with %s, atomics in admission order give %s",
+           index,
+           how,
+           show(
+               data
+           ),
+           show(
+               current[index]
+           )
+           ));
     current[index] = data;
     home[index] = data;
     held[index] = 1'b0;
@@ -259,10 +280,10 @@ module tb_atomic_unit;
   endfunction
 
   // STIMULUS
-  op_t         adm_queue       [$];
-  int unsigned outstanding     [8];
-  bit          txn_busy        [8][256];
-  int          txn_granule     [8][256];
+  op_t         adm_queue     [$];
+  int unsigned outstanding   [8];
+  bit          txn_busy      [8] [256];
+  int          txn_granule   [8] [256];
   int unsigned rsp_ready_pct;
   int unsigned acq_ready_pct;
   int unsigned lb_ready_pct;
@@ -275,11 +296,11 @@ module tb_atomic_unit;
     return -1;
   endfunction
 
-  function automatic bit queue_atomic(int port, int index, int word, logic high, logic [3:0] aop, logic asize,
-                                      logic [63:0] operand, logic [63:0] compare, logic operand_poison,
-                                      logic compare_poison);
+  function automatic bit queue_atomic(int port, int index, int word, logic high, logic [3:0] aop,
+                                      logic asize, logic [63:0] operand, logic [63:0] compare,
+                                      logic operand_poison, logic compare_poison);
     op_t op;
-    int txn;
+    int  txn;
     if (outstanding[port] >= SLOTS_PER_PORT) return 1'b0;
     txn = free_txn(port);
     op.port = 3'(port);
@@ -301,26 +322,34 @@ module tb_atomic_unit;
 
   function automatic logic [63:0] edge_or_random();
     logic [63:0] edges[8];
-    edges = '{64'd0, 64'd1, 64'h7FFF_FFFF, 64'h8000_0000, 64'hFFFF_FFFF, 64'h7FFF_FFFF_FFFF_FFFF,
-              64'h8000_0000_0000_0000, '1};
+    edges = '{
+        64'd0,
+        64'd1,
+        64'h7FFF_FFFF,
+        64'h8000_0000,
+        64'hFFFF_FFFF,
+        64'h7FFF_FFFF_FFFF_FFFF,
+        64'h8000_0000_0000_0000,
+        '1
+    };
     if (chance(20)) return edges[$urandom_range(7, 0)];
     return random_word();
   endfunction
 
   // HOME: ACQUISITIONS AND FILLS
   typedef struct {
-    int        index;
-    line_id_t  fill_line;
-    atm_line_t line;
-    int        due;
+    int         index;
+    line_id_t   fill_line;
+    atm_line_t  line;
+    int         due;
     logic [1:0] beat_sent;
-    bit        filled;
-    bit        tmo_sent;
-    bit        timed_out;
+    bit         filled;
+    bit         tmo_sent;
+    bit         timed_out;
   } acq_t;
 
-  acq_t        acqs            [$];
-  bit          fill_line_busy  [NUM_LINES];
+  acq_t        acqs                                                             [        $];
+  bit          fill_line_busy                                                   [NUM_LINES];
   int unsigned next_fill_line;
   int unsigned fill_delay_max;
   bit          tmo_next;  // time out the next acquisition instead of filling it
@@ -335,10 +364,10 @@ module tb_atomic_unit;
   endfunction
 
   // LINE BUFFER
-  bit           lb_busy        [96];
-  logic [255:0] lb_data        [96][2];
-  logic [3:0]   lb_poison      [96][2];
-  bit           lb_written     [96][2];
+  bit           lb_busy   [96];
+  logic [255:0] lb_data   [96] [2];
+  logic [  3:0] lb_poison [96] [2];
+  bit           lb_written[96] [2];
   int           snp_offer;
   int           wb_offer;
 
@@ -350,7 +379,7 @@ module tb_atomic_unit;
   function automatic gdata_t lb_read(int line);
     gdata_t data;
     for (int word = 0; word < 8; word++) begin
-      data.word[word] = lb_data[line][word/4][64*(word%4)+:64];
+      data.word[word]   = lb_data[line][word/4][64*(word%4)+:64];
       data.poison[word] = lb_poison[line][word/4][word%4];
     end
     return data;
@@ -367,12 +396,12 @@ module tb_atomic_unit;
     DIR_TAKE
   } dir_step_e;
 
-  dir_step_e   dir_step        [NUM_DIR_SLICES];
-  int          dir_index       [NUM_DIR_SLICES];
-  bit          dir_snoop       [NUM_DIR_SLICES];
-  int unsigned dir_wait        [NUM_DIR_SLICES];
-  bit          granule_busy    [NUM_GRANULES];  // a snoop or request on it is in progress
-  int          wb_pending      [NUM_GRANULES];  // directory slice waiting for the writeback offer
+  dir_step_e dir_step[NUM_DIR_SLICES];
+  int dir_index[NUM_DIR_SLICES];
+  bit dir_snoop[NUM_DIR_SLICES];
+  int unsigned dir_wait[NUM_DIR_SLICES];
+  bit granule_busy[NUM_GRANULES];  // a snoop or request on it is in progress
+  int wb_pending[NUM_GRANULES];  // directory slice waiting for the writeback offer
 
   // COUNTS
   int unsigned count_admitted;
@@ -387,7 +416,7 @@ module tb_atomic_unit;
   int unsigned count_timeouts;
   int unsigned count_cpu_writes;
   int unsigned count_timeout_answers;
-  bit          tmo_due;
+  bit tmo_due;
 
   // TRANSFERS OF THE CYCLE
   function automatic void observe();
@@ -396,7 +425,8 @@ module tb_atomic_unit;
       op_t op;
       op = adm_queue.pop_front();
       pending[op.granule].push_back(op);
-      note($sformatf("admit port %0d txn %0d granule %0d aop %0d", op.port, op.txn, op.granule, op.aop));
+      note($sformatf(
+           "admit port %0d txn %0d granule %0d aop %0d", op.port, op.txn, op.granule, op.aop));
       count_admitted++;
     end
 
@@ -407,26 +437,48 @@ module tb_atomic_unit;
       int index;
       result_t want;
       port = int'(o_rsp.port);
-      txn = int'(o_rsp.txn);
-      note($sformatf("result port %0d txn %0d data %016h poison %0d", port, txn, o_rsp.data, o_rsp.poison));
+      txn  = int'(o_rsp.txn);
+      note($sformatf(
+           "result port %0d txn %0d data %016h poison %0d", port, txn, o_rsp.data, o_rsp.poison));
       if (o_rsp.op != SRSP_ATOMIC) fail($sformatf("result opcode %0d", o_rsp.op));
-      if (!txn_busy[port][txn]) fail($sformatf("result for port %0d txn %0d, which is not outstanding", port, txn));
+      if (!txn_busy[port][txn])
+        fail($sformatf("result for port %0d txn %0d, which is not outstanding", port, txn));
       else begin
         index = txn_granule[port][txn];
         if (expected[index].size() == 0 && pending[index].size() > 0 && held[index]) place(index);
         if (expected[index].size() == 0)
-          fail($sformatf("granule %0d: result for port %0d txn %0d while the line is %s, %0d atomics pending", index, port,
-                         txn, held[index] ? "held" : "not held", pending[index].size()));
+          fail($sformatf(
+               "granule %0d: result for port %0d txn %0d while the line is %s, %0d atomics pending",
+               index,
+               port,
+               txn,
+               held[index] ? "held" : "not held",
+               pending[index].size()
+               ));
         else begin
           want = expected[index].pop_front();
           if (want.port != o_rsp.port || want.txn != o_rsp.txn)
-            fail($sformatf("granule %0d: result for port %0d txn %0d, admission order expects port %0d txn %0d", index,
-                           port, txn, want.port, want.txn));
+            fail($sformatf(
+                 "granule %0d: result for port %0d txn %0d, admission order expects port %0d txn %0d",
+                 index,
+                 port,
+                 txn,
+                 want.port,
+                 want.txn
+                 ));
           else if (want.data != o_rsp.data || want.poison != o_rsp.poison)
-            fail($sformatf("port %0d txn %0d: result %016h poison %0d, model %016h poison %0d", port, txn, o_rsp.data,
-                           o_rsp.poison, want.data, want.poison));
+            fail($sformatf(
+                 "port %0d txn %0d: result %016h poison %0d, model %016h poison %0d",
+                 port,
+                 txn,
+                 o_rsp.data,
+                 o_rsp.poison,
+                 want.data,
+                 want.poison
+                 ));
         end
-        if (held[index] && pending[index].size() == 0 && expected[index].size() == 0) losses_in_row[index] = 0;
+        if (held[index] && pending[index].size() == 0 && expected[index].size() == 0)
+          losses_in_row[index] = 0;
         txn_busy[port][txn] = 1'b0;
         outstanding[port]--;
         count_results++;
@@ -437,20 +489,25 @@ module tb_atomic_unit;
     // Acquisitions
     if (o_acq_valid && i_acq_ready) begin
       acq_t acq;
-      int index;
+      int   index;
       index = granule_index(o_acq.granule);
-      if (index < 0) fail($sformatf("acquisition of granule %h that no atomic named", o_acq.granule));
+      if (index < 0)
+        fail($sformatf("acquisition of granule %h that no atomic named", o_acq.granule));
       else begin
-        if (held[index]) fail($sformatf("acquisition of granule %0d while its line is held", index));
+        if (held[index])
+          fail($sformatf("acquisition of granule %0d while its line is held", index));
         // Two losses in a row switch the granule to far mode, which never acquires.
         if (losses_in_row[index] >= 2 && !far_reported[index]) begin
-          fail($sformatf("acquisition of granule %0d after %0d losses in a row with atomics queued, far mode expected",
-                         index, losses_in_row[index]));
+          fail($sformatf(
+               "acquisition of granule %0d after %0d losses in a row with atomics queued, far mode expected",
+               index,
+               losses_in_row[index]
+               ));
           far_reported[index] = 1'b1;
         end
         foreach (acqs[other])
-          if (acqs[other].index == index && !acqs[other].timed_out && !acqs[other].filled)
-            fail($sformatf("second acquisition of granule %0d outstanding", index));
+        if (acqs[other].index == index && !acqs[other].timed_out && !acqs[other].filled)
+          fail($sformatf("second acquisition of granule %0d outstanding", index));
         if (fill_line_busy[i_acq_fill_line]) fail("the testbench offered a busy fill line");
         fill_line_busy[i_acq_fill_line] = 1'b1;
         next_fill_line = int'(i_acq_fill_line) + 1;
@@ -464,8 +521,13 @@ module tb_atomic_unit;
         acq.timed_out = tmo_next;
         tmo_next = 1'b0;
         acqs.push_back(acq);
-        note($sformatf("acquisition granule %0d line %0d fill line %0d%s", index, acq.line, acq.fill_line,
-                       acq.timed_out ? " to time out" : ""));
+        note($sformatf(
+             "acquisition granule %0d line %0d fill line %0d%s",
+             index,
+             acq.line,
+             acq.fill_line,
+             acq.timed_out ? " to time out" : ""
+             ));
         count_acqs++;
       end
     end
@@ -491,7 +553,9 @@ module tb_atomic_unit;
       int found;
       found = -1;
       foreach (acqs[slot]) if (acqs[slot].line == o_exec_line && acqs[slot].filled) found = slot;
-      if (found < 0) fail($sformatf("o_exec for line %0d with no filled acquisition waiting for it", o_exec_line));
+      if (found < 0)
+        fail($sformatf("o_exec for line %0d with no filled acquisition waiting for it", o_exec_line
+             ));
       else begin
         note($sformatf("exec granule %0d line %0d", acqs[found].index, o_exec_line));
         acked[acqs[found].index] = 1'b1;
@@ -511,7 +575,8 @@ module tb_atomic_unit;
       else lb_busy[wb_offer] = 1'b1;
     end
     if (o_lb_wr_valid && i_lb_wr_ready) begin
-      if (!lb_busy[o_lb_wr.line]) fail($sformatf("line-buffer write to line %0d, which the unit did not take", o_lb_wr.line));
+      if (!lb_busy[o_lb_wr.line])
+        fail($sformatf("line-buffer write to line %0d, which the unit did not take", o_lb_wr.line));
       lb_data[o_lb_wr.line][o_lb_wr.beat] = o_lb_wr.data;
       lb_poison[o_lb_wr.line][o_lb_wr.beat] = o_lb_wr.poison;
       lb_written[o_lb_wr.line][o_lb_wr.beat] = 1'b1;
@@ -522,10 +587,14 @@ module tb_atomic_unit;
       int index;
       int line;
       index = granule_index(o_wb.granule);
-      line = int'(o_wb.line);
+      line  = int'(o_wb.line);
       if (index < 0) fail($sformatf("writeback of granule %h that no atomic named", o_wb.granule));
       else if (!lb_written[line][0] || !lb_written[line][1])
-        fail($sformatf("writeback of granule %0d offered before both beats of line %0d were written", index, line));
+        fail($sformatf(
+             "writeback of granule %0d offered before both beats of line %0d were written",
+             index,
+             line
+             ));
       else begin
         given_up(index, lb_read(line), "writeback");
         count_writebacks++;
@@ -559,9 +628,9 @@ module tb_atomic_unit;
         // The home sends no snoop for a granule between its CompData and the CompAck.
         if (granule_busy[pick] || (snoop && held[pick] && !acked[pick])) return;
         granule_busy[pick] = 1'b1;
-        dir_index[dslice] = pick;
-        dir_snoop[dslice] = snoop;
-        dir_step[dslice] = DIR_LOOKUP;
+        dir_index[dslice]  = pick;
+        dir_snoop[dslice]  = snoop;
+        dir_step[dslice]   = DIR_LOOKUP;
         i_cam_granule[dslice] <= granules[pick];
       end
       DIR_LOOKUP: begin
@@ -572,8 +641,9 @@ module tb_atomic_unit;
           return;
         end
         i_cmd_valid[dslice] <= 1'b1;
-        i_cmd[dslice].cmd <= dir_snoop[dslice] ? ACMD_SNOOP : ACMD_WRITEBACK;
-        note($sformatf("granule %0d %s", index, dir_snoop[dslice] ? "ACMD_SNOOP" : "ACMD_WRITEBACK"));
+        i_cmd[dslice].cmd   <= dir_snoop[dslice] ? ACMD_SNOOP : ACMD_WRITEBACK;
+        note($sformatf("granule %0d %s", index, dir_snoop[dslice] ? "ACMD_SNOOP" : "ACMD_WRITEBACK"
+             ));
         i_cmd[dslice].granule <= granules[index];
         dir_step[dslice] = dir_snoop[dslice] ? DIR_POLL : DIR_COMMAND;
         dir_wait[dslice] = 0;
@@ -581,14 +651,17 @@ module tb_atomic_unit;
       end
       DIR_COMMAND: begin
         // Waiting for the writeback offer, which observe() completes
-        if (++dir_wait[dslice] > 2000) fail($sformatf("granule %0d: no writeback after ACMD_WRITEBACK", index));
+        if (++dir_wait[dslice] > 2000)
+          fail($sformatf("granule %0d: no writeback after ACMD_WRITEBACK", index));
       end
       DIR_POLL: begin
         if (o_cam[dslice].surrendered) begin
           int line;
           line = int'(o_cam[dslice].data_line);
           if (!lb_written[line][0] || !lb_written[line][1])
-            fail($sformatf("granule %0d surrendered in line %0d before both beats were written", index, line));
+            fail($sformatf(
+                 "granule %0d surrendered in line %0d before both beats were written", index, line
+                 ));
           given_up(index, lb_read(line), "snoop");
           if (pending[index].size() > 0) begin
             count_losses++;
@@ -612,7 +685,8 @@ module tb_atomic_unit;
           fail($sformatf("granule %0d: line neither held nor surrendered after ACMD_SNOOP", index));
           granule_busy[index] = 1'b0;
           dir_step[dslice] = DIR_IDLE;
-        end else if (++dir_wait[dslice] > 2000) fail($sformatf("granule %0d: never surrendered to the snoop", index));
+        end else if (++dir_wait[dslice] > 2000)
+          fail($sformatf("granule %0d: never surrendered to the snoop", index));
       end
       default: ;
     endcase
@@ -658,7 +732,7 @@ module tb_atomic_unit;
       if (fill_line < 0) i_acq_ready <= 1'b0;
     end
     snp_offer = chance(lb_ready_pct) ? pick_lb(SNOOP_LINE_BASE) : -1;
-    wb_offer = chance(lb_ready_pct) ? pick_lb(WB_LINE_BASE) : -1;
+    wb_offer  = chance(lb_ready_pct) ? pick_lb(WB_LINE_BASE) : -1;
     i_lb_snp_ready <= snp_offer >= 0;
     i_lb_snp_line <= line_id_t'(snp_offer < 0 ? SNOOP_LINE_BASE : snp_offer);
     i_lb_wb_ready <= wb_offer >= 0;
@@ -681,12 +755,12 @@ module tb_atomic_unit;
           beat.line = acqs[slot].fill_line;
           beat.beat = acqs[slot].beat_sent[first] ? 1'(1 - first) : 1'(first);
           for (int word = 0; word < 4; word++)
-            beat.data[64*word+:64] = home[acqs[slot].index].word[4*beat.beat+word];
+          beat.data[64*word+:64] = home[acqs[slot].index].word[4*beat.beat+word];
           beat.poison = home[acqs[slot].index].poison[4*beat.beat+:4];
           if (acqs[slot].timed_out && !acqs[slot].tmo_sent) begin
             // The tracker times the acquisition out instead, and its beats come late.
             i_tmo_valid <= 1'b1;
-            i_tmo_line <= acqs[slot].line;
+            i_tmo_line  <= acqs[slot].line;
             note($sformatf("timeout granule %0d line %0d", acqs[slot].index, acqs[slot].line));
             i_adm_valid <= 1'b0;
             tmo_due = 1'b1;
@@ -710,9 +784,9 @@ module tb_atomic_unit;
       end
       if (!sent && chance(10)) begin
         lb_wr_t noise;
-        noise.line = line_id_t'(SNOOP_LINE_BASE + $urandom_range(31, 0));
-        noise.beat = 1'($urandom());
-        noise.data = {random_word(), random_word(), random_word(), random_word()};
+        noise.line   = line_id_t'(SNOOP_LINE_BASE + $urandom_range(31, 0));
+        noise.beat   = 1'($urandom());
+        noise.data   = {random_word(), random_word(), random_word(), random_word()};
         noise.poison = 4'($urandom());
         i_fill_valid <= 1'b1;
         i_fill <= noise;
@@ -759,7 +833,9 @@ module tb_atomic_unit;
     while (adm_queue.size() > 0 || count_admitted != count_results) begin
       @(posedge clk);
       if (cycle - start > limit) begin
-        fail($sformatf("%0d atomics without a result after %0d cycles", count_admitted - count_results, limit));
+        fail($sformatf(
+             "%0d atomics without a result after %0d cycles", count_admitted - count_results, limit
+             ));
         return;
       end
     end
@@ -789,18 +865,22 @@ module tb_atomic_unit;
     cases.push_back('{4'd0, 1'b1, '1, 64'd1, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd0, 1'b0, 64'h7FFF_FFFF, 64'd1, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd0, 1'b0, 64'hFFFF_FFFF, 64'hDEAD_BEEF_0000_0001, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd1, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0, 1'b0});
+    cases.push_back('{4'd1, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                    1'b0});
     cases.push_back('{4'd1, 1'b1, 64'd0, '1, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd1, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd1, 1'b0, 64'h8000_0000, 64'h1234_5678_7FFF_FFFF, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd2, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0, 1'b0});
+    cases.push_back('{4'd2, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
+                    1'b0});
     cases.push_back('{4'd2, 1'b1, '1, 64'd0, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd2, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd2, 1'b0, 64'hFFFF_FFFF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd3, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0, 1'b0});
+    cases.push_back('{4'd3, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
+                    1'b0});
     cases.push_back('{4'd3, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd3, 1'b0, 64'h1, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd4, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0, 1'b0});
+    cases.push_back('{4'd4, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                    1'b0});
     cases.push_back('{4'd4, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd5, 1'b1, '1, 64'hA5A5_A5A5_5A5A_5A5A, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd5, 1'b0, 64'hFFFF_FFFF, 64'h0000_FFFF_FFFF_0000, 64'd0, 1'b0, 1'b0});
@@ -810,10 +890,14 @@ module tb_atomic_unit;
     cases.push_back('{4'd7, 1'b0, 64'h8000_0001, '1, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd8, 1'b1, 64'h0123_4567_89AB_CDEF, 64'd0, 64'd0, 1'b0, 1'b0});
     cases.push_back('{4'd8, 1'b0, 64'h89AB_CDEF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D, 64'h1122_3344_5566_7788, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D, 64'h1122_3344_5566_7789, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'hFFFF_FFFF_1234_5678, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'h0000_0000_1234_5679, 1'b0, 1'b0});
+    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
+                    64'h1122_3344_5566_7788, 1'b0, 1'b0});
+    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
+                    64'h1122_3344_5566_7789, 1'b0, 1'b0});
+    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'hFFFF_FFFF_1234_5678, 1'b0, 1'b0
+                    });
+    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'h0000_0000_1234_5679, 1'b0, 1'b0
+                    });
     cases.push_back('{4'd0, 1'b1, 64'd5, 64'd6, 64'd0, 1'b1, 1'b0});
     cases.push_back('{4'd9, 1'b1, 64'd7, 64'd8, 64'd7, 1'b0, 1'b1});
     cases.push_back('{4'd9, 1'b0, 64'd7, 64'd8, 64'd9, 1'b0, 1'b1});
@@ -827,12 +911,33 @@ module tb_atomic_unit;
         word = cases[index].operand_poison || cases[index].compare_poison ? 2 + step % 6 : 0;
         port = step % 8;
         step++;
-        void'(queue_atomic(port, 0, word, 1'(high), 4'd8, cases[index].asize, cases[index].initial_value, 64'd0, 1'b0,
-                           1'b0));
-        void'(queue_atomic((port + 3) % 8, 0, word, 1'(high), cases[index].aop, cases[index].asize,
-                           cases[index].operand, cases[index].compare, cases[index].operand_poison,
-                           cases[index].compare_poison));
-        void'(queue_atomic((port + 5) % 8, 0, word, 1'(high), 4'd6, cases[index].asize, 64'd0, 64'd0, 1'b0, 1'b0));
+        void'(queue_atomic(
+            port,
+            0,
+            word,
+            1'(high),
+            4'd8,
+            cases[index].asize,
+            cases[index].initial_value,
+            64'd0,
+            1'b0,
+            1'b0
+        ));
+        void'(queue_atomic(
+            (port + 3) % 8,
+            0,
+            word,
+            1'(high),
+            cases[index].aop,
+            cases[index].asize,
+            cases[index].operand,
+            cases[index].compare,
+            cases[index].operand_poison,
+            cases[index].compare_poison
+        ));
+        void'(queue_atomic(
+            (port + 5) % 8, 0, word, 1'(high), 4'd6, cases[index].asize, 64'd0, 64'd0, 1'b0, 1'b0
+        ));
         wait_results(3000);
       end
     end
@@ -844,9 +949,21 @@ module tb_atomic_unit;
   task automatic back_to_back();
     for (int round = 0; round < 4; round++) begin
       for (int count = 0; count < 4; count++)
-        for (int port = 0; port < 8; port++)
-          void'(queue_atomic(port, 1, round % 2, 1'(count % 2), 4'($urandom_range(9, 0)), 1'(round < 2),
-                             random_word(), random_word(), 1'b0, 1'b0));
+      for (int port = 0; port < 8; port++)
+      void'(queue_atomic(
+          port,
+          1,
+          round % 2,
+          1'(count % 2),
+          4'($urandom_range(
+              9, 0
+          )),
+          1'(round < 2),
+          random_word(),
+          random_word(),
+          1'b0,
+          1'b0
+      ));
       wait_results(3000);
     end
     $display("back to back: 128 dependent operations");
@@ -864,9 +981,23 @@ module tb_atomic_unit;
       snoop_pct = burst == 2 ? 0 : 20;
       while (cycle < stop) begin
         for (int port = 0; port < 8; port++)
-          if (outstanding[port] < SLOTS_PER_PORT && chance(50))
-            void'(queue_atomic(port, 2, $urandom_range(3, 0), 1'($urandom()), 4'($urandom_range(9, 0)), 1'($urandom()),
-                               random_word(), random_word(), 1'b0, 1'b0));
+        if (outstanding[port] < SLOTS_PER_PORT && chance(50))
+          void'(queue_atomic(
+              port,
+              2,
+              $urandom_range(
+                  3, 0
+              ),
+              1'($urandom()),
+              4'($urandom_range(
+                  9, 0
+              )),
+              1'($urandom()),
+              random_word(),
+              random_word(),
+              1'b0,
+              1'b0
+          ));
         @(posedge clk);
       end
       quiet_stimulus();
@@ -888,15 +1019,33 @@ module tb_atomic_unit;
     fill_delay_max = 60;
     while (cycle < stop) begin
       for (int port = 0; port < 8; port++)
-        if (chance(40)) begin
-          int index;
-          logic [63:0] compare;
-          index = $urandom_range(NUM_GRANULES - 1, 0);
-          compare = edge_or_random();
-          if (chance(40)) compare = current[index].word[$urandom_range(3, 0)] >> (32 * $urandom_range(1, 0));
-          void'(queue_atomic(port, index, $urandom_range(3, 0), 1'($urandom()), 4'($urandom_range(9, 0)),
-                             1'($urandom()), edge_or_random(), compare, chance(2), chance(2)));
-        end
+      if (chance(40)) begin
+        int index;
+        logic [63:0] compare;
+        index   = $urandom_range(NUM_GRANULES - 1, 0);
+        compare = edge_or_random();
+        if (chance(40))
+          compare = current[index].word[$urandom_range(3, 0)] >> (32 * $urandom_range(1, 0));
+        void'(queue_atomic(
+            port,
+            index,
+            $urandom_range(
+                3, 0
+            ),
+            1'($urandom()),
+            4'($urandom_range(
+                9, 0
+            )),
+            1'($urandom()),
+            edge_or_random(),
+            compare,
+            chance(
+                2
+            ),
+            chance(
+                2)
+        ));
+      end
       if (timeouts && chance(1) && !tmo_next) tmo_next = 1'b1;
       @(posedge clk);
     end
@@ -911,7 +1060,8 @@ module tb_atomic_unit;
     for (int step = 0; step < 400; step++) @(posedge clk);
     quiet_stimulus();
     for (int step = 0; step < 50; step++) @(posedge clk);
-    foreach (held[index]) if (held[index]) fail($sformatf("granule %0d still held after the final snoops", index));
+    foreach (held[index])
+      if (held[index]) fail($sformatf("granule %0d still held after the final snoops", index));
   endtask
 
   // MAIN
@@ -937,10 +1087,10 @@ module tb_atomic_unit;
     lb_ready_pct = 100;
     fill_delay_max = 20;
     quiet_stimulus();
-    i_adm_valid = 1'b0;
-    i_cmd_valid = '0;
-    i_fill_valid = 1'b0;
-    i_tmo_valid = 1'b0;
+    i_adm_valid   = 1'b0;
+    i_cmd_valid   = '0;
+    i_fill_valid  = 1'b0;
+    i_tmo_valid   = 1'b0;
     i_cam_granule = '0;
 
     repeat (4) @(posedge clk);
@@ -955,18 +1105,29 @@ module tb_atomic_unit;
     random_mix(6000);
     take_all_lines();
 
-    $display("results %0d of %0d admitted, %0d poisoned, %0d acquisitions, %0d first executions, %0d near events",
-             count_results, count_admitted, count_poisoned_results, count_acqs, count_exec, count_evt_near);
-    $display("line checks: %0d losses with atomics queued, %0d second losses in a row, %0d writebacks, %0d CPU writes, %0d timeouts",
-             count_losses, count_loss_in_row_2, count_writebacks, count_cpu_writes, count_timeouts);
+    $display(
+        "results %0d of %0d admitted, %0d poisoned, %0d acquisitions, %0d first executions, %0d near events",
+        count_results, count_admitted, count_poisoned_results, count_acqs, count_exec,
+        count_evt_near);
+    $display(
+        "line checks: %0d losses with atomics queued, %0d second losses in a row, %0d writebacks, %0d CPU writes, %0d timeouts",
+        count_losses, count_loss_in_row_2, count_writebacks, count_cpu_writes, count_timeouts);
     if (count_evt_near != count_results - count_timeout_answers)
-      fail($sformatf("%0d near events for %0d atomics executed", count_evt_near, count_results - count_timeout_answers));
+      fail($sformatf(
+           "%0d near events for %0d atomics executed",
+           count_evt_near,
+           count_results - count_timeout_answers
+           ));
     foreach (pending[index])
-      if (pending[index].size() != 0 || expected[index].size() != 0) fail($sformatf("granule %0d has atomics left in the model", index));
+    if (pending[index].size() != 0 || expected[index].size() != 0)
+      fail($sformatf("granule %0d has atomics left in the model", index));
     foreach (acqs[slot])
-      if (acqs[slot].filled)
-        fail($sformatf("acquisition of granule %0d on line %0d filled but never reported by o_exec, so its CompAck would never leave",
-                       acqs[slot].index, acqs[slot].line));
+    if (acqs[slot].filled)
+      fail($sformatf(
+           "acquisition of granule %0d on line %0d filled but never reported by o_exec, so its CompAck would never leave",
+           acqs[slot].index,
+           acqs[slot].line
+           ));
     if (failures == 0) $display("atomic unit test PASS seed %0d", seed);
     else $display("atomic unit test FAIL seed %0d, %0d failures", seed, failures);
     $finish;

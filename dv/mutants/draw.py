@@ -28,6 +28,7 @@ UNIT_TESTS = {
     "rtl/lb": "test-line-buffer",
     "rtl/xbar": "test-slice-xbar",
     "rtl/regs": "test-regs",
+    "rtl/fence": "test-fence-engine",
     "rtl/atm": "test-atm-unit",
 }
 
@@ -144,7 +145,7 @@ def main():
         sys.exit(f"draw: only {len(picked)} candidate lines for {args.count} rows")
 
     by_key = {f"{row[1]}:{row[2]}": row for row in pool}
-    # Rows that left the table keep their numbers, so new ones count on from the highest.
+    # Rows that left the table keep their ids, so numbering goes on from the highest id.
     next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     lines = []
     if not TABLE.exists():

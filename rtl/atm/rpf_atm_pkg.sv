@@ -37,6 +37,7 @@ package rpf_atm_pkg;
     logic [OPERAND_W-1:0] compare;
     logic operand_poison;
     logic compare_poison;
+    fence_stamp_t stamp;
   } atm_op_t;
 
   function automatic row_t row_of(atm_line_t line, logic beat);

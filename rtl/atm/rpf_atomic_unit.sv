@@ -53,6 +53,10 @@ module rpf_atomic_unit
     input  logic     i_lb_wr_ready,
     output lb_wr_t   o_lb_wr,
 
+    // FENCES
+    output logic         o_fence_perf_valid,
+    output fence_stamp_t o_fence_perf,
+
     // EVENTS
     output logic o_evt_near
 );
@@ -157,6 +161,7 @@ module rpf_atomic_unit
       adm_r.compare <= i_adm.compare;
       adm_r.operand_poison <= i_adm.operand_poison;
       adm_r.compare_poison <= i_adm.compare_poison;
+      adm_r.stamp <= i_adm.stamp;
       adm_r_granule <= granule_of(i_adm.addr);
     end
   end
@@ -433,9 +438,27 @@ module rpf_atomic_unit
     exec_line_r <= exec_now ? s1_op.line : copy_pick;
   end
 
+  // An atomic counts as performed for fences when it executes, or when a timeout answers it.
+  logic         perf_valid_r;
+  fence_stamp_t perf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_valid_r <= 1'b0;
+    end else begin
+      perf_valid_r <= s1_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    perf_r <= s1_op.stamp;
+  end
+
+  assign o_fence_perf_valid = perf_valid_r;
+  assign o_fence_perf = perf_r;
   assign o_exec_valid = exec_valid_r;
-  assign o_exec_line  = exec_line_r;
-  assign o_evt_near   = evt_near_r;
+  assign o_exec_line = exec_line_r;
+  assign o_evt_near = evt_near_r;
 
   // FILL CAPTURE
   // Beats are matched by their line-buffer line, which maps back to the acquiring line.
@@ -785,7 +808,8 @@ module rpf_atomic_unit
           operand: adm_r.operand,
           compare: adm_r.compare,
           operand_poison: adm_r.operand_poison,
-          compare_poison: adm_r.compare_poison
+          compare_poison: adm_r.compare_poison,
+          stamp: adm_r.stamp
       };
       if (count_r[adm_line] != '0) begin
         slot_next_r[tail_r[adm_line]] <= adm_slot;

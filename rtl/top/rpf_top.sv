@@ -207,15 +207,6 @@ module rpf_top
   logic                                           fab_evt_parity;
   logic                                           fab_evt_poison;
 
-  // FENCE ADMISSION
-  // The fence engine is not built yet, so its admission channel is never
-  // ready and nothing reads it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           fence_adm_valid;
-  rpf_xbar_pkg::xbar_adm_t                        fence_adm;
-  logic                                           fence_rsp_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ATOMIC UNIT CHANNELS
   logic                                           atm_adm_valid;
   logic                                           atm_adm_ready;
@@ -240,6 +231,8 @@ module rpf_top
   logic                                           atm_lb_wr_valid;
   lb_wr_t                                         atm_lb_wr;
   logic                                           atm_evt_near;
+  logic                                           atm_fence_perf_valid;
+  fence_stamp_t                                   atm_fence_perf;
 
   // SHARED CHANNELS
   // Acquisitions enter the tracker on the crossbar's admission channel and go
@@ -278,6 +271,34 @@ module rpf_top
   assign rcl_wb_out_ready = rcl_wb_ready;
   assign atm_wb_ready = rcl_wb_ready && !rcl_wb_out_valid;
 
+  // FENCE ENGINE CHANNELS
+  // The admission payload carries atomic fields that a fence leaves unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rpf_xbar_pkg::xbar_adm_t                                    fence_adm;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                       fence_adm_valid;
+  logic                                                       fence_adm_ready;
+  logic                                                       fence_rsp_valid;
+  logic                                                       fence_rsp_ready;
+  srsp_short_t                                                fence_rsp;
+  logic                    [   NUM_STREAMS-1:0]               fence_write_block;
+  logic                    [    NUM_SLICES-1:0]               fence_done_valid;
+  logic                    [    NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream;
+  logic                    [    NUM_SLICES-1:0]               fence_taken;
+  logic                    [    NUM_SLICES-1:0]               fence_write_valid;
+  fence_stamp_t            [    NUM_SLICES-1:0]               fence_write;
+  logic                    [    NUM_SLICES-1:0]               fence_open_valid;
+  fence_open_t             [    NUM_SLICES-1:0]               fence_open;
+  logic                                                       fence_cancel_valid;
+  fence_stamp_t                                               fence_cancel;
+  fence_stamp_t                                               trk_adm_stamp;
+  logic                    [NUM_DIR_SLICES-1:0]               fence_take_valid;
+  fence_stamp_t            [NUM_DIR_SLICES-1:0]               fence_take_stamp;
+  logic                                                       trk_fence_perf_valid;
+  fence_stamp_t                                               trk_fence_perf;
+  logic                                                       snp_fence_perf_valid;
+  fence_stamp_t                                               snp_fence_perf;
+
   // SLICE CROSSBAR
   rpf_slice_xbar u_slice_xbar (
       .i_clk                 (i_clk),
@@ -299,6 +320,7 @@ module rpf_top
       .i_trk_adm_ready_read  (adm_ready_read && !atm_acq_pending),
       .i_trk_adm_ready_wb    (adm_ready_wb && !atm_acq_pending),
       .o_trk_adm             (xbar_adm),
+      .o_trk_adm_stamp       (trk_adm_stamp),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
@@ -308,14 +330,24 @@ module rpf_top
       .i_atm_adm_ready       (atm_adm_ready),
       .o_atm_adm             (atm_adm),
       .o_fence_adm_valid     (fence_adm_valid),
-      .i_fence_adm_ready     (1'b0),
+      .i_fence_adm_ready     (fence_adm_ready),
       .o_fence_adm           (fence_adm),
       .i_atm_rsp_valid       (atm_rsp_valid),
       .o_atm_rsp_ready       (atm_rsp_ready),
       .i_atm_rsp             (atm_rsp),
-      .i_fence_rsp_valid     (1'b0),
+      .i_fence_rsp_valid     (fence_rsp_valid),
       .o_fence_rsp_ready     (fence_rsp_ready),
-      .i_fence_rsp           ('0),
+      .i_fence_rsp           (fence_rsp),
+      .i_fence_write_block   (fence_write_block),
+      .i_fence_done_valid    (fence_done_valid),
+      .i_fence_done_stream   (fence_done_stream),
+      .o_fence_write_valid   (fence_write_valid),
+      .o_fence_write         (fence_write),
+      .o_fence_open_valid    (fence_open_valid),
+      .o_fence_open          (fence_open),
+      .o_fence_cancel_valid  (fence_cancel_valid),
+      .o_fence_cancel        (fence_cancel),
+      .o_fence_taken         (fence_taken),
       .i_snp_msg_valid       (snp_msg_valid),
       .o_snp_msg_ready       (snp_msg_ready),
       .i_snp_msg             (snp_msg),
@@ -446,6 +478,7 @@ module rpf_top
       .o_adm_ready_read  (adm_ready_read),
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
+      .i_adm_stamp       (trk_adm_stamp),
       .o_rsp_valid       (trk_rsp_valid),
       .i_rsp_ready       (trk_rsp_ready),
       .o_rsp             (trk_rsp),
@@ -501,7 +534,11 @@ module rpf_top
       .i_atm_exec_line   (atm_exec_line),
       .o_err             (trk_err),
       .o_evt_read        (trk_evt_read),
-      .o_evt_writeback   (trk_evt_writeback)
+      .o_evt_writeback   (trk_evt_writeback),
+      .o_fence_take_valid(fence_take_valid),
+      .o_fence_take_stamp(fence_take_stamp),
+      .o_fence_perf_valid(trk_fence_perf_valid),
+      .o_fence_perf      (trk_fence_perf)
   );
 
   // SNOOP ENGINE
@@ -542,7 +579,39 @@ module rpf_top
       .o_lb_free_line    (lb_free_line[LB_FREE_SNOOP]),
       .o_err             (snp_err),
       .o_evt_dir_answered(snp_evt_dir_answered),
-      .o_evt_forwarded   (snp_evt_forwarded)
+      .o_evt_forwarded   (snp_evt_forwarded),
+      .i_fence_take_valid(fence_take_valid),
+      .i_fence_take_stamp(fence_take_stamp),
+      .o_fence_perf_valid(snp_fence_perf_valid),
+      .o_fence_perf      (snp_fence_perf)
+  );
+
+  // FENCE ENGINE
+  // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine and the
+  // atomic unit, which is not built yet.
+  rpf_fence_engine u_fence_engine (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_write_valid(fence_write_valid),
+      .i_write(fence_write),
+      .i_open_valid(fence_open_valid),
+      .i_open(fence_open),
+      .o_write_block(fence_write_block),
+      .i_adm_valid(fence_adm_valid),
+      .o_adm_ready(fence_adm_ready),
+      .i_adm_port(fence_adm.port),
+      .i_adm_txn(fence_adm.txn),
+      .i_adm_stamp(fence_adm.stamp),
+      .i_perf_valid({
+        atm_fence_perf_valid, snp_fence_perf_valid, trk_fence_perf_valid, fence_cancel_valid
+      }),
+      .i_perf({atm_fence_perf, snp_fence_perf, trk_fence_perf, fence_cancel}),
+      .o_rsp_valid(fence_rsp_valid),
+      .i_rsp_ready(fence_rsp_ready),
+      .o_rsp(fence_rsp),
+      .i_taken(fence_taken),
+      .o_done_valid(fence_done_valid),
+      .o_done_stream(fence_done_stream)
   );
 
   // RECALL ENGINE
@@ -649,42 +718,44 @@ module rpf_top
 
   // ATOMIC UNIT
   rpf_atomic_unit u_atomic_unit (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_adm_valid    (atm_adm_valid),
-      .o_adm_ready    (atm_adm_ready),
-      .i_adm          (atm_adm),
-      .o_rsp_valid    (atm_rsp_valid),
-      .i_rsp_ready    (atm_rsp_ready),
-      .o_rsp          (atm_rsp),
-      .o_acq_valid    (atm_acq_valid),
-      .i_acq_ready    (adm_ready_read),
-      .o_acq          (atm_acq),
-      .o_acq_pending  (atm_acq_pending),
-      .i_acq_fill_line(lb_alloc_line[LCLASS_FILL]),
-      .i_fill_valid   (lb_wr_valid[LB_PORT_FABRIC] && lb_wr_ready[LB_PORT_FABRIC]),
-      .i_fill         (lb_wr[LB_PORT_FABRIC]),
-      .o_exec_valid   (atm_exec_valid),
-      .o_exec_line    (atm_exec_line),
-      .i_tmo_valid    (1'b0),
-      .i_tmo_line     ('0),
-      .o_wb_valid     (atm_wb_valid),
-      .i_wb_ready     (atm_wb_ready),
-      .o_wb           (atm_wb),
-      .i_cam_granule  (atm_cam_granule),
-      .o_cam          (atm_cam),
-      .i_cmd_valid    (atm_cmd_valid),
-      .i_cmd          (atm_cmd),
-      .i_lb_snp_ready (lb_alloc_ready[LCLASS_SNOOP] && !snp_lb_alloc),
-      .i_lb_snp_line  (lb_alloc_line[LCLASS_SNOOP]),
-      .o_lb_snp_alloc (atm_lb_snp_alloc),
-      .i_lb_wb_ready  (lb_alloc_ready[LCLASS_WB] && !xbar_lb_alloc),
-      .i_lb_wb_line   (lb_alloc_line[LCLASS_WB]),
-      .o_lb_wb_alloc  (atm_lb_wb_alloc),
-      .o_lb_wr_valid  (atm_lb_wr_valid),
-      .i_lb_wr_ready  (lb_wr_ready[LB_PORT_XBAR]),
-      .o_lb_wr        (atm_lb_wr),
-      .o_evt_near     (atm_evt_near)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_adm_valid       (atm_adm_valid),
+      .o_adm_ready       (atm_adm_ready),
+      .i_adm             (atm_adm),
+      .o_rsp_valid       (atm_rsp_valid),
+      .i_rsp_ready       (atm_rsp_ready),
+      .o_rsp             (atm_rsp),
+      .o_acq_valid       (atm_acq_valid),
+      .i_acq_ready       (adm_ready_read),
+      .o_acq             (atm_acq),
+      .o_acq_pending     (atm_acq_pending),
+      .i_acq_fill_line   (lb_alloc_line[LCLASS_FILL]),
+      .i_fill_valid      (lb_wr_valid[LB_PORT_FABRIC] && lb_wr_ready[LB_PORT_FABRIC]),
+      .i_fill            (lb_wr[LB_PORT_FABRIC]),
+      .o_exec_valid      (atm_exec_valid),
+      .o_exec_line       (atm_exec_line),
+      .i_tmo_valid       (1'b0),
+      .i_tmo_line        ('0),
+      .o_wb_valid        (atm_wb_valid),
+      .i_wb_ready        (atm_wb_ready),
+      .o_wb              (atm_wb),
+      .i_cam_granule     (atm_cam_granule),
+      .o_cam             (atm_cam),
+      .i_cmd_valid       (atm_cmd_valid),
+      .i_cmd             (atm_cmd),
+      .i_lb_snp_ready    (lb_alloc_ready[LCLASS_SNOOP] && !snp_lb_alloc),
+      .i_lb_snp_line     (lb_alloc_line[LCLASS_SNOOP]),
+      .o_lb_snp_alloc    (atm_lb_snp_alloc),
+      .i_lb_wb_ready     (lb_alloc_ready[LCLASS_WB] && !xbar_lb_alloc),
+      .i_lb_wb_line      (lb_alloc_line[LCLASS_WB]),
+      .o_lb_wb_alloc     (atm_lb_wb_alloc),
+      .o_lb_wr_valid     (atm_lb_wr_valid),
+      .i_lb_wr_ready     (lb_wr_ready[LB_PORT_XBAR]),
+      .o_lb_wr           (atm_lb_wr),
+      .o_fence_perf_valid(atm_fence_perf_valid),
+      .o_fence_perf      (atm_fence_perf),
+      .o_evt_near        (atm_evt_near)
   );
 
   // REGISTERS
