@@ -240,7 +240,7 @@ module rpf_atomic_unit
   logic issue_allowed;
 
   assign issue_allowed = ((rsp_count + RSP_COUNT_W'(s1_valid)) < RSP_COUNT_W'(RSP_DEPTH))
-      && (fill_count < FILL_COUNT_W'(2)) && !copy_reading;
+      && (fill_count == '0) && !copy_reading;
 
   rpf_rr_arb #(
       .N(L)
