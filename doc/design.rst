@@ -185,8 +185,8 @@ while the queue and the atomic in S1 leave room.
 Fill beats are taken from the fabric port's writes into the line buffer. The
 unit maps the fill line of each acquisition back to its own line and writes
 the beats into its RAM through a small queue, because results own the write
-port. The queue stops issue while it holds two beats or more, which bounds it
-at four. A line becomes held in the cycle after its second beat is in the
+port. The queue stops issue while it holds any beat, which bounds it at
+three and keeps a stream of back-to-back atomics from starving a fill. A line becomes held in the cycle after its second beat is in the
 RAM. The tracker frees the fill line at the fill, and sends CompAck once the
 unit reports the first atomic on the line.
 

@@ -393,8 +393,7 @@ every state. On every valid/ready output, valid does not depend on ready.
      - ``fence_stamp_t``
      - always accepted
      - the stamp of an atomic once it is performed: at execution, at the
-       far Comp, or at a timeout. Not built yet, because the admission
-       carries no stamp so far
+       far Comp (not built yet), or when a timeout answers it
    * - ``o_evt_near``, ``o_evt_far``
      - out
      - pulse
