@@ -34,11 +34,6 @@ std::vector<u64> conflict_regions(int set, int count);  // regions of one direct
 void start(Bench& b);  // through initialisation, with the snoop answer bound set
 void issue(Bench& b, int slice, int op, u64 granule);
 bool settle(Bench& b, int limit = 5000);
-
-// Steps shared by the test files
-void start(Bench& b);
-void issue(Bench& b, int slice, int op, u64 granule);
-bool settle(Bench& b, int limit = 5000);
 void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
 
 }  // namespace tb
