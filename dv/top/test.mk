@@ -32,7 +32,8 @@ TOP_DIRECTED := \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
-	fence_release
+	fence_release \
+	model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 # Atomic unit, pending until it is built. The random mixes also run on seeds 2 and 3.
 TOP_ATOMIC := atomic_ops_edges atomic_port_order atomic_retry_snoop atomic_acquire_snoop atomic_acquire_retry_snoop \
@@ -42,7 +43,7 @@ TOP_ATOMIC_RANDOM := atomic_random_cpu atomic_random_retry_snoop
 TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate error_log_parity ue_recovery_target \
+TOP_PENDING := error_log_parity ue_recovery_target \
 	$(TOP_ATOMIC) $(TOP_FENCE)
 
 # Known failures of the design, each matched by the runs it may explain and

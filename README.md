@@ -95,18 +95,19 @@ synchronous active-low reset drive the block.
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
-| eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5; the run itself fails on the reference-model issue below | `make test-top-pending` (`perf_atomic_rate`) |
+| eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 28 deliberate test bugs drawn so far for the ten built unit folders, 22
-are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the eight unit
-folders whose rows are all caught or waived (`make mutants`). The fence engine's three rows
-were run after its unit test passed. The crossbar's and tracker's rows were not run again after
-the fence changes to those units, except M01, which ran past the wall-clock limit on a loaded
-machine while its testbench was being built.
+Of the 70 top-level runs, 69 pass and one (`perf_read_bw`) is the known failure below
+(`make test-top`). Of the 31 deliberate test bugs drawn so far for the eleven built unit
+folders, 24 are caught by their unit tests, two are waived as equivalent with their reasons,
+four survive and one runs past the wall-clock limit. CI runs the rows of the nine unit folders
+whose rows are all caught or waived (`make mutants`). The atomic unit's three rows were run
+with `python3 dv/mutants/run.py --units rtl/atm`: two caught and one waived (M33). The fence engine's three rows
+were run after its unit test passed. The crossbar's, tracker's and directory slice's rows were
+not run again after the fence and atomic changes to those units, except M01, which ran past the
+wall-clock limit on a loaded machine while its testbench was being built.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -115,11 +116,12 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | issue | reason |
 |---|---|
 | RAS unit not built | Its pending top-level tests are in `make test-top-pending`, outside `make test` |
-| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note |
+| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
 | Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
 | An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
 | Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
-| The atomic unit's testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. The top-level tests are |
+| The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
+| Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
