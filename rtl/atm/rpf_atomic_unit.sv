@@ -414,8 +414,10 @@ module rpf_atomic_unit
   // CompAck of an acquisition follows the first atomic executed on its line. A line given up
   // before any atomic ran reports at its copy instead, so its acquisition still ends, and its
   // writeback goes behind that acquisition in the granule's chain.
-  logic exec_now;
-  logic exec_copy;
+  logic      exec_now;
+  logic      exec_copy;
+  logic      copy_start;
+  atm_line_t copy_pick;
 
   assign exec_now  = executed && ack_owed_r[s1_op.line];
   assign exec_copy = copy_start && ack_owed_r[copy_pick];
@@ -636,9 +638,9 @@ module rpf_atomic_unit
   line_id_t            copy_lb_line_r;
   beat_data_t          copy_data_r;
   logic        [L-1:0] copy_ready;
-  atm_line_t           copy_pick;
+
   logic                copy_pick_valid;
-  logic                copy_start;
+
   logic                copy_alloc;
   logic                copy_done;
   logic                copy_snoop;

@@ -550,7 +550,8 @@ module rpf_trk_entry
     i_res_valid && (entry_r.phase == PH_CHECK) |->
       ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_ATOMIC_ACQ})
           && (i_res inside {DRES_DONE, DRES_WAIT}))
-      || ((entry_r.kind == KIND_CLEAN_UNIQUE) && (i_res inside {DRES_DONE, DRES_CONVERT, DRES_WAIT}))
+      || ((entry_r.kind == KIND_CLEAN_UNIQUE)
+          && (i_res inside {DRES_DONE, DRES_CONVERT, DRES_WAIT}))
       || ((entry_r.kind == KIND_WRITEBACK) && (i_res inside {DRES_DONE, DRES_WB_TAKEN, DRES_WAIT}))
       || ((entry_r.kind == KIND_EVICT) && (i_res inside {DRES_EVICT_DONE, DRES_WAIT})));
 
