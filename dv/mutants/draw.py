@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "rtl/xbar": "test-slice-xbar",
     "rtl/regs": "test-regs",
     "rtl/fence": "test-fence-engine",
+    "rtl/atm": "test-atm-unit",
 }
 
 # Fixed operator list, tried in this order

@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_review.cpp tests_fence.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -33,13 +33,18 @@ TOP_DIRECTED := \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
 	review_recall_then_upgrade review_saturation review_recall_slots \
+	model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate \
+	atomic_ops_edges atomic_port_order atomic_retry_snoop atomic_acquire_snoop atomic_acquire_retry_snoop \
+	atomic_upgrade_lost atomic_far_dirty atomic_after_read_unique atomic_line_then_read atomic_line_then_read_unique \
+	atomic_read_behind_acquisition \
 	fence_release fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_victim fence_queued_write \
+	fence_recall_atomic \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
 	fence_snoop_credits
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
-	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate error_log_parity ue_recovery_target \
-	fence_recall_atomic
+	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
+	atomic_random_cpu atomic_random_retry_snoop
+TOP_PENDING := error_log_parity ue_recovery_target
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -77,7 +82,12 @@ TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_
 	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \
 	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
 	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \
-	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset 15:fence_snoop_credits
+	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset \
+	5:atomic_far_dirty 15:atomic_retry_snoop 16:atomic_ops_exact 16:atomic_near_add \
+	16:atomic_ops_edges 16:atomic_random_cpu 17:atomic_far_dirty 17:atomic_after_read_unique \
+	18:atomic_line_then_read 18:atomic_line_then_read_unique 18:atomic_read_behind_acquisition \
+	19:atomic_port_order 20:atomic_upgrade_lost 21:atomic_acquire_snoop 21:atomic_acquire_retry_snoop \
+	21:atomic_random_retry_snoop 22:perf_atomic_rate 23:fence_snoop_credits
 
 $(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
 	@mkdir -p $(TOP_BUILD)

@@ -1093,30 +1093,6 @@ static TestRegistration atomic_ops_exact("atomic_ops_exact", [](Bench& b) {
   b.flush_and_check();
 }, true);
 
-// Eight slices keep four ADD atomics to one address outstanding
-static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
-  start(b);
-  b.ref.cfg.atomics = true;
-  b.ref.cfg.allow_far_atomics = true;
-  u64 addr = granule_on(0, 52) << 6;
-  for (int cycle = 0; cycle < 3000; cycle++) {
-    for (int slice = 0; slice < NUM_SLICES; slice++)
-      while (b.slices[slice]->atomics_outstanding() < 4 && b.slices[slice]->atomic(addr, AOP_ADD, 1, 1)) {
-      }
-    b.run(1);
-  }
-  std::vector<u64> results;
-  for (auto& slice : b.slices) results.insert(results.end(), slice->result_cycles.begin(), slice->result_cycles.end());
-  std::sort(results.begin(), results.end());
-  int count = 0;
-  if (!results.empty())
-    for (u64 cycle : results) count += cycle >= results[0] && cycle < results[0] + 1000;
-  double rate = count / 1000.0;
-  printf("atomic_rate %.3f SRSP_ATOMIC per cycle over 1000 cycles (limit 0.5)\n", rate);
-  if (rate < 0.5) b.env.error("test: atomic rate %.3f per cycle, the specification's limit is 0.5", rate);
-  b.drain(20000);
-}, true);
-
 // PENDING: FENCE ENGINE
 // Writebacks on stream 3 from seven ports, then a system release on stream 3
 // from the eighth, with a slow home and a late Comp so the releases wait for

@@ -63,186 +63,241 @@ module rpf_top
   assign init_done = &dir_init_done;
 
   // DIRECTORY SOURCES
-  logic                    [               D-1:0]               snp_lookup_valid;
-  logic                    [               D-1:0]               snp_lookup_ready;
-  dir_op_t                 [               D-1:0]               snp_lookup;
-  logic                    [               D-1:0]               snp_update_valid;
-  logic                    [               D-1:0]               snp_update_ready;
-  dir_op_t                 [               D-1:0]               snp_update;
-  logic                    [               D-1:0]               trk_update_valid;
-  logic                    [               D-1:0]               trk_update_ready;
-  dir_op_t                 [               D-1:0]               trk_update;
-  logic                    [               D-1:0]               trk_check_valid;
-  logic                    [               D-1:0]               trk_check_ready;
-  dir_op_t                 [               D-1:0]               trk_check;
-  logic                    [               D-1:0]               rcl_update_valid;
-  logic                    [               D-1:0]               rcl_update_ready;
-  dir_op_t                 [               D-1:0]               rcl_update;
-  logic                    [               D-1:0]               rcl_release_valid;
-  logic                    [               D-1:0]               rcl_release_ready;
-  dir_op_t                 [               D-1:0]               rcl_release;
+  logic                    [               D-1:0] snp_lookup_valid;
+  logic                    [               D-1:0] snp_lookup_ready;
+  dir_op_t                 [               D-1:0] snp_lookup;
+  logic                    [               D-1:0] snp_update_valid;
+  logic                    [               D-1:0] snp_update_ready;
+  dir_op_t                 [               D-1:0] snp_update;
+  logic                    [               D-1:0] trk_update_valid;
+  logic                    [               D-1:0] trk_update_ready;
+  dir_op_t                 [               D-1:0] trk_update;
+  logic                    [               D-1:0] trk_check_valid;
+  logic                    [               D-1:0] trk_check_ready;
+  dir_op_t                 [               D-1:0] trk_check;
+  logic                    [               D-1:0] rcl_update_valid;
+  logic                    [               D-1:0] rcl_update_ready;
+  dir_op_t                 [               D-1:0] rcl_update;
+  logic                    [               D-1:0] rcl_release_valid;
+  logic                    [               D-1:0] rcl_release_ready;
+  dir_op_t                 [               D-1:0] rcl_release;
 
   // DIRECTORY RESULTS AND SIDE EFFECTS
-  logic                    [               D-1:0]               snp_res_valid;
-  logic                    [               D-1:0]               trk_res_valid;
-  logic                    [               D-1:0]               rcl_res_valid;
-  dir_res_t                [               D-1:0]               dir_res;
-  granule_t                [               D-1:0]               trk_cam_granule;
-  trk_cam_t                [               D-1:0]               trk_cam;
-  region_t                 [               D-1:0]               rcl_cam_region;
-  gidx_t                   [               D-1:0]               rcl_cam_gidx;
-  rcl_cam_t                [               D-1:0]               rcl_cam;
-  logic                    [               D-1:0]               trk_cmd_valid;
-  trk_cmd_t                [               D-1:0]               trk_cmd;
-  logic                    [               D-1:0]               rcl_alloc_valid;
-  rcl_alloc_t              [               D-1:0]               rcl_alloc;
-  logic                    [               D-1:0]               rcl_slot_avail;
-  logic                    [               D-1:0]               rcl_cmd_valid;
-  rcl_cmd_t                [               D-1:0]               rcl_cmd;
-  logic                    [               D-1:0]               dir_starve;
-  err_event_t              [               D-1:0]               dir_err;
-  logic                    [               D-1:0]               dir_evt_ce;
-  logic                    [               D-1:0]               dir_evt_ue;
+  logic                    [               D-1:0] snp_res_valid;
+  logic                    [               D-1:0] trk_res_valid;
+  logic                    [               D-1:0] rcl_res_valid;
+  dir_res_t                [               D-1:0] dir_res;
+  granule_t                [               D-1:0] trk_cam_granule;
+  trk_cam_t                [               D-1:0] trk_cam;
+  region_t                 [               D-1:0] rcl_cam_region;
+  gidx_t                   [               D-1:0] rcl_cam_gidx;
+  rcl_cam_t                [               D-1:0] rcl_cam;
+  logic                    [               D-1:0] trk_cmd_valid;
+  trk_cmd_t                [               D-1:0] trk_cmd;
+  logic                    [               D-1:0] rcl_alloc_valid;
+  rcl_alloc_t              [               D-1:0] rcl_alloc;
+  logic                    [               D-1:0] rcl_slot_avail;
+  logic                    [               D-1:0] rcl_cmd_valid;
+  rcl_cmd_t                [               D-1:0] rcl_cmd;
+  logic                    [               D-1:0] dir_starve;
+  err_event_t              [               D-1:0] dir_err;
+  logic                    [               D-1:0] dir_evt_ce;
+  logic                    [               D-1:0] dir_evt_ue;
 
   // LINE BUFFER
-  logic                    [NUM_LINE_CLASSES-1:0]               lb_alloc_ready;
-  line_id_t                [NUM_LINE_CLASSES-1:0]               lb_alloc_line;
-  logic                    [NUM_LINE_CLASSES-1:0]               lb_alloc;
-  logic                    [   LB_FREE_PORTS-1:0]               lb_free_valid;
-  line_id_t                [   LB_FREE_PORTS-1:0]               lb_free_line;
-  logic                    [        LB_PORTS-1:0]               lb_wr_valid;
-  logic                    [        LB_PORTS-1:0]               lb_wr_ready;
-  lb_wr_t                  [        LB_PORTS-1:0]               lb_wr;
-  logic                    [        LB_PORTS-1:0]               lb_rd_valid;
-  logic                    [        LB_PORTS-1:0]               lb_rd_ready;
-  lb_rd_t                  [        LB_PORTS-1:0]               lb_rd;
-  logic                    [        LB_PORTS-1:0]               lb_rdata_valid;
-  lb_rdata_t               [        LB_PORTS-1:0]               lb_rdata;
+  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
+  line_id_t                [NUM_LINE_CLASSES-1:0] lb_alloc_line;
+  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc;
+  logic                    [   LB_FREE_PORTS-1:0] lb_free_valid;
+  line_id_t                [   LB_FREE_PORTS-1:0] lb_free_line;
+  logic                    [        LB_PORTS-1:0] lb_wr_valid;
+  logic                    [        LB_PORTS-1:0] lb_wr_ready;
+  lb_wr_t                  [        LB_PORTS-1:0] lb_wr;
+  logic                    [        LB_PORTS-1:0] lb_rd_valid;
+  logic                    [        LB_PORTS-1:0] lb_rd_ready;
+  lb_rd_t                  [        LB_PORTS-1:0] lb_rd;
+  logic                    [        LB_PORTS-1:0] lb_rdata_valid;
+  lb_rdata_t               [        LB_PORTS-1:0] lb_rdata;
   // The free count is for a status register that the map does not have yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    [         LINE_ID_W:0]               lb_free_count;
+  logic                    [         LINE_ID_W:0] lb_free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TRACKER CHANNELS
-  logic                                                         adm_valid;
-  logic                                                         adm_ready_read;
-  logic                                                         adm_ready_wb;
-  trk_adm_t                                                     adm;
-  logic                                                         trk_rsp_valid;
-  logic                                                         trk_rsp_ready;
-  trk_rsp_t                                                     trk_rsp;
-  logic                                                         rsp_done_valid;
-  trk_id_t                                                      rsp_done_entry;
-  logic                                                         txreq_valid;
-  logic                                                         txreq_ready;
-  trk_txreq_t                                                   txreq;
-  logic                                                         reissue_valid;
-  trk_id_t                                                      reissue_entry;
-  logic                                                         ack_valid;
-  logic                                                         ack_ready;
-  fab_txn_t                                                     ack_dbid;
-  trk_id_t                                                      ack_entry;
-  logic                                                         acked_valid;
-  trk_id_t                                                      acked_entry;
-  logic                                                         wdata_valid;
-  logic                                                         wdata_ready;
-  fab_wdata_t                                                   wdata;
-  logic                                                         trk_rxrsp_valid;
-  trk_rxrsp_t                                                   trk_rxrsp;
-  logic                                                         trk_rxdat_valid;
-  trk_rxdat_t                                                   trk_rxdat;
-  trk_id_t                                                      fill_lookup_entry;
-  line_id_t                                                     fill_lookup_line;
-  logic                                                         fill_lookup_ok;
-  logic                                                         rcl_trk_cam_valid;
-  granule_t                                                     rcl_trk_cam_granule;
-  trk_cam_t                                                     rcl_trk_cam;
-  logic                                                         rcl_lost_valid;
-  trk_id_t                                                      rcl_lost_entry;
-  logic                                                         rcl_wb_valid;
-  logic                                                         rcl_wb_ready;
-  rcl_wb_t                                                      rcl_wb;
-  err_event_t                                                   trk_err;
-  logic                                                         trk_evt_read;
-  logic                                                         trk_evt_writeback;
+  logic                                           adm_valid;
+  logic                                           adm_ready_read;
+  logic                                           adm_ready_wb;
+  trk_adm_t                                       adm;
+  logic                                           trk_rsp_valid;
+  logic                                           trk_rsp_ready;
+  trk_rsp_t                                       trk_rsp;
+  logic                                           rsp_done_valid;
+  trk_id_t                                        rsp_done_entry;
+  logic                                           txreq_valid;
+  logic                                           txreq_ready;
+  trk_txreq_t                                     txreq;
+  logic                                           reissue_valid;
+  trk_id_t                                        reissue_entry;
+  logic                                           ack_valid;
+  logic                                           ack_ready;
+  fab_txn_t                                       ack_dbid;
+  trk_id_t                                        ack_entry;
+  logic                                           acked_valid;
+  trk_id_t                                        acked_entry;
+  logic                                           wdata_valid;
+  logic                                           wdata_ready;
+  fab_wdata_t                                     wdata;
+  logic                                           trk_rxrsp_valid;
+  trk_rxrsp_t                                     trk_rxrsp;
+  logic                                           trk_rxdat_valid;
+  trk_rxdat_t                                     trk_rxdat;
+  trk_id_t                                        fill_lookup_entry;
+  line_id_t                                       fill_lookup_line;
+  logic                                           fill_lookup_ok;
+  logic                                           rcl_trk_cam_valid;
+  granule_t                                       rcl_trk_cam_granule;
+  trk_cam_t                                       rcl_trk_cam;
+  logic                                           rcl_lost_valid;
+  trk_id_t                                        rcl_lost_entry;
+  logic                                           rcl_wb_valid;
+  logic                                           rcl_wb_ready;
+  rcl_wb_t                                        rcl_wb;
+  err_event_t                                     trk_err;
+  logic                                           trk_evt_read;
+  logic                                           trk_evt_writeback;
 
   // SNOOP ENGINE CHANNELS
-  logic                                                         snp_req_valid;
-  logic                                                         snp_req_ready;
-  snp_req_t                                                     snp_req;
-  logic                                                         snp_txrsp_valid;
-  logic                                                         snp_txrsp_ready;
-  snp_txrsp_t                                                   snp_txrsp;
-  logic                                                         snp_txdat_valid;
-  logic                                                         snp_txdat_ready;
-  snp_txdat_t                                                   snp_txdat;
-  logic                                                         snp_msg_valid;
-  logic                                                         snp_msg_ready;
-  slice_snp_t                                                   snp_msg;
-  snp_id_t                                                      snp_line_lookup_id;
-  line_id_t                                                     snp_line_lookup_line;
-  logic                                                         snp_msg_rsp_valid;
-  slice_snp_rsp_t                                               snp_msg_rsp;
-  granule_t                                                     snp_cam_granule;
-  logic                                                         snp_cam_hit;
-  err_event_t                                                   snp_err;
-  logic                                                         snp_evt_dir_answered;
-  logic                                                         snp_evt_forwarded;
+  logic                                           snp_req_valid;
+  logic                                           snp_req_ready;
+  snp_req_t                                       snp_req;
+  logic                                           snp_txrsp_valid;
+  logic                                           snp_txrsp_ready;
+  snp_txrsp_t                                     snp_txrsp;
+  logic                                           snp_txdat_valid;
+  logic                                           snp_txdat_ready;
+  snp_txdat_t                                     snp_txdat;
+  logic                                           snp_msg_valid;
+  logic                                           snp_msg_ready;
+  slice_snp_t                                     snp_msg;
+  snp_id_t                                        snp_line_lookup_id;
+  line_id_t                                       snp_line_lookup_line;
+  logic                                           snp_msg_rsp_valid;
+  slice_snp_rsp_t                                 snp_msg_rsp;
+  granule_t                                       snp_cam_granule;
+  logic                                           snp_cam_hit;
+  err_event_t                                     snp_err;
+  logic                                           snp_evt_dir_answered;
+  logic                                           snp_evt_forwarded;
 
   // RECALL ENGINE CHANNELS
-  logic                                                         rcl_msg_valid;
-  logic                                                         rcl_msg_ready;
-  slice_snp_t                                                   rcl_msg;
-  snp_msg_id_t                                                  rcl_line_lookup_id;
-  line_id_t                                                     rcl_line_lookup_line;
-  logic                                                         rcl_msg_rsp_valid;
-  slice_snp_rsp_t                                               rcl_msg_rsp;
-  err_event_t                                                   rcl_err;
-  logic                                                         rcl_evt_recall;
+  logic                                           rcl_msg_valid;
+  logic                                           rcl_msg_ready;
+  slice_snp_t                                     rcl_msg;
+  snp_msg_id_t                                    rcl_line_lookup_id;
+  line_id_t                                       rcl_line_lookup_line;
+  logic                                           rcl_msg_rsp_valid;
+  slice_snp_rsp_t                                 rcl_msg_rsp;
+  err_event_t                                     rcl_err;
+  logic                                           rcl_evt_recall;
 
   // XBAR AND FABRIC EVENTS
-  err_event_t                                                   xbar_err;
-  logic                                                         xbar_evt_protocol;
-  err_event_t                                                   fab_err;
-  logic                                                         fab_evt_parity;
-  logic                                                         fab_evt_poison;
+  err_event_t                                     xbar_err;
+  logic                                           xbar_evt_protocol;
+  err_event_t                                     fab_err;
+  logic                                           fab_evt_parity;
+  logic                                           fab_evt_poison;
 
-  // ATOMIC ADMISSION
-  // The atomic unit is not built yet, so its admission channel is never
-  // ready and nothing reads it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                                         atm_adm_valid;
-  rpf_xbar_pkg::xbar_adm_t                                      atm_adm;
-  logic                                                         atm_rsp_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // ATOMIC UNIT CHANNELS
+  logic                                           atm_adm_valid;
+  logic                                           atm_adm_ready;
+  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
+  logic                                           atm_rsp_valid;
+  logic                                           atm_rsp_ready;
+  srsp_short_t                                    atm_rsp;
+  logic                                           atm_acq_valid;
+  logic                                           atm_acq_pending;
+  atm_acq_t                                       atm_acq;
+  logic                                           atm_exec_valid;
+  atm_line_t                                      atm_exec_line;
+  logic                                           atm_wb_valid;
+  logic                                           atm_wb_ready;
+  rcl_wb_t                                        atm_wb;
+  granule_t                [               D-1:0] atm_cam_granule;
+  atm_cam_t                [               D-1:0] atm_cam;
+  logic                    [               D-1:0] atm_cmd_valid;
+  atm_cmd_t                [               D-1:0] atm_cmd;
+  logic                                           atm_lb_snp_alloc;
+  logic                                           atm_lb_wb_alloc;
+  logic                                           atm_lb_wr_valid;
+  lb_wr_t                                         atm_lb_wr;
+  logic                                           atm_evt_near;
+  logic                                           atm_fence_perf_valid;
+  fence_stamp_t                                   atm_fence_perf;
+
+  // SHARED CHANNELS
+  // Acquisitions enter the tracker on the crossbar's admission channel and go
+  // first, and the crossbar admits nothing to the tracker while one may be on
+  // its way, which keeps each granule's chain in admission order. Atomic-unit
+  // lines share the crossbar's line-buffer write port, where the unit goes
+  // first, and the snoop and writeback allocation ports, where it goes last.
+  // Its claimed writebacks share the recall engine's channel, behind it.
+  logic                                           xbar_adm_valid;
+  trk_adm_t                                       xbar_adm;
+  logic                                           xbar_lb_alloc;
+  logic                                           xbar_lb_wr_valid;
+  lb_wr_t                                         xbar_lb_wr;
+  logic                                           snp_lb_alloc;
+  logic                                           rcl_wb_out_valid;
+  rcl_wb_t                                        rcl_wb_out;
+  logic                                           rcl_wb_out_ready;
+
+  trk_adm_t                                       acq_adm;
+
+  always_comb begin
+    acq_adm = '0;
+    acq_adm.op = SREQ_ATOMIC;
+    acq_adm.txn = SLICE_TXN_W'(atm_acq.line);
+    acq_adm.granule = atm_acq.granule;
+  end
+
+  assign adm_valid = atm_acq_valid || xbar_adm_valid;
+  assign adm = atm_acq_valid ? acq_adm : xbar_adm;
+  assign lb_alloc[LCLASS_WB] = xbar_lb_alloc || atm_lb_wb_alloc;
+  assign lb_alloc[LCLASS_SNOOP] = snp_lb_alloc || atm_lb_snp_alloc;
+  assign lb_wr_valid[LB_PORT_XBAR] = atm_lb_wr_valid || xbar_lb_wr_valid;
+  assign lb_wr[LB_PORT_XBAR] = atm_lb_wr_valid ? atm_lb_wr : xbar_lb_wr;
+  assign rcl_wb_valid = rcl_wb_out_valid || atm_wb_valid;
+  assign rcl_wb = rcl_wb_out_valid ? rcl_wb_out : atm_wb;
+  assign rcl_wb_out_ready = rcl_wb_ready;
+  assign atm_wb_ready = rcl_wb_ready && !rcl_wb_out_valid;
 
   // FENCE ENGINE CHANNELS
   // The admission payload carries atomic fields that a fence leaves unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  rpf_xbar_pkg::xbar_adm_t                                      fence_adm;
+  rpf_xbar_pkg::xbar_adm_t                                    fence_adm;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                         fence_adm_valid;
-  logic                                                         fence_adm_ready;
-  logic                                                         fence_rsp_valid;
-  logic                                                         fence_rsp_ready;
-  srsp_short_t                                                  fence_rsp;
-  logic                    [     NUM_STREAMS-1:0]               fence_write_block;
-  logic                    [      NUM_SLICES-1:0]               fence_done_valid;
-  logic                    [      NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream;
-  logic                    [      NUM_SLICES-1:0]               fence_taken;
-  logic                    [      NUM_SLICES-1:0]               fence_write_valid;
-  fence_stamp_t            [      NUM_SLICES-1:0]               fence_write;
-  logic                    [      NUM_SLICES-1:0]               fence_open_valid;
-  fence_open_t             [      NUM_SLICES-1:0]               fence_open;
-  logic                                                         fence_cancel_valid;
-  fence_stamp_t                                                 fence_cancel;
-  fence_stamp_t                                                 trk_adm_stamp;
-  logic                    [  NUM_DIR_SLICES-1:0]               fence_take_valid;
-  fence_stamp_t            [  NUM_DIR_SLICES-1:0]               fence_take_stamp;
-  logic                                                         trk_fence_perf_valid;
-  fence_stamp_t                                                 trk_fence_perf;
-  logic                                                         snp_fence_perf_valid;
-  fence_stamp_t                                                 snp_fence_perf;
+  logic                                                       fence_adm_valid;
+  logic                                                       fence_adm_ready;
+  logic                                                       fence_rsp_valid;
+  logic                                                       fence_rsp_ready;
+  srsp_short_t                                                fence_rsp;
+  logic                    [   NUM_STREAMS-1:0]               fence_write_block;
+  logic                    [    NUM_SLICES-1:0]               fence_done_valid;
+  logic                    [    NUM_SLICES-1:0][STREAM_W-1:0] fence_done_stream;
+  logic                    [    NUM_SLICES-1:0]               fence_taken;
+  logic                    [    NUM_SLICES-1:0]               fence_write_valid;
+  fence_stamp_t            [    NUM_SLICES-1:0]               fence_write;
+  logic                    [    NUM_SLICES-1:0]               fence_open_valid;
+  fence_open_t             [    NUM_SLICES-1:0]               fence_open;
+  logic                                                       fence_cancel_valid;
+  fence_stamp_t                                               fence_cancel;
+  fence_stamp_t                                               trk_adm_stamp;
+  logic                    [NUM_DIR_SLICES-1:0]               fence_take_valid;
+  fence_stamp_t            [NUM_DIR_SLICES-1:0]               fence_take_stamp;
+  logic                                                       trk_fence_perf_valid;
+  fence_stamp_t                                               trk_fence_perf;
+  logic                                                       snp_fence_perf_valid;
+  fence_stamp_t                                               snp_fence_perf;
 
   // SLICE CROSSBAR
   rpf_slice_xbar u_slice_xbar (
@@ -261,10 +316,10 @@ module rpf_top
       .i_ssnp_rsp_valid      (i_ssnp_rsp_valid),
       .o_ssnp_rsp_ready      (o_ssnp_rsp_ready),
       .i_ssnp_rsp            (i_ssnp_rsp),
-      .o_trk_adm_valid       (adm_valid),
-      .i_trk_adm_ready_read  (adm_ready_read),
-      .i_trk_adm_ready_wb    (adm_ready_wb),
-      .o_trk_adm             (adm),
+      .o_trk_adm_valid       (xbar_adm_valid),
+      .i_trk_adm_ready_read  (adm_ready_read && !atm_acq_pending),
+      .i_trk_adm_ready_wb    (adm_ready_wb && !atm_acq_pending),
+      .o_trk_adm             (xbar_adm),
       .o_trk_adm_stamp       (trk_adm_stamp),
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
@@ -272,14 +327,14 @@ module rpf_top
       .o_trk_rsp_done_valid  (rsp_done_valid),
       .o_trk_rsp_done_entry  (rsp_done_entry),
       .o_atm_adm_valid       (atm_adm_valid),
-      .i_atm_adm_ready       (1'b0),
+      .i_atm_adm_ready       (atm_adm_ready),
       .o_atm_adm             (atm_adm),
       .o_fence_adm_valid     (fence_adm_valid),
       .i_fence_adm_ready     (fence_adm_ready),
       .o_fence_adm           (fence_adm),
-      .i_atm_rsp_valid       (1'b0),
+      .i_atm_rsp_valid       (atm_rsp_valid),
       .o_atm_rsp_ready       (atm_rsp_ready),
-      .i_atm_rsp             ('0),
+      .i_atm_rsp             (atm_rsp),
       .i_fence_rsp_valid     (fence_rsp_valid),
       .o_fence_rsp_ready     (fence_rsp_ready),
       .i_fence_rsp           (fence_rsp),
@@ -309,10 +364,10 @@ module rpf_top
       .o_rcl_msg_rsp         (rcl_msg_rsp),
       .i_lb_alloc_ready      (lb_alloc_ready[LCLASS_WB]),
       .i_lb_alloc_line       (lb_alloc_line[LCLASS_WB]),
-      .o_lb_alloc            (lb_alloc[LCLASS_WB]),
-      .o_lb_wr_valid         (lb_wr_valid[LB_PORT_XBAR]),
-      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR]),
-      .o_lb_wr               (lb_wr[LB_PORT_XBAR]),
+      .o_lb_alloc            (xbar_lb_alloc),
+      .o_lb_wr_valid         (xbar_lb_wr_valid),
+      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !atm_lb_wr_valid),
+      .o_lb_wr               (xbar_lb_wr),
       .o_lb_rd_valid         (lb_rd_valid[LB_PORT_XBAR]),
       .i_lb_rd_ready         (lb_rd_ready[LB_PORT_XBAR]),
       .o_lb_rd               (lb_rd[LB_PORT_XBAR]),
@@ -475,6 +530,8 @@ module rpf_top
       .i_rcl_wb_valid    (rcl_wb_valid),
       .o_rcl_wb_ready    (rcl_wb_ready),
       .i_rcl_wb          (rcl_wb),
+      .i_atm_exec_valid  (atm_exec_valid),
+      .i_atm_exec_line   (atm_exec_line),
       .o_err             (trk_err),
       .o_evt_read        (trk_evt_read),
       .o_evt_writeback   (trk_evt_writeback),
@@ -517,7 +574,7 @@ module rpf_top
       .o_cam_hit         (snp_cam_hit),
       .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_SNOOP]),
       .i_lb_alloc_line   (lb_alloc_line[LCLASS_SNOOP]),
-      .o_lb_alloc        (lb_alloc[LCLASS_SNOOP]),
+      .o_lb_alloc        (snp_lb_alloc),
       .o_lb_free_valid   (lb_free_valid[LB_FREE_SNOOP]),
       .o_lb_free_line    (lb_free_line[LB_FREE_SNOOP]),
       .o_err             (snp_err),
@@ -533,25 +590,27 @@ module rpf_top
   // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine and the
   // atomic unit, which is not built yet.
   rpf_fence_engine u_fence_engine (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
       .i_write_valid(fence_write_valid),
-      .i_write      (fence_write),
-      .i_open_valid (fence_open_valid),
-      .i_open       (fence_open),
+      .i_write(fence_write),
+      .i_open_valid(fence_open_valid),
+      .i_open(fence_open),
       .o_write_block(fence_write_block),
-      .i_adm_valid  (fence_adm_valid),
-      .o_adm_ready  (fence_adm_ready),
-      .i_adm_port   (fence_adm.port),
-      .i_adm_txn    (fence_adm.txn),
-      .i_adm_stamp  (fence_adm.stamp),
-      .i_perf_valid ({1'b0, snp_fence_perf_valid, trk_fence_perf_valid, fence_cancel_valid}),
-      .i_perf       ({fence_stamp_t'('0), snp_fence_perf, trk_fence_perf, fence_cancel}),
-      .o_rsp_valid  (fence_rsp_valid),
-      .i_rsp_ready  (fence_rsp_ready),
-      .o_rsp        (fence_rsp),
-      .i_taken      (fence_taken),
-      .o_done_valid (fence_done_valid),
+      .i_adm_valid(fence_adm_valid),
+      .o_adm_ready(fence_adm_ready),
+      .i_adm_port(fence_adm.port),
+      .i_adm_txn(fence_adm.txn),
+      .i_adm_stamp(fence_adm.stamp),
+      .i_perf_valid({
+        atm_fence_perf_valid, snp_fence_perf_valid, trk_fence_perf_valid, fence_cancel_valid
+      }),
+      .i_perf({atm_fence_perf, snp_fence_perf, trk_fence_perf, fence_cancel}),
+      .o_rsp_valid(fence_rsp_valid),
+      .i_rsp_ready(fence_rsp_ready),
+      .o_rsp(fence_rsp),
+      .i_taken(fence_taken),
+      .o_done_valid(fence_done_valid),
       .o_done_stream(fence_done_stream)
   );
 
@@ -595,9 +654,9 @@ module rpf_top
       .o_lb_alloc        (lb_alloc[LCLASS_RECALL]),
       .o_lb_free_valid   (lb_free_valid[LB_FREE_RECALL]),
       .o_lb_free_line    (lb_free_line[LB_FREE_RECALL]),
-      .o_wb_valid        (rcl_wb_valid),
-      .i_wb_ready        (rcl_wb_ready),
-      .o_wb              (rcl_wb),
+      .o_wb_valid        (rcl_wb_out_valid),
+      .i_wb_ready        (rcl_wb_out_ready),
+      .o_wb              (rcl_wb_out),
       .o_err             (rcl_err),
       .o_evt_recall      (rcl_evt_recall)
   );
@@ -639,6 +698,8 @@ module rpf_top
         .o_rcl_cam_region  (rcl_cam_region[dslice]),
         .o_rcl_cam_gidx    (rcl_cam_gidx[dslice]),
         .i_rcl_cam         (rcl_cam[dslice]),
+        .o_atm_cam_granule (atm_cam_granule[dslice]),
+        .i_atm_cam         (atm_cam[dslice]),
         .o_trk_cmd_valid   (trk_cmd_valid[dslice]),
         .o_trk_cmd         (trk_cmd[dslice]),
         .o_rcl_alloc_valid (rcl_alloc_valid[dslice]),
@@ -646,12 +707,56 @@ module rpf_top
         .i_rcl_slot_avail  (rcl_slot_avail[dslice]),
         .o_rcl_cmd_valid   (rcl_cmd_valid[dslice]),
         .o_rcl_cmd         (rcl_cmd[dslice]),
+        .o_atm_cmd_valid   (atm_cmd_valid[dslice]),
+        .o_atm_cmd         (atm_cmd[dslice]),
         .o_starve          (dir_starve[dslice]),
         .o_err             (dir_err[dslice]),
         .o_evt_ce          (dir_evt_ce[dslice]),
         .o_evt_ue          (dir_evt_ue[dslice])
     );
   end
+
+  // ATOMIC UNIT
+  rpf_atomic_unit u_atomic_unit (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_adm_valid       (atm_adm_valid),
+      .o_adm_ready       (atm_adm_ready),
+      .i_adm             (atm_adm),
+      .o_rsp_valid       (atm_rsp_valid),
+      .i_rsp_ready       (atm_rsp_ready),
+      .o_rsp             (atm_rsp),
+      .o_acq_valid       (atm_acq_valid),
+      .i_acq_ready       (adm_ready_read),
+      .o_acq             (atm_acq),
+      .o_acq_pending     (atm_acq_pending),
+      .i_acq_fill_line   (lb_alloc_line[LCLASS_FILL]),
+      .i_fill_valid      (lb_wr_valid[LB_PORT_FABRIC] && lb_wr_ready[LB_PORT_FABRIC]),
+      .i_fill            (lb_wr[LB_PORT_FABRIC]),
+      .o_exec_valid      (atm_exec_valid),
+      .o_exec_line       (atm_exec_line),
+      .i_tmo_valid       (1'b0),
+      .i_tmo_line        ('0),
+      .o_wb_valid        (atm_wb_valid),
+      .i_wb_ready        (atm_wb_ready),
+      .o_wb              (atm_wb),
+      .i_cam_granule     (atm_cam_granule),
+      .o_cam             (atm_cam),
+      .i_cmd_valid       (atm_cmd_valid),
+      .i_cmd             (atm_cmd),
+      .i_lb_snp_ready    (lb_alloc_ready[LCLASS_SNOOP] && !snp_lb_alloc),
+      .i_lb_snp_line     (lb_alloc_line[LCLASS_SNOOP]),
+      .o_lb_snp_alloc    (atm_lb_snp_alloc),
+      .i_lb_wb_ready     (lb_alloc_ready[LCLASS_WB] && !xbar_lb_alloc),
+      .i_lb_wb_line      (lb_alloc_line[LCLASS_WB]),
+      .o_lb_wb_alloc     (atm_lb_wb_alloc),
+      .o_lb_wr_valid     (atm_lb_wr_valid),
+      .i_lb_wr_ready     (lb_wr_ready[LB_PORT_XBAR]),
+      .o_lb_wr           (atm_lb_wr),
+      .o_fence_perf_valid(atm_fence_perf_valid),
+      .o_fence_perf      (atm_fence_perf),
+      .o_evt_near        (atm_evt_near)
+  );
 
   // REGISTERS
   logic evt_timeout;
@@ -689,7 +794,7 @@ module rpf_top
       .i_evt_timeout     (evt_timeout),
       .i_evt_read        (trk_evt_read),
       .i_evt_writeback   (trk_evt_writeback),
-      .i_evt_atomic_near (1'b0),
+      .i_evt_atomic_near (atm_evt_near),
       .i_evt_atomic_far  (1'b0)
   );
 
