@@ -143,7 +143,8 @@ class LoopAgent : public Dut {
   void perform_after_snoop_data(u64 granule, const std::shared_ptr<Req>& req);
   bool lost_write(const std::shared_ptr<Req>& req);
   int reads_in_use() const;
-  static bool read_class(int op) { return op != SREQ_WRITEBACK && op != SREQ_EVICT; }
+  // Atomics wait in the atomic unit, so only their acquisitions and far sends take a read entry.
+  static bool read_class(int op) { return op == SREQ_READ_SHARED || op == SREQ_READ_UNIQUE || op == SREQ_CLEAN_UNIQUE; }
   static constexpr u64 NO_GRANULE = ~0ull;
 };
 
@@ -715,7 +716,6 @@ void LoopAgent::check(u64 granule) {
         rsp.poison = 1;
         srsp_q_[slice].push_back(rsp);
         req->performed = true;
-        pending_reads_--;
         chain.pop_front();
         continue;
       }

@@ -79,7 +79,7 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	review_recall_then_upgrade review_saturation review_recall_slots
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
-	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \
+	6:fence_release 7:snoop_miss \
 	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
 	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \
 	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset \

@@ -321,6 +321,10 @@ TestRegistration fence_recall_atomic("fence_recall_atomic", [](Bench& b) {
          b.ref.fence_stats.releases_waiting);
   require(b, met >= 1, "a recall message taken while the granule's writeback was outstanding");
   require(b, b.ref.fence_stats.releases_waiting >= 6, "every release waited for its write");
+
+  // A CPU read takes each atomic line back, so the atomic results can be checked
+  for (int delay = 0; delay < 6; delay++) b.home.cpu_request(0, Home::CPU_READ, granule_on(3, 66 + delay), FSNP_UNIQUE);
+  settle(b, 20000);
   b.flush_and_check();
 }, true, 400000);
 
