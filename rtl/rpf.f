@@ -25,8 +25,6 @@ dir/rpf_dir_pkg.sv
 dir/rpf_plru.sv
 dir/rpf_dir_victim.sv
 dir/rpf_dir_arb.sv
-dir/rpf_dir_scrub.sv
-dir/rpf_dir_ue_table.sv
 dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
@@ -50,6 +48,9 @@ xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv
 xbar/rpf_slice_xbar.sv
+ras/rpf_ras_scrub.sv
+ras/rpf_ras_ue_queue.sv
+ras/rpf_ras.sv
 regs/rpf_regs_pkg.sv
 regs/rpf_regs.sv
 top/rpf_top.sv

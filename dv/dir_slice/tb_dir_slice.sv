@@ -55,6 +55,9 @@ module tb_dir_slice;
   err_event_t err;
   logic       evt_ce;
   logic       evt_ue;
+  err_ext_t   err_ext;
+  dir_ras_t   dir_ras;
+  ras_dir_t   ras_dir;
 
   rpf_dir_slice #(
       .DSLICE(1)
@@ -101,7 +104,62 @@ module tb_dir_slice;
       .o_starve          (starve),
       .o_err             (err),
       .o_evt_ce          (evt_ce),
-      .o_evt_ue          (evt_ue)
+      .o_evt_ue          (evt_ue),
+      .o_err_ext         (err_ext),
+      .o_ras             (dir_ras),
+      .i_ras             (ras_dir)
+  );
+
+  // RAS UNIT PARTS OF THIS SLICE
+  // The scrub walk and the uncorrectable-error queue of the RAS unit, with one port of the depth
+  // that the model assumes. The interval timer is the testbench's own.
+  logic [15:0] scrub_timer;
+  logic        scrub_tick;
+  logic        inj_read_now;
+  set_t        inj_read_set;
+  logic        ue_busy;
+  logic        ue_done;
+
+  assign scrub_tick = init_done && cfg.scrub_enable && (32'(scrub_timer) + 1 >= 32'(cfg.scrub_interval));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_done || !cfg.scrub_enable || scrub_tick) scrub_timer <= '0;
+    else scrub_timer <= scrub_timer + 1'b1;
+  end
+
+  rpf_ras_scrub u_scrub (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_scrub_enable(cfg.scrub_enable),
+      .i_tick        (scrub_tick),
+      .i_inj_read    (inj_read_now || dir_ras.inj_land),
+      .i_inj_set     (inj_read_now ? inj_read_set : set_t'(m_inj_set)),
+      .o_valid       (ras_dir.scrub_valid),
+      .i_ready       (dir_ras.scrub_ready),
+      .o_set         (ras_dir.scrub_set)
+  );
+
+  rpf_ras_ue_queue #(
+      .PORTS(1),
+      .DEPTH(UE_SLOTS)
+  ) u_ue_queue (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_lookup_set    (dir_ras.ue_lookup_set),
+      .o_known         (ras_dir.ue_known),
+      .o_full          (ras_dir.ue_full),
+      .i_insert_valid  (dir_ras.ue_insert),
+      .i_insert_region (dir_ras.ue_insert_region),
+      .i_insert_way    (dir_ras.ue_insert_way),
+      .o_pending_valid (ras_dir.ue_pending),
+      .o_pending_region(ras_dir.ue_pending_region),
+      .o_pending_way   (ras_dir.ue_pending_way),
+      .i_handoff       (dir_ras.ue_handoff),
+      .i_release_valid (dir_ras.ue_release),
+      .i_release_set   (dir_ras.ue_release_set),
+      .i_release_way   (dir_ras.ue_release_way),
+      .o_busy          (ue_busy),
+      .o_done          (ue_done)
   );
 
   // RANDOM NUMBERS
@@ -337,6 +395,7 @@ module tb_dir_slice;
     logic [1:0] new_gs;
     bit         touch;
     bit         ce[NUM_WAYS];
+    bit         keep[NUM_WAYS];  // uncorrectable or fatal: an injection does not rewrite it
     bit         ce_any;
     bit         ue_insert;
     int         ue_way;
@@ -469,6 +528,7 @@ module tb_dir_slice;
       end
       fatal[way] = errs[way][CW_TAG0] == 2 && errs[way][CW_TAG1] == 2;
       ue[way] = m_valid[set][way] && errs[way][CW_STATE] == 2 && !fatal[way];
+      e.keep[way] = ue[way] || fatal[way];
       e.ce[way] = !fatal[way] && !ue[way]
           && (errs[way][CW_STATE] != 0 || errs[way][CW_TAG0] != 0 || errs[way][CW_TAG1] != 0);
       hit[way] = m_valid[set][way] && !fatal[way] && m_tag[set][way] == tag;
@@ -731,6 +791,7 @@ module tb_dir_slice;
     for (int way = 0; way < NUM_WAYS; way++) begin
       written[way] = e.ce[way];
     end
+    if (injection_forced(set, now, e.keep)) written[m_inj_way] = 1;
 
     // directory row
     case (e.write)
@@ -818,6 +879,12 @@ module tb_dir_slice;
     if (e.rcl_cmd_valid) begin
       recall_command(e.rcl_cmd, op, now);
     end
+  endfunction
+
+  // An armed injection makes the first operation in its set at P3 write its way, unless that way
+  // is uncorrectable or fatal.
+  function automatic bit injection_forced(int unsigned set, int unsigned now, bit keep[NUM_WAYS]);
+    return m_inj_armed && now >= m_inj_from && m_inj_set == set && !keep[m_inj_way];
   endfunction
 
   // Ways rewritten clean lose their errors, and the armed injection lands on one of them.
@@ -1136,6 +1203,7 @@ module tb_dir_slice;
     request.mask = 72'(1) << first;
     if (bits == 2) request.mask |= 72'(1) << second;
     inj_next = request;
+    inj_read_set = set_t'(set);
     m_inj_armed = 1;
     m_inj_from = cycle + 2;
     m_inj_set = set;
@@ -1227,6 +1295,7 @@ module tb_dir_slice;
 
     rcl_slot_avail = slot_next;
     inj = inj_next;
+    inj_read_now = inj_next.valid;
     inj_next = '0;
 
     for (int src = 0; src < NUM_SRC; src++) begin
@@ -1352,11 +1421,15 @@ module tb_dir_slice;
     bit ce[NUM_WAYS];
     bit ue[NUM_WAYS];
     bit fatal[NUM_WAYS];
+    bit keep[NUM_WAYS];
+    bit written[NUM_WAYS];
     bit any;
-    if (!err.valid && !evt_ce && !evt_ue) return;
-    check(err.valid, "error event without a report");
-    if (!err.valid) return;
-    set = err.set;
+    if (!(dut.p3_r.valid && dut.p3_r.src == DSRC_SCRUB)) begin
+      check(!err.valid && !evt_ce && !evt_ue, "error report with no operation in P3");
+      return;
+    end
+    set = set_of_region(region_of_granule(dut.p3_r.op.granule));
+    check(!err.valid || err.set == set_t'(set), "scrub report of another set");
     any = 0;
     for (int way = 0; way < NUM_WAYS; way++) begin
       bit seen;
@@ -1366,8 +1439,13 @@ module tb_dir_slice;
       ce[way] = seen && !fatal[way] && !ue[way] && (m_err[set][way][CW_STATE] != 0
           || m_err[set][way][CW_TAG0] != 0 || m_err[set][way][CW_TAG1] != 0);
       any |= ce[way];
+      keep[way] = ue[way] || fatal[way];
+      written[way] = ce[way];
     end
-    if (err.err == ERR_DIR_FATAL) begin
+    if (injection_forced(set, cycle, keep)) written[m_inj_way] = 1;
+    check(err.valid == (evt_ce || evt_ue || (first_set(fatal) >= 0 && !m_quarantine[set])),
+          "scrub error event without a report");
+    if (err.valid && err.err == ERR_DIR_FATAL) begin
       check(first_set(fatal) == int'(err.way) && !m_quarantine[set], "scrub fatal report");
       m_quarantine[set] = 1;
     end
@@ -1384,11 +1462,11 @@ module tb_dir_slice;
       end
     end
     check(evt_ce == any, "scrub corrected-error event");
-    if (err.err == ERR_DIR_CE) begin
+    if (err.valid && err.err == ERR_DIR_CE) begin
       check(first_set(ce) == int'(err.way), "scrub corrected report way");
     end
+    rewrite_ways(set, written, cycle);
     if (evt_ce) begin
-      rewrite_ways(set, ce, cycle);
       corrected_now = 1;
       corrected_set = set;
     end
@@ -2570,7 +2648,7 @@ module tb_dir_slice;
     target = scrub_first ? (set + 127) % 128 : (set + 128 - distance) % 128;
     pair_seen[older][younger][distance-1] = 0;
     spin = 0;
-    while (int'(dut.u_scrub.pointer_r) != target && spin < 400) begin
+    while (int'(u_scrub.pointer_r) != target && spin < 400) begin
       step();
       spin++;
     end
@@ -2666,7 +2744,7 @@ module tb_dir_slice;
       int unsigned spin;
       arm_injection(set, way, CW_STATE, 1);
       spin = 0;
-      while (int'(dut.u_scrub.pointer_r) != (set + 128 - lead) % 128 && spin < 400) begin
+      while (int'(u_scrub.pointer_r) != (set + 128 - lead) % 128 && spin < 400) begin
         step();
         spin++;
       end
@@ -2734,6 +2812,8 @@ module tb_dir_slice;
     cycle = 0;
     rng_state = 64'h1234_5678_9abc_def1;
     inj = '0;
+    inj_read_now = 0;
+    inj_read_set = '0;
     inj_next = '0;
     slot_next = 1;
     slot_block = 0;

@@ -8,7 +8,8 @@ DIR_SLICE_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0
 DIR_SLICE_SOURCES := dv/dir_slice/tb_dir_slice.vlt rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv \
 	rtl/common/rpf_secded_pkg.sv rtl/common/rpf_secded_enc.sv rtl/common/rpf_secded_dec.sv \
 	rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv rtl/common/rpf_ram_1r1w.sv \
-	rtl/sim/fakeregfile_128x64.sv -F rtl/dir/rpf_dir.f dv/dir_slice/tb_dir_slice.sv
+	rtl/sim/fakeregfile_128x64.sv -F rtl/dir/rpf_dir.f rtl/ras/rpf_ras_scrub.sv rtl/ras/rpf_ras_ue_queue.sv \
+	dv/dir_slice/tb_dir_slice.sv
 
 .PHONY: test-dir-slice
 test-dir-slice:

@@ -31,7 +31,16 @@ module tb_regs;
   cfg_t                             cfg;
   inj_t                             inj;
   err_event_t [NUM_ERR_SOURCES-1:0] err;
-  logic       [               12:0] evt;  // counter pulses in register order
+  err_ext_t   [ NUM_DIR_SLICES-1:0] err_ext;
+  logic       [ NUM_DIR_SLICES-1:0] evt_dir_ce;
+  logic       [ NUM_DIR_SLICES-1:0] evt_dir_ue;
+  logic                             evt_parity;
+  logic       [                1:0] evt_poison;
+  logic       [                6:0] evt_perf;  // performance pulses in register order
+  logic       [               23:0] scrub_interval;
+  logic                             inj_done;
+  logic                             ue_busy;
+  logic                             ue_done;
 
   rpf_regs u_dut (
       .i_clk             (clk),
@@ -49,21 +58,24 @@ module tb_regs;
       .o_irq             (irq),
       .i_init_done       (init_done),
       .o_cfg             (cfg),
+      .o_scrub_interval  (scrub_interval),
       .o_inj             (inj),
+      .i_inj_done        (inj_done),
+      .i_ue_busy         (ue_busy),
+      .i_ue_done         (ue_done),
       .i_err             (err),
-      .i_evt_dir_ce      (evt[0]),
-      .i_evt_dir_ue      (evt[1]),
-      .i_evt_parity      (evt[2]),
-      .i_evt_poison      (evt[3]),
-      .i_evt_timeout     (evt[4]),
-      .i_evt_protocol    (evt[5]),
-      .i_evt_dir_answered(evt[6]),
-      .i_evt_forwarded   (evt[7]),
-      .i_evt_recall      (evt[8]),
-      .i_evt_read        (evt[9]),
-      .i_evt_writeback   (evt[10]),
-      .i_evt_atomic_near (evt[11]),
-      .i_evt_atomic_far  (evt[12])
+      .i_err_ext         (err_ext),
+      .i_evt_dir_ce      (evt_dir_ce),
+      .i_evt_dir_ue      (evt_dir_ue),
+      .i_evt_parity      (evt_parity),
+      .i_evt_poison      (evt_poison),
+      .i_evt_dir_answered(evt_perf[0]),
+      .i_evt_forwarded   (evt_perf[1]),
+      .i_evt_recall      (evt_perf[2]),
+      .i_evt_read        (evt_perf[3]),
+      .i_evt_writeback   (evt_perf[4]),
+      .i_evt_atomic_near (evt_perf[5]),
+      .i_evt_atomic_far  (evt_perf[6])
   );
 
   // CHECKS
@@ -79,16 +91,29 @@ module tb_regs;
   endfunction
 
   // MONITORS
+  // The responder stands in for the RAS unit and reports the corrupting write land_delay cycles
+  // after each request, or never while land_delay is zero.
   int unsigned inj_pulses;
   inj_t        inj_seen;
   bit          in_init;
+  int unsigned land_delay;
+  int          land_countdown;
 
   initial begin
+    land_countdown = -1;
     forever begin
       @(negedge clk);
+      inj_done = 1'b0;
+      if (land_countdown > 0) begin
+        land_countdown--;
+      end else if (land_countdown == 0) begin
+        inj_done = 1'b1;
+        land_countdown = -1;
+      end
       if (inj.valid) begin
         inj_pulses++;
         inj_seen = inj;
+        if (land_delay != 0) land_countdown = int'(land_delay) - 1;
       end
       if (in_init) begin
         check(!pready && !pslverr && !irq, "APB or interrupt active before initialisation");
@@ -359,6 +384,7 @@ module tb_regs;
     expect_read(12'h054, 32'h5678_9800, "captured address low");
     expect_read(12'h058, 32'h0000_1234, "captured address high");
     expect_read(12'h05C, 32'h0000_005A, "captured syndrome");
+
     // a later event only sets OVERFLOW
     protocol_event = make_event(ERR_PROTOCOL, UNIT_XBAR, 48'h40, 8'd1, '0, 3'd5);
     pulse_err(ERR_SRC_XBAR, protocol_event);
@@ -420,6 +446,16 @@ module tb_regs;
     pulse_err(ERR_SRC_DIR, make_event(ERR_DIR_FATAL, UNIT_DIR, '0, 8'h0, 7'h10, 3'd2));
     idle(1);
     expect_read(12'h010, 32'hB, "STATUS after a fatal tag error");
+    wr(12'h050, 32'h1);
+    // a fatal tag error keeps both syndromes and the codeword
+    err_ext[1] = '{syndrome_hi: 8'h6C, codeword: 2'd1};
+    pulse_err(ERR_SRC_DIR + 1, make_event(ERR_DIR_FATAL, UNIT_DIR, '0, 8'h35, 7'h12, 3'd7));
+    err_ext = '0;
+    idle(1);
+    expect_read(12'h050,
+                32'h1 | (32'd2 << 4) | (32'd2 << 8) | (32'd1 << 12) | (32'h12 << 16) |
+                (32'd7 << 24) | (32'd1 << 28), "captured fatal tag error");
+    expect_read(12'h05C, 32'h0000_6C35, "syndromes of both tag copies");
     wr(12'h050, 32'h1);
   endtask
 
@@ -493,55 +529,117 @@ module tb_regs;
     wr(12'h050, 32'h1);
   endtask
 
+  function automatic int unsigned ones(logic [31:0] bits);
+    int unsigned total;
+    total = 0;
+    for (int index = 0; index < 32; index++) total += bits[index];
+    return total;
+  endfunction
+
+  function automatic logic [11:0] counter_offset(int unsigned counter);
+    return counter < 6 ? 12'h080 + 12'(4 * counter) : 12'h0A0 + 12'(4 * (counter - 6));
+  endfunction
+
+  // Random events on every input of one cycle, with the counts the register map gives them
+  task automatic random_events(ref int unsigned counts[13]);
+    evt_dir_ce = 4'($urandom);
+    evt_dir_ue = 4'($urandom);
+    evt_parity = 1'($urandom);
+    evt_poison = 2'($urandom);
+    evt_perf = 7'($urandom);
+    counts[0] += ones(32'(evt_dir_ce));
+    counts[1] += ones(32'(evt_dir_ue));
+    counts[2] += evt_parity;
+    counts[3] += ones(32'(evt_poison));
+    for (int counter = 0; counter < 7; counter++) counts[6+counter] += evt_perf[counter];
+    for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
+      err[source] = '0;
+      if ($urandom_range(3) == 0) begin
+        case ($urandom_range(4))
+          0: err[source] = make_event(ERR_TRK_TIMEOUT, UNIT_TRACKER, '0, '0, '0, '0);
+          1: err[source] = make_event(ERR_SNP_TIMEOUT, UNIT_SNOOP, '0, '0, '0, '0);
+          2: err[source] = make_event(ERR_PROTOCOL, UNIT_XBAR, '0, '0, '0, '0);
+          3: err[source] = make_event(ERR_UNKNOWN_ID, UNIT_FABRIC, '0, '0, '0, '0);
+          default: err[source] = make_event(ERR_DIR_FATAL, UNIT_DIR, '0, '0, '0, '0);
+        endcase
+        case (err[source].err)
+          ERR_TRK_TIMEOUT, ERR_SNP_TIMEOUT: counts[4]++;
+          ERR_PROTOCOL, ERR_UNKNOWN_ID: counts[5]++;
+          default: counts[1]++;
+        endcase
+      end
+    end
+  endtask
+
+  task automatic quiet_events();
+    evt_dir_ce = '0;
+    evt_dir_ue = '0;
+    evt_parity = 1'b0;
+    evt_poison = '0;
+    evt_perf = '0;
+    err = '0;
+  endtask
+
   task automatic test_counters();
-    logic [31:0] data;
     int unsigned counts[13];
+    int unsigned lost[13];
     for (int counter = 0; counter < 13; counter++) begin
       counts[counter] = 0;
     end
+    wr(12'h0FC, 32'h3);
     for (int cycle_count = 0; cycle_count < 300; cycle_count++) begin
-      logic [12:0] pulses = 13'($urandom);
-      evt = pulses;
-      for (int counter = 0; counter < 13; counter++) begin
-        counts[counter] += pulses[counter];
-      end
+      random_events(counts);
       @(negedge clk);
     end
-    evt = '0;
+    quiet_events();
     idle(1);
     for (int counter = 0; counter < 13; counter++) begin
-      logic [11:0] offset = counter < 6 ? 12'h080 + 12'(4 * counter) :
-          12'h0A0 + 12'(4 * (counter - 6));
-      expect_read(offset, counts[counter], $sformatf("counter %0d", counter));
+      expect_read(counter_offset(counter), counts[counter], $sformatf("counter %0d", counter));
     end
-    // error counters clear alone, and a pulse in the clear cycle is lost
+    // all four slices in one cycle count four
+    evt_dir_ce = 4'hF;
+    evt_dir_ue = 4'hF;
+    @(negedge clk);
+    quiet_events();
+    idle(1);
+    expect_read(12'h080, counts[0] + 4, "four corrected errors in one cycle");
+    expect_read(12'h084, counts[1] + 4, "four uncorrectable errors in one cycle");
+    counts[0] += 4;
+    counts[1] += 4;
+    // error counters clear alone, and every event in the clear cycle is lost
     fork
       wr(12'h0FC, 32'h1);
       begin
         repeat (2) @(negedge clk);
-        evt = 13'h1FFF;
+        for (int counter = 0; counter < 13; counter++) lost[counter] = 0;
+        random_events(lost);
         @(negedge clk);
-        evt = '0;
+        quiet_events();
       end
     join
     for (int counter = 0; counter < 13; counter++) begin
-      logic [11:0] offset = counter < 6 ? 12'h080 + 12'(4 * counter) :
-          12'h0A0 + 12'(4 * (counter - 6));
-      expect_read(offset, counter < 6 ? 0 : counts[counter] + 1, "after clearing error counters");
+      expect_read(counter_offset(counter), counter < 6 ? 0 : counts[counter] + lost[counter],
+                  "after clearing error counters");
     end
     wr(12'h0FC, 32'h2);
     expect_read(12'h0A0, 32'h0, "after clearing performance counters");
     expect_read(12'h0FC, 32'h0, "CNT_CTRL reads zero");
-    // saturation, started near the top
+    // saturation, started near the top, with four slices in one cycle past the top
+    u_dut.err_count_r[CNT_DIR_CE] = 32'hFFFF_FFFE;
     u_dut.err_count_r[CNT_PROTOCOL] = 32'hFFFF_FFFE;
     u_dut.perf_count_r[PERF_READ] = 32'hFFFF_FFFE;
-    evt = 13'b0_0010_0010_0000;
+    evt_dir_ce = 4'hF;
+    evt_perf = 7'b000_1000;
+    err[ERR_SRC_XBAR] = make_event(ERR_PROTOCOL, UNIT_XBAR, '0, '0, '0, '0);
     idle(4);
-    evt = '0;
+    quiet_events();
     idle(1);
+    expect_read(12'h080, 32'hFFFF_FFFF, "error counter saturates on a step of four");
     expect_read(12'h094, 32'hFFFF_FFFF, "error counter saturates");
     expect_read(12'h0AC, 32'hFFFF_FFFF, "performance counter saturates");
     wr(12'h0FC, 32'h3);
+    wr(12'h050, 32'h1);
+    wr(12'h040, 32'h3FF);
   endtask
 
   task automatic test_injection();
@@ -551,7 +649,7 @@ module tb_regs;
     expect_read(12'h0CC, 32'h0000_00A5, "INJ_MASK2 width");
     inj_pulses = 0;
     wr(12'h0C0, 32'h0025_5A31);
-    idle(3);
+    idle(6);
     check(inj_pulses == 1, $sformatf("%0d injection pulses for one ARM", inj_pulses));
     check(
         inj_seen.dslice == 2'd3 && inj_seen.set == 7'h5A && inj_seen.way == 3'd5 &&
@@ -561,7 +659,7 @@ module tb_regs;
     expect_read(12'h0C0, 32'h0025_5A30, "INJ_CTRL after the injection");
     // state codeword
     wr(12'h0C0, 32'h0001_0101);
-    idle(3);
+    idle(6);
     check(inj_pulses == 2 && !inj_seen.tag_copy && inj_seen.way == 3'd1 && inj_seen.set == 7'h1,
           "state codeword injection");
     // codeword 3 arms nothing
@@ -569,10 +667,162 @@ module tb_regs;
     idle(3);
     check(inj_pulses == 2, "codeword 3 made an injection");
     expect_read(12'h0C0, 32'h0030_0000, "ARM after codeword 3");
+    // ARM holds until the corrupting write is reported, and the registers are locked meanwhile
+    land_delay = 0;
+    wr(12'h0C4, 32'h0000_0003);
+    wr(12'h0C0, 32'h0002_0311);
+    idle(10);
+    expect_read(12'h0C0, 32'h0002_0311, "ARM while the write is outstanding");
+    wr(12'h0C4, 32'h0000_0030);
+    wr(12'h0C0, 32'h0001_0120);
+    wr(12'h0C0, 32'h0001_0121);
+    expect_read(12'h0C4, 32'h0000_0003, "INJ_MASK0 locked while armed");
+    expect_read(12'h0C0, 32'h0002_0311, "INJ_CTRL locked while armed");
+    check(inj_pulses == 3, "a second ARM while armed made an injection");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    expect_read(12'h0C0, 32'h0002_0310, "ARM after the corrupting write");
+    land_delay = 3;
     wr(12'h0C0, 32'h0);
     wr(12'h0C4, 32'h0);
     wr(12'h0C8, 32'h0);
     wr(12'h0CC, 32'h0);
+  endtask
+
+  // Type code of an event, written from the error table
+  function automatic int unsigned spec_type(err_type_e kind, err_unit_e unit);
+    case (kind)
+      ERR_HDR_PARITY: return 1;
+      ERR_DIR_FATAL: return 2;
+      ERR_DIR_UE: return 3;
+      ERR_TRK_TIMEOUT: return 4;
+      ERR_SNP_TIMEOUT: return unit == UNIT_RECALL ? 6 : 5;
+      ERR_UNKNOWN_ID: return 7;
+      ERR_PROTOCOL: return 8;
+      ERR_DATA_PARITY: return 9;
+      ERR_POISON: return 10;
+      default: return 11;
+    endcase
+  endfunction
+
+  // Unit and instance that each source reports for
+  function automatic err_event_t source_event(int unsigned source);
+    err_type_e kinds_dir[3] = '{ERR_DIR_CE, ERR_DIR_UE, ERR_DIR_FATAL};
+    err_type_e kinds_fab[5] = '{ERR_HDR_PARITY, ERR_DATA_PARITY, ERR_POISON, ERR_UNKNOWN_ID, ERR_TRK_TIMEOUT};
+    err_event_t event_out;
+    logic [47:0] addr;
+    addr = {16'(source), 32'($urandom)};
+    case (source)
+      ERR_SRC_FABRIC:
+      event_out = make_event(kinds_fab[$urandom_range(3)], UNIT_FABRIC, addr, 8'($urandom), '0, '0);
+      ERR_SRC_XBAR:
+      event_out = make_event(($urandom_range(1) == 1) ? ERR_PROTOCOL : ERR_POISON, UNIT_XBAR, addr,
+                             8'($urandom), '0, 3'($urandom));
+      ERR_SRC_TRACKER:
+      event_out = make_event(($urandom_range(1) == 1) ? ERR_TRK_TIMEOUT : ERR_UNKNOWN_ID,
+                             ($urandom_range(1) == 1) ? UNIT_TRACKER : UNIT_FABRIC, addr, 8'($urandom), '0, '0);
+      ERR_SRC_SNOOP:
+      event_out = make_event(($urandom_range(1) == 1) ? ERR_SNP_TIMEOUT : ERR_PROTOCOL, UNIT_SNOOP, addr,
+                             8'($urandom), '0, '0);
+      ERR_SRC_RECALL:
+      event_out = make_event(($urandom_range(1) == 1) ? ERR_SNP_TIMEOUT : ERR_PROTOCOL, UNIT_RECALL, addr,
+                             8'($urandom), '0, '0);
+      default:
+      event_out = make_event(kinds_dir[$urandom_range(2)], UNIT_DIR, addr, 8'($urandom),
+                             7'($urandom), 3'($urandom));
+    endcase
+    return event_out;
+  endfunction
+
+  // Random sets of simultaneous events against the capture rule
+  task automatic test_capture_priority();
+    logic [31:0] info;
+    logic [31:0] addr_lo;
+    logic [31:0] syndrome;
+    for (int trial = 0; trial < 200; trial++) begin
+      int best;
+      longint best_key;
+      err_event_t events[NUM_ERR_SOURCES];
+      err_ext_t exts[NUM_DIR_SLICES];
+      best = -1;
+      best_key = 0;
+      for (int source = 0; source < NUM_ERR_SOURCES; source++) begin
+        events[source] = '0;
+        if ($urandom_range(2) == 0 || (trial % 7 == 0)) begin
+          longint key;
+          int unsigned instance_id;
+          events[source] = source_event(source);
+          instance_id = source >= ERR_SRC_DIR ? source - ERR_SRC_DIR
+              : (source == ERR_SRC_XBAR ? int'(events[source].way) : 0);
+          key = (longint'(spec_type(events[source].err, events[source].unit)) << 16)
+              | (longint'(events[source].unit) << 8) | longint'(instance_id);
+          if (best < 0 || key < best_key) begin
+            best = source;
+            best_key = key;
+          end
+        end
+      end
+      for (int dslice = 0; dslice < NUM_DIR_SLICES; dslice++) begin
+        exts[dslice].syndrome_hi = 8'($urandom);
+        exts[dslice].codeword = 2'($urandom_range(2));
+      end
+      for (int source = 0; source < NUM_ERR_SOURCES; source++) err[source] = events[source];
+      for (int dslice = 0; dslice < NUM_DIR_SLICES; dslice++) err_ext[dslice] = exts[dslice];
+      @(negedge clk);
+      err = '0;
+      err_ext = '0;
+      idle(2);
+      rd(12'h050, info);
+      rd(12'h054, addr_lo);
+      rd(12'h05C, syndrome);
+      if (best < 0) begin
+        check(info == 0, "capture with no event");
+      end else begin
+        logic [31:0] want;
+        logic [15:0] want_syndrome;
+        bit directory;
+        directory = best >= ERR_SRC_DIR;
+        want = 32'h1 | (32'(best_key >> 16) << 4) | (32'((best_key >> 8) & 15) << 8)
+            | (32'(best_key & 7) << 12);
+        want_syndrome = {8'h0, events[best].syndrome};
+        if (directory) begin
+          want |= (32'(events[best].set) << 16) | (32'(events[best].way) << 24)
+              | (32'(exts[best-ERR_SRC_DIR].codeword) << 28);
+          want_syndrome[15:8] = exts[best-ERR_SRC_DIR].syndrome_hi;
+        end
+        check(info == want, $sformatf("trial %0d: ERR_INFO %h, expected %h (source %0d)", trial,
+                                      info, want, best));
+        check(addr_lo == events[best].addr[31:0], $sformatf("trial %0d: ERR_ADDR_LO", trial));
+        check(syndrome == 32'(want_syndrome), $sformatf("trial %0d: ERR_SYNDROME %h, expected %h",
+                                                        trial, syndrome, want_syndrome));
+      end
+      wr(12'h050, 32'h1);
+      wr(12'h040, 32'h3FF);
+    end
+  endtask
+
+  // Recovery status and the region-back-in-service interrupt
+  task automatic test_recovery_status();
+    // FATAL and QUARANTINE are still set from the earlier cases.
+    expect_read(12'h010, 32'hB, "STATUS before a recovery");
+    ue_busy = 1'b1;
+    idle(1);
+    expect_read(12'h010, 32'hF, "STATUS.UE_BUSY");
+    wr(12'h044, 32'h4);
+    @(negedge clk);
+    ue_done = 1'b1;
+    @(negedge clk);
+    ue_done = 1'b0;
+    ue_busy = 1'b0;
+    @(negedge clk);
+    check(irq, "o_irq after UE_DONE with its enable set");
+    expect_read(12'h048, 32'h4, "IRQ_RAW.UE_DONE");
+    expect_read(12'h010, 32'hB, "STATUS.UE_BUSY clears with the unit");
+    expect_read(12'h050, 32'h0, "UE_DONE is no error record");
+    wr(12'h040, 32'h4);
+    wr(12'h044, 32'h3DA);
   endtask
 
   // A transfer waiting in its access phase completes in the first cycle
@@ -606,9 +856,12 @@ module tb_regs;
     wr(12'h020, 32'h0000_FF03);
     wr(12'h044, 32'h0000_03FF);
     pulse_err(ERR_SRC_XBAR, make_event(ERR_PROTOCOL, UNIT_XBAR, 48'h40, 8'h1, '0, '0));
-    evt = 13'h1FFF;
+    begin
+      int unsigned dummy[13];
+      random_events(dummy);
+    end
     @(negedge clk);
-    evt = '0;
+    quiet_events();
     reset(5);
     idle(1);
     test_reset_values();
@@ -624,7 +877,11 @@ module tb_regs;
     pstrb = '0;
     pprot = '0;
     err = '0;
-    evt = '0;
+    err_ext = '0;
+    quiet_events();
+    ue_busy = 1'b0;
+    ue_done = 1'b0;
+    land_delay = 3;
     rst_n = 1'b0;
     init_done = 1'b0;
     in_init = 1'b1;
@@ -637,6 +894,8 @@ module tb_regs;
     test_first_error();
     test_interrupts();
     test_counters();
+    test_capture_priority();
+    test_recovery_status();
     test_injection();
     test_stalled_by_init();
     test_reset_midway();

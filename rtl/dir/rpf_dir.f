@@ -3,8 +3,6 @@ rpf_dir_pkg.sv
 rpf_plru.sv
 rpf_dir_victim.sv
 rpf_dir_arb.sv
-rpf_dir_scrub.sv
-rpf_dir_ue_table.sv
 rpf_dir_way_dec.sv
 rpf_dir_way_enc.sv
 rpf_dir_decide.sv

@@ -24,12 +24,9 @@ package rpf_dir_pkg;
   localparam int unsigned COUNT_W = 6;
   localparam int unsigned KEY_W = COUNT_W + 1;
   localparam int unsigned PLRU_W = NUM_WAYS - 1;
-  localparam int unsigned NUM_UE_SLOTS = 4;
-  localparam int unsigned UE_IDX_W = 2;
   localparam int unsigned NUM_WAITERS = 6;  // non-snoop sources with a starvation counter
   localparam int unsigned STARVE_W = 8;
-  localparam int unsigned SCRUB_TIMER_W = 16;
-  localparam int unsigned SYNDROME_W = 8;
+  localparam int unsigned SYNDROME_W = 16;
 
   typedef logic [STATE_DATA_W-1:0] gvec_t;  // 2 bits a granule
   typedef logic [COUNT_W-1:0] count_t;

@@ -56,7 +56,11 @@ module rpf_dir_slice
     output logic       o_starve,
     output err_event_t o_err,
     output logic       o_evt_ce,
-    output logic       o_evt_ue
+    output logic       o_evt_ue,
+    output err_ext_t   o_err_ext,
+    // RAS unit: scrub reads, injection landing, uncorrectable-error queue
+    output dir_ras_t   o_ras,
+    input  ras_dir_t   i_ras
 );
 
   // HELPERS
@@ -69,7 +73,7 @@ module rpf_dir_slice
   endfunction
 
   function automatic err_event_t way_error(err_type_e err, set_t set, way_t way, tag_t tag,
-                                           syndrome_t syndrome);
+                                           logic [7:0] syndrome);
     return
     '{
         valid: 1'b1,
@@ -109,21 +113,10 @@ module rpf_dir_slice
   logic   scrub_valid;
   logic   scrub_ready;
   set_t   scrub_set;
-  logic   inj_land;
-  set_t   inj_land_set;
 
-  rpf_dir_scrub u_scrub (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_enable        (init_done_r),
-      .i_scrub_enable  (i_cfg.scrub_enable),
-      .i_interval      (i_cfg.scrub_interval),
-      .i_inj_land_valid(inj_land),
-      .i_inj_land_set  (inj_land_set),
-      .o_valid         (scrub_valid),
-      .i_ready         (scrub_ready),
-      .o_set           (scrub_set)
-  );
+  assign scrub_valid = i_ras.scrub_valid;
+  assign scrub_set = i_ras.scrub_set;
+  assign o_ras.scrub_ready = scrub_ready;
 
   rpf_dir_arb u_arb (
       .i_clk             (i_clk),
@@ -182,6 +175,7 @@ module rpf_dir_slice
   logic      [NUM_WAYS-1:0] p2_valid_raw_r;
   lookup_t                  p3_lookup_r;
   syndrome_t                p3_syndrome_r  [NUM_WAYS];
+  logic      [         1:0] p3_codeword_r  [NUM_WAYS];
   way_mask_t                p3_fatal_r;
   set_t                     p2_set;
   set_t                     p3_set;
@@ -189,6 +183,7 @@ module rpf_dir_slice
   way_mask_t                planned_mask;
   way_mask_t                target_mask;
   way_mask_t                p3_ways;
+  way_mask_t                inj_force_mask;
 
   assign p2_set = set_of_region(region_of_granule(p2_r.op.granule));
   assign p3_set = set_of_region(region_of_granule(p3_r.op.granule));
@@ -231,6 +226,7 @@ module rpf_dir_slice
   logic       [NUM_WAYS-1:0] dec_tag_err;
   logic       [NUM_WAYS-1:0] dec_fatal;
   syndrome_t                 dec_syndrome     [NUM_WAYS];
+  logic       [         1:0] dec_codeword     [NUM_WAYS];
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_dec
     rpf_dir_way_dec u_way_dec (
@@ -240,7 +236,8 @@ module rpf_dir_slice
         .o_state_double(dec_state_double[way]),
         .o_tag_err     (dec_tag_err[way]),
         .o_fatal       (dec_fatal[way]),
-        .o_syndrome    (dec_syndrome[way])
+        .o_syndrome    (dec_syndrome[way]),
+        .o_codeword    (dec_codeword[way])
     );
   end
 
@@ -282,7 +279,7 @@ module rpf_dir_slice
   assign planned_mask = (decision.planned_write != WR_NONE) ? way_mask_t'(1) << decision.target
                                                             : '0;
   assign target_mask = (decision.write != WR_NONE) ? way_mask_t'(1) << decision.target : '0;
-  assign p3_ways = p3_r.valid ? (p3_lookup_r.ce | target_mask) : '0;
+  assign p3_ways = p3_r.valid ? (p3_lookup_r.ce | target_mask | inj_force_mask) : '0;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
@@ -509,6 +506,7 @@ module rpf_dir_slice
     p3_r.op <= p2_r.op;
     p3_lookup_r <= lookup;
     p3_syndrome_r <= view_syndrome;
+    p3_codeword_r <= dec_codeword;
     p3_fatal_r <= view_fatal;
   end
 
@@ -564,23 +562,20 @@ module rpf_dir_slice
   // A pending way goes to the recall engine in a cycle whose P3 allocates nothing.
   assign ue_handoff = ue_pending && i_rcl_slot_avail && !decision.planned_alloc;
 
-  rpf_dir_ue_table u_ue_table (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_lookup_set    (p3_set),
-      .o_known         (ue_known),
-      .o_full          (ue_full),
-      .i_insert_valid  (ue_insert),
-      .i_insert_region (region_join(p3_lookup_r.entries[ue_new_way].tag, p3_set)),
-      .i_insert_way    (ue_new_way),
-      .o_pending_valid (ue_pending),
-      .o_pending_region(ue_pending_region),
-      .o_pending_way   (ue_pending_way),
-      .i_handoff       (ue_handoff),
-      .i_release_valid (p3_r.valid && decision.planned_write == WR_CLEAR),
-      .i_release_set   (p3_set),
-      .i_release_way   (decision.target)
-  );
+  assign ue_known = i_ras.ue_known;
+  assign ue_full = i_ras.ue_full;
+  assign ue_pending = i_ras.ue_pending;
+  assign ue_pending_region = i_ras.ue_pending_region;
+  assign ue_pending_way = i_ras.ue_pending_way;
+
+  assign o_ras.ue_lookup_set = p3_set;
+  assign o_ras.ue_insert = ue_insert;
+  assign o_ras.ue_insert_region = region_join(p3_lookup_r.entries[ue_new_way].tag, p3_set);
+  assign o_ras.ue_insert_way = ue_new_way;
+  assign o_ras.ue_handoff = ue_handoff;
+  assign o_ras.ue_release = p3_r.valid && decision.planned_write == WR_CLEAR;
+  assign o_ras.ue_release_set = p3_set;
+  assign o_ras.ue_release_way = decision.target;
 
   // P3: ROW WRITE
   way_code_t write_code [NUM_WAYS];
@@ -608,6 +603,9 @@ module rpf_dir_slice
   end
 
   // P3: INJECTION
+  // While armed, the first operation of any kind that reaches P3 in the set writes the chosen way
+  // back with the mask applied. A way already uncorrectable is left alone, so its recovery is not
+  // undone, and takes the flip at its next regular write.
   logic                         inj_armed_r;
   set_t                         inj_set_r;
   way_t                         inj_way_r;
@@ -617,6 +615,7 @@ module rpf_dir_slice
   logic                         inj_aimed;
   logic                         inj_hit;
   way_code_t                    inj_way_mask;
+  logic                         inj_force;
   row_t                         inj_row_mask;
   way_mask_t                    write_ways;
   set_t                         write_set;
@@ -640,8 +639,10 @@ module rpf_dir_slice
   end
   assign inj_aimed = inj_armed_r && write_set == inj_set_r;
   assign inj_hit = inj_aimed && write_ways[inj_way_r];
-  assign inj_land = inj_hit;
-  assign inj_land_set = inj_set_r;
+  assign inj_force = p3_r.valid && inj_armed_r && p3_set == inj_set_r
+      && !p3_lookup_r.ue[inj_way_r] && !p3_fatal_r[inj_way_r];
+  assign inj_force_mask = inj_force ? way_mask_t'(1) << inj_way_r : '0;
+  assign o_ras.inj_land = inj_hit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -754,14 +755,15 @@ module rpf_dir_slice
 
   always_comb begin
     if (new_fatal) begin
-      o_err = way_error(ERR_DIR_FATAL, p3_set, first_fatal_way, '0, p3_syndrome_r[first_fatal_way]);
+      o_err = way_error(ERR_DIR_FATAL, p3_set, first_fatal_way, '0,
+                        p3_syndrome_r[first_fatal_way][7:0]);
     end else if (ue_insert) begin
       o_err = way_error(
         ERR_DIR_UE,
         p3_set,
         ue_new_way,
         p3_lookup_r.entries[ue_new_way].tag,
-        p3_syndrome_r[ue_new_way]
+        p3_syndrome_r[ue_new_way][7:0]
       );
     end else if (ce_any) begin
       o_err = way_error(
@@ -769,7 +771,7 @@ module rpf_dir_slice
         p3_set,
         first_ce_way,
         p3_lookup_r.entries[first_ce_way].tag,
-        p3_syndrome_r[first_ce_way]
+        p3_syndrome_r[first_ce_way][7:0]
       );
     end else begin
       o_err = '0;
@@ -778,6 +780,18 @@ module rpf_dir_slice
 
   assign o_evt_ce = ce_any;
   assign o_evt_ue = ue_insert;
+
+  always_comb begin
+    o_err_ext = '0;
+    if (new_fatal) begin
+      o_err_ext.syndrome_hi = p3_syndrome_r[first_fatal_way][15:8];
+      o_err_ext.codeword = p3_codeword_r[first_fatal_way];
+    end else if (ue_insert) begin
+      o_err_ext.codeword = p3_codeword_r[ue_new_way];
+    end else if (ce_any) begin
+      o_err_ext.codeword = p3_codeword_r[first_ce_way];
+    end
+  end
 
   // ASSERTIONS
   logic [5:0] readies;

@@ -3,13 +3,14 @@ module rpf_dir_way_dec
   import rpf_pkg::*;
   import rpf_dir_pkg::*;
 (
-    input  way_code_t  i_code,
-    output dir_entry_t o_entry,
-    output logic       o_state_err,     // any error in the state codeword
-    output logic       o_state_double,
-    output logic       o_tag_err,       // any error in either tag copy
-    output logic       o_fatal,         // both tag copies uncorrectable
-    output syndrome_t  o_syndrome
+    input  way_code_t        i_code,
+    output dir_entry_t       o_entry,
+    output logic             o_state_err,     // any error in the state codeword
+    output logic             o_state_double,
+    output logic             o_tag_err,       // any error in either tag copy
+    output logic             o_fatal,         // both tag copies uncorrectable
+    output syndrome_t        o_syndrome,      // both tag copies when fatal, copy 1 in the high byte
+    output logic       [1:0] o_codeword       // 0 state, 1 tag copy 0, 2 tag copy 1
 );
 
   // STATE CODEWORD
@@ -61,12 +62,18 @@ module rpf_dir_way_dec
   assign o_fatal = &tag_double;
 
   always_comb begin
-    if (o_state_err) begin
+    if (o_fatal) begin
+      o_syndrome = {8'(tag_syndrome[1]), 8'(tag_syndrome[0])};
+      o_codeword = 2'd1;
+    end else if (o_state_err) begin
       o_syndrome = SYNDROME_W'(state_syndrome);
+      o_codeword = 2'd0;
     end else if (tag_single[0] || tag_double[0]) begin
       o_syndrome = SYNDROME_W'(tag_syndrome[0]);
+      o_codeword = 2'd1;
     end else begin
       o_syndrome = SYNDROME_W'(tag_syndrome[1]);
+      o_codeword = 2'd2;
     end
   end
 

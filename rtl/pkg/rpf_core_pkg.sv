@@ -344,4 +344,35 @@ package rpf_core_pkg;
     logic [71:0] mask;
   } inj_t;
 
+  // RAS UNIT AND DIRECTORY SLICES
+  localparam int unsigned SCRUB_INTERVAL_W = 24;
+
+  typedef struct packed {
+    logic [7:0] syndrome_hi;  // tag copy 1 of a fatal tag error
+    logic [1:0] codeword;  // 0 state, 1 tag copy 0, 2 tag copy 1
+  } err_ext_t;
+
+  typedef struct packed {
+    logic scrub_ready;
+    logic inj_land;  // the corrupting write is made in this cycle
+    set_t ue_lookup_set;
+    logic ue_insert;
+    region_t ue_insert_region;
+    way_t ue_insert_way;
+    logic ue_handoff;
+    logic ue_release;
+    set_t ue_release_set;
+    way_t ue_release_way;
+  } dir_ras_t;
+
+  typedef struct packed {
+    logic scrub_valid;
+    set_t scrub_set;
+    logic [NUM_WAYS-1:0] ue_known;  // ways of ue_lookup_set already queued
+    logic ue_full;
+    logic ue_pending;
+    region_t ue_pending_region;
+    way_t ue_pending_way;
+  } ras_dir_t;
+
 endpackage

@@ -4,46 +4,49 @@ module rpf_regs
   import rpf_core_pkg::*;
   import rpf_regs_pkg::*;
 (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
     // APB4 completer
-    input  logic                             i_psel,
-    input  logic                             i_penable,
-    input  logic                             i_pwrite,
-    input  logic       [     APB_ADDR_W-1:0] i_paddr,
-    input  logic       [     APB_DATA_W-1:0] i_pwdata,
-    input  logic       [   APB_DATA_W/8-1:0] i_pstrb,
+    input  logic                                i_psel,
+    input  logic                                i_penable,
+    input  logic                                i_pwrite,
+    input  logic       [        APB_ADDR_W-1:0] i_paddr,
+    input  logic       [        APB_DATA_W-1:0] i_pwdata,
+    input  logic       [      APB_DATA_W/8-1:0] i_pstrb,
     // Every access type is served alike.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [                2:0] i_pprot,
+    input  logic       [                   2:0] i_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                             o_pready,
-    output logic       [     APB_DATA_W-1:0] o_prdata,
-    output logic                             o_pslverr,
-    output logic                             o_irq,
+    output logic                                o_pready,
+    output logic       [        APB_DATA_W-1:0] o_prdata,
+    output logic                                o_pslverr,
+    output logic                                o_irq,
     // block state
-    input  logic                             i_init_done,
-    output cfg_t                             o_cfg,
-    output inj_t                             o_inj,
+    input  logic                                i_init_done,
+    output cfg_t                                o_cfg,
+    output logic       [  SCRUB_INTERVAL_W-1:0] o_scrub_interval,
+    output inj_t                                o_inj,
+    input  logic                                i_inj_done,
+    input  logic                                i_ue_busy,
+    input  logic                                i_ue_done,
     // error events and counter pulses
-    input  err_event_t [NUM_ERR_SOURCES-1:0] i_err,
-    input  logic                             i_evt_dir_ce,
-    input  logic                             i_evt_dir_ue,
-    input  logic                             i_evt_parity,
-    input  logic                             i_evt_poison,
-    input  logic                             i_evt_timeout,
-    input  logic                             i_evt_protocol,
-    input  logic                             i_evt_dir_answered,
-    input  logic                             i_evt_forwarded,
-    input  logic                             i_evt_recall,
-    input  logic                             i_evt_read,
-    input  logic                             i_evt_writeback,
-    input  logic                             i_evt_atomic_near,
-    input  logic                             i_evt_atomic_far
+    input  err_event_t [   NUM_ERR_SOURCES-1:0] i_err,
+    input  err_ext_t   [    NUM_DIR_SLICES-1:0] i_err_ext,
+    input  logic       [    NUM_DIR_SLICES-1:0] i_evt_dir_ce,
+    input  logic       [    NUM_DIR_SLICES-1:0] i_evt_dir_ue,
+    input  logic                                i_evt_parity,
+    input  logic       [NUM_POISON_SOURCES-1:0] i_evt_poison,
+    input  logic                                i_evt_dir_answered,
+    input  logic                                i_evt_forwarded,
+    input  logic                                i_evt_recall,
+    input  logic                                i_evt_read,
+    input  logic                                i_evt_writeback,
+    input  logic                                i_evt_atomic_near,
+    input  logic                                i_evt_atomic_far
 );
 
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned SOURCE_W = $clog2(NUM_ERR_SOURCES);
+  localparam int unsigned STEP_W = 4;  // four slices in one cycle, each with a fatal tag too
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
 
   // APB TIMING
@@ -144,6 +147,7 @@ module rpf_regs
   assign o_cfg.trk_timeout = trk_timeout_r[15:0];
   assign o_cfg.snp_timeout = snp_timeout_r[15:0];
   assign o_cfg.starve_limit = config_r[15:8];
+  assign o_scrub_interval = scrub_r[SCRUB_INTERVAL_W-1:0];
 
   // ERROR EVENTS
   logic     [NUM_ERR_SOURCES-1:0] err_valid;
@@ -154,6 +158,7 @@ module rpf_regs
 
   always_comb begin
     irq_events = '0;
+    irq_events[IRQ_UE_DONE] = i_init_done && i_ue_done;
     fatal_event = 1'b0;
     tag_fatal_event = 1'b0;
     for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
@@ -220,51 +225,80 @@ module rpf_regs
   assign o_irq = irq_r;
 
   // FIRST-ERROR CAPTURE
-  // The lowest type code wins, then the lowest unit and instance.
-  logic                        capture_valid_r;
-  err_capture_t                capture_r;
-  logic                        capture_clear;
-  logic                        any_event;
-  logic         [SOURCE_W-1:0] first_source;
-  err_key_t                    first_key;
-  err_capture_t                first_capture;
-
-  assign capture_clear = sel_err_info && write_ones[0];
-  assign any_event = |err_valid;
+  // The events are registered first, and the pick runs on the registers in the next cycle. Each
+  // source wins against every other at once, which keeps the pick to one compare and an AND.
+  logic         [NUM_ERR_SOURCES-1:0] event_valid_r;
+  err_key_t     [NUM_ERR_SOURCES-1:0] event_key_r;
+  err_capture_t [NUM_ERR_SOURCES-1:0] event_record_r;
+  err_capture_t [NUM_ERR_SOURCES-1:0] event_record;
 
   always_comb begin
-    logic found;
-    found = 1'b0;
-    first_source = '0;
-    first_key = err_key[0];
     for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
-      if (err_valid[source] && (!found || $bits(
-              err_key_t
-          )'(err_key[source]) < $bits(
-              err_key_t
-          )'(first_key))) begin
-        found = 1'b1;
-        first_source = SOURCE_W'(source);
-        first_key = err_key[source];
+      event_record[source].overflow = 1'b0;
+      event_record[source].type_code = err_key[source].type_code;
+      event_record[source].unit = err_key[source].unit;
+      event_record[source].instance_id = err_key[source].instance_id;
+      event_record[source].addr = i_err[source].addr;
+      event_record[source].syndrome = {8'd0, i_err[source].syndrome};
+      event_record[source].set = '0;
+      event_record[source].way = '0;
+      event_record[source].codeword = '0;
+      if (source >= ERR_SRC_DIR) begin
+        event_record[source].syndrome[15:8] = i_err_ext[source-ERR_SRC_DIR].syndrome_hi;
+        event_record[source].set = i_err[source].set;
+        event_record[source].way = i_err[source].way;
+        event_record[source].codeword = i_err_ext[source-ERR_SRC_DIR].codeword;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      event_valid_r <= '0;
+    end else begin
+      event_valid_r <= err_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event_key_r <= err_key;
+    event_record_r <= event_record;
+  end
+
+  logic         [NUM_ERR_SOURCES-1:0] first_onehot;
+  logic                               any_event;
+  err_capture_t                       first_capture;
+
+  always_comb begin
+    for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
+      first_onehot[source] = event_valid_r[source];
+      for (int unsigned other = 0; other < NUM_ERR_SOURCES; other++) begin
+        if (other < source && event_valid_r[other]
+            && event_key_r[other] <= event_key_r[source]) begin
+          first_onehot[source] = 1'b0;
+        end
+        if (other > source && event_valid_r[other]
+            && event_key_r[other] < event_key_r[source]) begin
+          first_onehot[source] = 1'b0;
+        end
       end
     end
   end
 
   always_comb begin
-    first_capture.overflow = 1'b0;
-    first_capture.type_code = first_key.type_code;
-    first_capture.unit = first_key.unit;
-    first_capture.instance_id = first_key.instance_id;
-    first_capture.addr = i_err[first_source].addr;
-    first_capture.syndrome = i_err[first_source].syndrome;
-    if (first_key.type_code inside {TYPE_TAG_FATAL, TYPE_DIR_UE, TYPE_DIR_CE}) begin
-      first_capture.set = i_err[first_source].set;
-      first_capture.way = i_err[first_source].way;
-    end else begin
-      first_capture.set = '0;
-      first_capture.way = '0;
+    first_capture = '0;
+    for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
+      first_capture |= first_onehot[source] ? event_record_r[source] : '0;
     end
   end
+
+  assign any_event = event_valid_r != '0;
+
+  logic         capture_valid_r;
+  err_capture_t capture_r;
+  logic         capture_clear;
+
+  assign capture_clear = sel_err_info && write_ones[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -282,19 +316,44 @@ module rpf_regs
   end
 
   // COUNTERS
-  logic [ NUM_ERR_COUNTERS-1:0]              err_pulse;
+  // Each error counter adds every event of its cycle, so slices that report together are all
+  // counted. The error records stand in for the sources that have no pulse of their own.
+  logic [ NUM_ERR_COUNTERS-1:0][ STEP_W-1:0] err_step;
   logic [NUM_PERF_COUNTERS-1:0]              perf_pulse;
   logic [ NUM_ERR_COUNTERS-1:0][COUNT_W-1:0] err_count_r;
   logic [NUM_PERF_COUNTERS-1:0][COUNT_W-1:0] perf_count_r;
   logic                                      clear_err_counts;
   logic                                      clear_perf_counts;
 
-  assign err_pulse[CNT_DIR_CE] = i_evt_dir_ce;
-  assign err_pulse[CNT_DIR_UE] = i_evt_dir_ue;
-  assign err_pulse[CNT_PARITY] = i_evt_parity;
-  assign err_pulse[CNT_POISON] = i_evt_poison;
-  assign err_pulse[CNT_TIMEOUT] = i_evt_timeout;
-  assign err_pulse[CNT_PROTOCOL] = i_evt_protocol;
+  function automatic logic [STEP_W-1:0] ones(logic [NUM_ERR_SOURCES-1:0] bits);
+    logic [STEP_W-1:0] total;
+    total = '0;
+    for (int unsigned bit_index = 0; bit_index < NUM_ERR_SOURCES; bit_index++) begin
+      total += STEP_W'(bits[bit_index]);
+    end
+    return total;
+  endfunction
+
+  logic [NUM_ERR_SOURCES-1:0] is_fatal_tag;
+  logic [NUM_ERR_SOURCES-1:0] is_timeout;
+  logic [NUM_ERR_SOURCES-1:0] is_protocol;
+
+  always_comb begin
+    for (int unsigned source = 0; source < NUM_ERR_SOURCES; source++) begin
+      is_fatal_tag[source] = err_valid[source] && i_err[source].err == ERR_DIR_FATAL;
+      is_timeout[source] = err_valid[source]
+          && i_err[source].err inside {ERR_TRK_TIMEOUT, ERR_SNP_TIMEOUT};
+      is_protocol[source] = err_valid[source]
+          && i_err[source].err inside {ERR_PROTOCOL, ERR_UNKNOWN_ID};
+    end
+  end
+
+  assign err_step[CNT_DIR_CE] = ones(NUM_ERR_SOURCES'(i_evt_dir_ce));
+  assign err_step[CNT_DIR_UE] = ones(NUM_ERR_SOURCES'(i_evt_dir_ue)) + ones(is_fatal_tag);
+  assign err_step[CNT_PARITY] = STEP_W'(i_evt_parity);
+  assign err_step[CNT_POISON] = ones(NUM_ERR_SOURCES'(i_evt_poison));
+  assign err_step[CNT_TIMEOUT] = ones(is_timeout);
+  assign err_step[CNT_PROTOCOL] = ones(is_protocol);
 
   assign perf_pulse[PERF_SNP_DIR] = i_evt_dir_answered;
   assign perf_pulse[PERF_SNP_FWD] = i_evt_forwarded;
@@ -307,14 +366,19 @@ module rpf_regs
   assign clear_err_counts = sel_cnt_ctrl && write_ones[0];
   assign clear_perf_counts = sel_cnt_ctrl && write_ones[1];
 
+  logic [NUM_ERR_COUNTERS-1:0][COUNT_W:0] err_sum;
+
+  for (genvar counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin : g_err_sum
+    assign err_sum[counter] = {1'b0, err_count_r[counter]} + (COUNT_W + 1)'(err_step[counter]);
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_err_counts) begin
       err_count_r <= '0;
-    end else begin
+    end else if (i_init_done) begin
       for (int unsigned counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin
-        if (err_pulse[counter] && i_init_done && err_count_r[counter] != COUNT_MAX) begin
-          err_count_r[counter] <= err_count_r[counter] + 1'b1;
-        end
+        err_count_r[counter] <= err_sum[counter][COUNT_W] ? COUNT_MAX
+                                                          : err_sum[counter][COUNT_W-1:0];
       end
     end
   end
@@ -332,9 +396,9 @@ module rpf_regs
   end
 
   // INJECTION
-  // There is no report of the corrupting write, so ARM clears when the
-  // request leaves. A codeword of 3 arms nothing.
+  // ARM holds until the RAS unit reports the corrupting write. A codeword of 3 arms nothing.
   logic        inj_arm_r;
+  logic        inj_start;
   logic [31:0] inj_ctrl_r;
   logic [31:0] inj_mask0_r;
   logic [31:0] inj_mask1_r;
@@ -348,8 +412,9 @@ module rpf_regs
 
   localparam logic [31:0] INJ_CTRL_BITS = 32'h0037_7F30;
 
-  assign inj_ctrl_nxt  = merge(inj_ctrl_r, i_pwdata, byte_mask) & INJ_CTRL_BITS;
+  assign inj_ctrl_nxt = merge(inj_ctrl_r, i_pwdata, byte_mask) & INJ_CTRL_BITS;
   assign inj_mask2_nxt = merge({24'd0, inj_mask2_r}, i_pwdata, byte_mask);
+  assign inj_start = !inj_arm_r && sel_inj_ctrl && write_ones[0] && inj_ctrl_nxt[21:20] != 2'd3;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -360,12 +425,15 @@ module rpf_regs
       inj_mask1_r <= '0;
       inj_mask2_r <= '0;
     end else begin
-      inj_pulse_r <= inj_arm_r;
-      inj_arm_r   <= 1'b0;
-      if (!inj_arm_r) begin
+      inj_pulse_r <= inj_start;
+      if (inj_arm_r) begin
+        if (i_inj_done) begin
+          inj_arm_r <= 1'b0;
+        end
+      end else begin
+        inj_arm_r <= inj_start;
         if (sel_inj_ctrl) begin
           inj_ctrl_r <= inj_ctrl_nxt;
-          inj_arm_r  <= write_ones[0] && inj_ctrl_nxt[21:20] != 2'd3;
         end
         if (sel_inj_mask0) begin
           inj_mask0_r <= merge(inj_mask0_r, i_pwdata, byte_mask);
@@ -397,7 +465,7 @@ module rpf_regs
       REG_VERSION: read_value = VERSION_VALUE;
       REG_HWCFG: read_value = HWCFG_VALUE;
       // Initialisation is done whenever a read can complete.
-      REG_STATUS: read_value = {28'd0, quarantine_r, 1'b0, fatal_r, 1'b1};
+      REG_STATUS: read_value = {28'd0, quarantine_r, i_ue_busy, fatal_r, 1'b1};
       REG_CONFIG: read_value = config_r;
       REG_SCRUB_INTERVAL: read_value = scrub_r;
       REG_TRK_TIMEOUT: read_value = trk_timeout_r;
@@ -413,6 +481,7 @@ module rpf_regs
         read_value[14:12] = capture_r.instance_id;
         read_value[22:16] = capture_r.set;
         read_value[26:24] = capture_r.way;
+        read_value[29:28] = capture_r.codeword;
       end
       REG_ERR_ADDR_LO: read_value = capture_r.addr[31:0];
       REG_ERR_ADDR_HI: read_value = 32'(capture_r.addr[ADDR_W-1:32]);
@@ -467,6 +536,28 @@ module rpf_regs
 
   inj_pulse_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_inj.valid |=> !o_inj.valid);
+
+  inj_done_while_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inj_done |-> inj_arm_r);
+
+  capture_one_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      first_onehot
+  ) && (any_event == (first_onehot != '0)));
+
+  capture_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    any_event && (!capture_valid_r || capture_clear) |=> capture_valid_r && !capture_r.overflow);
+
+  overflow_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    capture_valid_r && capture_r.overflow && !capture_clear |=> capture_r.overflow);
+
+  for (genvar counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin : g_count_checks
+    counter_never_wraps :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      err_count_r[counter] == COUNT_MAX && !clear_err_counts |=> err_count_r[counter] == COUNT_MAX);
+  end
 
   fatal_enable_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) irq_enable_r[IRQ_FATAL]);

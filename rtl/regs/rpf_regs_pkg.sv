@@ -55,6 +55,7 @@ package rpf_regs_pkg;
   // COUNTERS
   // Error counters in register order, then performance counters.
   localparam int unsigned NUM_ERR_COUNTERS = 6;
+  localparam int unsigned NUM_POISON_SOURCES = 2;  // fabric port, slice crossbar
   localparam int unsigned NUM_PERF_COUNTERS = 7;
   localparam int unsigned CNT_DIR_CE = 0;
   localparam int unsigned CNT_DIR_UE = 1;
@@ -72,12 +73,9 @@ package rpf_regs_pkg;
 
   // INTERRUPT BITS
   localparam int unsigned NUM_IRQ = 10;
-  // No event input exists yet for a region back in service.
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned IRQ_DIR_CE = 0;
   localparam int unsigned IRQ_DIR_UE = 1;
   localparam int unsigned IRQ_UE_DONE = 2;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned IRQ_FATAL = 3;
   localparam int unsigned IRQ_DATA_PAR = 4;
   localparam int unsigned IRQ_POISON = 5;
@@ -142,14 +140,15 @@ package rpf_regs_pkg;
   } err_key_t;
 
   typedef struct packed {
-    logic       overflow;
-    logic [3:0] type_code;
-    err_unit_e  unit;
-    logic [2:0] instance_id;
-    set_t       set;
-    way_t       way;
-    addr_t      addr;
-    logic [7:0] syndrome;
+    logic        overflow;
+    logic [3:0]  type_code;
+    err_unit_e   unit;
+    logic [2:0]  instance_id;
+    set_t        set;
+    way_t        way;
+    logic [1:0]  codeword;
+    addr_t       addr;
+    logic [15:0] syndrome;
   } err_capture_t;
 
 endpackage

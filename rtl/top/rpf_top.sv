@@ -103,6 +103,10 @@ module rpf_top
   err_event_t              [               D-1:0] dir_err;
   logic                    [               D-1:0] dir_evt_ce;
   logic                    [               D-1:0] dir_evt_ue;
+  err_ext_t                [               D-1:0] dir_err_ext;
+  dir_ras_t                [               D-1:0] dir_ras;
+  ras_dir_t                [               D-1:0] ras_dir;
+  inj_t                                           ras_inj;
 
   // LINE BUFFER
   logic                    [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
@@ -202,7 +206,10 @@ module rpf_top
 
   // XBAR AND FABRIC EVENTS
   err_event_t                                     xbar_err;
+  // The protocol counter reads the crossbar's error record instead.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           xbar_evt_protocol;
+  /* verilator lint_on UNUSEDSIGNAL */
   err_event_t                                     fab_err;
   logic                                           fab_evt_parity;
   logic                                           fab_evt_poison;
@@ -531,7 +538,7 @@ module rpf_top
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
         .i_cfg             (cfg),
-        .i_inj             (inj),
+        .i_inj             (ras_inj),
         .o_init_done       (dir_init_done[dslice]),
         .i_snp_lookup_valid(snp_lookup_valid[dslice]),
         .o_snp_lookup_ready(snp_lookup_ready[dslice]),
@@ -570,16 +577,38 @@ module rpf_top
         .o_starve          (dir_starve[dslice]),
         .o_err             (dir_err[dslice]),
         .o_evt_ce          (dir_evt_ce[dslice]),
-        .o_evt_ue          (dir_evt_ue[dslice])
+        .o_evt_ue          (dir_evt_ue[dslice]),
+        .o_err_ext         (dir_err_ext[dslice]),
+        .o_ras             (dir_ras[dslice]),
+        .i_ras             (ras_dir[dslice])
     );
   end
 
-  // REGISTERS
-  logic evt_timeout;
+  // RAS UNIT
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  logic                        inj_done;
+  logic                        ue_busy;
+  logic                        ue_done;
 
-  assign evt_timeout = (trk_err.valid && (trk_err.err == ERR_TRK_TIMEOUT))
-      || (snp_err.valid && (snp_err.err == ERR_SNP_TIMEOUT))
-      || (rcl_err.valid && (rcl_err.err == ERR_SNP_TIMEOUT));
+  rpf_ras u_ras (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done),
+      .i_scrub_enable  (cfg.scrub_enable),
+      .i_scrub_interval(scrub_interval),
+      .i_inj           (inj),
+      .o_inj_done      (inj_done),
+      .o_inj           (ras_inj),
+      .i_dir           (dir_ras),
+      .o_dir           (ras_dir),
+      .o_ue_busy       (ue_busy),
+      .o_ue_done       (ue_done)
+  );
+
+  // REGISTERS
+  logic xbar_evt_poison;
+
+  assign xbar_evt_poison = xbar_err.valid && xbar_err.err == ERR_POISON;
 
   rpf_regs u_regs (
       .i_clk             (i_clk),
@@ -597,17 +626,20 @@ module rpf_top
       .o_irq             (o_irq),
       .i_init_done       (init_done),
       .o_cfg             (cfg),
+      .o_scrub_interval  (scrub_interval),
       .o_inj             (inj),
+      .i_inj_done        (inj_done),
+      .i_ue_busy         (ue_busy),
+      .i_ue_done         (ue_done),
       .i_err             ({dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err}),
-      .i_evt_dir_ce      (|dir_evt_ce),
-      .i_evt_dir_ue      (|dir_evt_ue),
+      .i_err_ext         (dir_err_ext),
+      .i_evt_dir_ce      (dir_evt_ce),
+      .i_evt_dir_ue      (dir_evt_ue),
       .i_evt_parity      (fab_evt_parity),
-      .i_evt_poison      (fab_evt_poison),
-      .i_evt_protocol    (xbar_evt_protocol),
+      .i_evt_poison      ({xbar_evt_poison, fab_evt_poison}),
       .i_evt_dir_answered(snp_evt_dir_answered),
       .i_evt_forwarded   (snp_evt_forwarded),
       .i_evt_recall      (rcl_evt_recall),
-      .i_evt_timeout     (evt_timeout),
       .i_evt_read        (trk_evt_read),
       .i_evt_writeback   (trk_evt_writeback),
       .i_evt_atomic_near (1'b0),

@@ -1,34 +1,19 @@
-// Scrub pacing and the scrub read that follows an error injection
-module rpf_dir_scrub
+// Scrub walk and injection reads of one directory slice
+module rpf_ras_scrub
   import rpf_pkg::*;
-  import rpf_dir_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_enable,
-    input  logic                     i_scrub_enable,
-    input  logic [SCRUB_TIMER_W-1:0] i_interval,
-    input  logic                     i_inj_land_valid,
-    input  set_t                     i_inj_land_set,
-    output logic                     o_valid,
-    input  logic                     i_ready,
-    output set_t                     o_set
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_scrub_enable,
+    input  logic i_tick,
+    // injection reads: the read that carries the corrupting write, and the one after it
+    input  logic i_inj_read,
+    input  set_t i_inj_set,
+    // read requests to the slice arbiter
+    output logic o_valid,
+    input  logic i_ready,
+    output set_t o_set
 );
-
-  // INTERVAL TIMER
-  logic [SCRUB_TIMER_W-1:0] timer_r;
-  logic [SCRUB_TIMER_W-1:0] timer_nxt;
-  logic                     tick;
-
-  assign tick = i_enable && i_scrub_enable && ({1'b0, timer_r} + 1'b1 >= {1'b0, i_interval});
-
-  always_comb begin
-    if (!i_enable || !i_scrub_enable || tick) begin
-      timer_nxt = '0;
-    end else begin
-      timer_nxt = timer_r + 1'b1;
-    end
-  end
 
   // PENDING READS
   logic paced_r;
@@ -42,7 +27,7 @@ module rpf_dir_scrub
   logic take_injected;
   logic take_paced;
 
-  // The read after an injection goes ahead of the paced walk.
+  // Injection reads go ahead of the paced walk.
   assign o_valid = injected_r || paced_r;
   assign o_set = injected_r ? injected_set_r : pointer_r;
   assign take_injected = i_ready && injected_r;
@@ -58,31 +43,30 @@ module rpf_dir_scrub
       paced_nxt   = 1'b0;
       pointer_nxt = pointer_r + 1'b1;
     end
-    if (tick) begin
+    if (i_tick) begin
       paced_nxt = 1'b1;
     end
     if (!i_scrub_enable) begin
       paced_nxt = 1'b0;
     end
 
+    // A request in the cycle of a take stays pending, so the read after a landing is never lost.
     if (take_injected) begin
       injected_nxt = 1'b0;
     end
-    if (i_inj_land_valid) begin
+    if (i_inj_read) begin
       injected_nxt = 1'b1;
-      injected_set_nxt = i_inj_land_set;
+      injected_set_nxt = i_inj_set;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      timer_r <= '0;
       paced_r <= 1'b0;
       pointer_r <= '0;
       injected_r <= 1'b0;
       injected_set_r <= '0;
     end else begin
-      timer_r <= timer_nxt;
       paced_r <= paced_nxt;
       pointer_r <= pointer_nxt;
       injected_r <= injected_nxt;
@@ -94,7 +78,13 @@ module rpf_dir_scrub
   a_ready_when_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ready |-> o_valid);
 
-  a_idle_before_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !paced_r);
+  a_set_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_valid && !i_ready && !i_inj_read && i_scrub_enable |=> o_valid && $stable(o_set));
+
+  a_walk_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_paced |=> pointer_r == $past(
+      pointer_r
+  ) + 1'b1);
 
 endmodule
