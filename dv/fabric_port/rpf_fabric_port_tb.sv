@@ -66,6 +66,7 @@ module rpf_fabric_port_tb;
   trk_id_t                         o_trk_lookup_entry;
   line_id_t                        i_trk_lookup_line;
   logic                            i_trk_lookup_ok;
+  granule_t                        i_trk_granule;
   logic                            o_snp_req_valid;
   logic                            i_snp_req_ready;
   snp_req_t                        o_snp_req;
@@ -134,6 +135,7 @@ module rpf_fabric_port_tb;
       .o_trk_lookup_entry (o_trk_lookup_entry),
       .i_trk_lookup_line  (i_trk_lookup_line),
       .i_trk_lookup_ok    (i_trk_lookup_ok),
+      .i_trk_granule      (i_trk_granule),
       .o_snp_req_valid    (o_snp_req_valid),
       .i_snp_req_ready    (i_snp_req_ready),
       .o_snp_req          (o_snp_req),
@@ -237,6 +239,7 @@ module rpf_fabric_port_tb;
     i_trk_lookup_ok = 32'(o_trk_lookup_entry) != UNKNOWN_ENTRY
         && entry_state[o_trk_lookup_entry] == ENTRY_SENT
         && is_read(entry_req[o_trk_lookup_entry].op);
+    i_trk_granule = granule_t'(entry_req[o_trk_lookup_entry].addr >> GRANULE_OFFSET);
   end
 
   // RETRY MODEL
@@ -353,6 +356,7 @@ module rpf_fabric_port_tb;
   int unsigned expect_word_errors;
   int unsigned expect_id_errors;
   int unsigned count_poison_flits;
+  int unsigned seen_poison_records;
   int unsigned seen_hdr_errors;
   int unsigned seen_word_errors;
   int unsigned seen_id_errors;
@@ -837,6 +841,12 @@ module rpf_fabric_port_tb;
         ERR_HDR_PARITY: seen_hdr_errors++;
         ERR_DATA_PARITY: seen_word_errors++;
         ERR_UNKNOWN_ID: seen_id_errors++;
+        ERR_POISON: begin
+          seen_poison_records++;
+          if (o_err.syndrome[5:4] != 2'd0 || o_err.syndrome[3:0] == '0) begin
+            fail($sformatf("poison record syndrome %h", o_err.syndrome));
+          end
+        end
         default: fail($sformatf("unexpected error type %0d", o_err.err));
       endcase
     end
@@ -1630,6 +1640,7 @@ module rpf_fabric_port_tb;
     traffic_started = 1'b0;
     count_first_access = 0;
     count_poison_flits = 0;
+    seen_poison_records = 0;
     withhold_case = 0;
     for (int channel = 0; channel < 3; channel++) count_flits[channel] = 0;
     i_cfg = '0;
@@ -1936,12 +1947,14 @@ module rpf_fabric_port_tb;
              count_retry, count_reissue, count_grant_banked, count_banked_spent);
     $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned flits %0d",
              count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, count_poison_flits);
+    $display("poison records %0d", seen_poison_records);
     $display("flits: CompAck departures reported %0d", count_acked);
     $display("resets in traffic %0d, first accesses after reset %0d", resets_done,
              count_first_access);
     if (count_retry == 0 || count_reissue == 0 || count_grant_banked == 0 || count_banked_spent == 0
         || count_dir_fast == 0 || count_acked == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
-        || seen_id_errors == 0 || count_poison_flits == 0 || resets_done != NUM_RESETS
+        || seen_id_errors == 0 || count_poison_flits == 0 || seen_poison_records == 0
+        || seen_poison_records > count_poison_flits || resets_done != NUM_RESETS
         || count_first_access != NUM_RESETS + 1 || withhold_case != NUM_CASES) begin
       fail("a case the test must reach was never exercised");
     end

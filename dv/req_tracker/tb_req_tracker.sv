@@ -59,6 +59,7 @@ module tb_req_tracker;
   trk_rxdat_t         rxdat;
   trk_id_t            lookup_entry;
   line_id_t           lookup_line;
+  granule_t           lookup_granule;
   logic               lookup_ok;
   logic       [D-1:0] check_valid;
   logic       [D-1:0] check_ready;
@@ -128,6 +129,7 @@ module tb_req_tracker;
       .i_lookup_entry    (lookup_entry),
       .o_lookup_line     (lookup_line),
       .o_lookup_ok       (lookup_ok),
+      .o_lookup_granule  (lookup_granule),
       .o_dir_check_valid (check_valid),
       .i_dir_check_ready (check_ready),
       .o_dir_check       (check_op),
@@ -746,6 +748,8 @@ module tb_req_tracker;
            ));
     end else if (expected && (int'(lookup_line) != txns[tid].line)) begin
       fail($sformatf("fill lookup of entry %0d gives line %0d", lookup_entry, lookup_line));
+    end else if (expected && (lookup_granule != txns[tid].g)) begin
+      fail($sformatf("fill lookup of entry %0d gives granule %h", lookup_entry, lookup_granule));
     end
   endtask
 

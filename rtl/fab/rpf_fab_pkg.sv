@@ -33,7 +33,9 @@ package rpf_fab_pkg;
   localparam int unsigned ESRC_DAT_WORD = 3;
   localparam int unsigned ESRC_RSP_ID = 4;
   localparam int unsigned ESRC_DAT_ID = 5;
-  localparam int unsigned NUM_ERR_SOURCES = 6;
+  localparam int unsigned ESRC_DAT_POISON = 6;
+  localparam int unsigned NUM_ERR_SOURCES = 7;
+  localparam logic [1:0] POISON_FROM_RXDAT = 2'd0;  // poison syndrome source
 
   // RX BUFFER ENTRIES
   typedef struct packed {
@@ -51,6 +53,7 @@ package rpf_fab_pkg;
     gstate_e state;
     logic beat;
     beat_poison_t poison;  // home poison and words with bad parity
+    beat_poison_t parity_bad;
   } rxdat_hdr_t;
 
   typedef struct packed {

@@ -15,6 +15,7 @@ module rpf_fab_rxdat
     output trk_id_t    o_trk_lookup_entry,
     input  line_id_t   i_trk_lookup_line,
     input  logic       i_trk_lookup_ok,
+    input  granule_t   i_trk_granule,
     output logic       o_trk_rxdat_valid,
     output trk_rxdat_t o_trk_rxdat,
     // LINE BUFFER
@@ -25,6 +26,7 @@ module rpf_fab_rxdat
     output err_event_t o_hdr_err,
     output err_event_t o_word_err,
     output err_event_t o_id_err,
+    output err_event_t o_poison_err,
     output logic       o_evt_poison
 );
 
@@ -46,6 +48,7 @@ module rpf_fab_rxdat
     entry.hdr.state = i_rxdat.state;
     entry.hdr.beat = i_rxdat.beat;
     entry.hdr.poison = i_rxdat.poison | word_bad;
+    entry.hdr.parity_bad = word_bad;
     entry.data = i_rxdat.data;
   end
 
@@ -202,15 +205,27 @@ module rpf_fab_rxdat
   assign o_evt_poison = evt_poison_r;
 
   // ERRORS
+  // Word errors and poison are reported as the beat leaves the buffer, where the tracker names
+  // its granule. A beat that names no waiting entry is reported without an address.
+  addr_t        head_addr;
+  beat_poison_t head_home_poison;
+
+  assign head_addr = look_ok ? {i_trk_granule, GRANULE_OFFSET'(0)} : '0;
+  assign head_home_poison = head.hdr.poison & ~head.hdr.parity_bad;
+
   always_comb begin
-    o_hdr_err  = '0;
-    o_word_err = '0;
-    o_id_err   = '0;
+    o_hdr_err    = '0;
+    o_word_err   = '0;
+    o_id_err     = '0;
+    o_poison_err = '0;
     if (drop) begin
       o_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
     end
-    if (push && (word_bad != '0)) begin
-      o_word_err = fab_error(ERR_DATA_PARITY, '0, 8'(word_bad));
+    if (pop && (head.hdr.parity_bad != '0)) begin
+      o_word_err = fab_error(ERR_DATA_PARITY, head_addr, 8'(head.hdr.parity_bad));
+    end
+    if (pop && (head_home_poison != '0)) begin
+      o_poison_err = fab_error(ERR_POISON, head_addr, {2'd0, POISON_FROM_RXDAT, head_home_poison});
     end
     if (pop && !look_ok) begin
       o_id_err = fab_error(ERR_UNKNOWN_ID, '0, head.hdr.txn);

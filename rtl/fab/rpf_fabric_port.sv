@@ -53,6 +53,7 @@ module rpf_fabric_port
     output trk_id_t                         o_trk_lookup_entry,
     input  line_id_t                        i_trk_lookup_line,
     input  logic                            i_trk_lookup_ok,
+    input  granule_t                        i_trk_granule,
     // SNOOP ENGINE
     output logic                            o_snp_req_valid,
     input  logic                            i_snp_req_ready,
@@ -147,6 +148,7 @@ module rpf_fabric_port
       .o_trk_lookup_entry(o_trk_lookup_entry),
       .i_trk_lookup_line (i_trk_lookup_line),
       .i_trk_lookup_ok   (i_trk_lookup_ok),
+      .i_trk_granule     (i_trk_granule),
       .o_trk_rxdat_valid (o_trk_rxdat_valid),
       .o_trk_rxdat       (o_trk_rxdat),
       .o_lb_wr_valid     (o_lb_wr_valid),
@@ -155,6 +157,7 @@ module rpf_fabric_port
       .o_hdr_err         (err_new[ESRC_DAT_HDR]),
       .o_word_err        (err_new[ESRC_DAT_WORD]),
       .o_id_err          (err_new[ESRC_DAT_ID]),
+      .o_poison_err      (err_new[ESRC_DAT_POISON]),
       .o_evt_poison      (o_evt_poison)
   );
 

@@ -158,6 +158,7 @@ module rpf_top
   trk_id_t                                        fill_lookup_entry;
   line_id_t                                       fill_lookup_line;
   logic                                           fill_lookup_ok;
+  granule_t                                       fill_lookup_granule;
   logic                                           rcl_trk_cam_valid;
   granule_t                                       rcl_trk_cam_granule;
   trk_cam_t                                       rcl_trk_cam;
@@ -332,6 +333,7 @@ module rpf_top
       .o_trk_lookup_entry (fill_lookup_entry),
       .i_trk_lookup_line  (fill_lookup_line),
       .i_trk_lookup_ok    (fill_lookup_ok),
+      .i_trk_granule      (fill_lookup_granule),
       .o_snp_req_valid    (snp_req_valid),
       .i_snp_req_ready    (snp_req_ready),
       .o_snp_req          (snp_req),
@@ -417,6 +419,7 @@ module rpf_top
       .i_lookup_entry    (fill_lookup_entry),
       .o_lookup_line     (fill_lookup_line),
       .o_lookup_ok       (fill_lookup_ok),
+      .o_lookup_granule  (fill_lookup_granule),
       .o_dir_check_valid (trk_check_valid),
       .i_dir_check_ready (trk_check_ready),
       .o_dir_check       (trk_check),

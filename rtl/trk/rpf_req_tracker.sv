@@ -56,6 +56,7 @@ module rpf_req_tracker
     input  trk_id_t    i_lookup_entry,
     output line_id_t   o_lookup_line,
     output logic       o_lookup_ok,
+    output granule_t   o_lookup_granule,
 
     // DIRECTORY SLICES
     output logic     [NUM_DIR_SLICES-1:0] o_dir_check_valid,
@@ -716,7 +717,8 @@ module rpf_req_tracker
 
   // LOOKUP PORTS
   assign o_lookup_line = entry[i_lookup_entry].line;
-  assign o_lookup_ok   = view[i_lookup_entry].expect_rxdat;
+  assign o_lookup_ok = view[i_lookup_entry].expect_rxdat;
+  assign o_lookup_granule = entry[i_lookup_entry].granule;
 
   for (genvar slice = 0; slice < D; slice++) begin : g_cam
     // Only the recall port's matches feed the upgrade guard.
