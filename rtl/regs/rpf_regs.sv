@@ -366,16 +366,31 @@ module rpf_regs
   assign clear_err_counts = sel_cnt_ctrl && write_ones[0];
   assign clear_perf_counts = sel_cnt_ctrl && write_ones[1];
 
-  logic [NUM_ERR_COUNTERS-1:0][COUNT_W:0] err_sum;
-
-  for (genvar counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin : g_err_sum
-    assign err_sum[counter] = {1'b0, err_count_r[counter]} + (COUNT_W + 1)'(err_step[counter]);
-  end
+  // The steps are registered before the add, which keeps the event inputs off the carry chain.
+  // A clear still keeps the step of the cycle before it and drops the events of its own cycle.
+  logic [NUM_ERR_COUNTERS-1:0][STEP_W-1:0] err_step_r;
+  logic [NUM_ERR_COUNTERS-1:0][ COUNT_W:0] err_sum;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_err_counts) begin
+      err_step_r <= '0;
+    end else begin
+      err_step_r <= i_init_done ? err_step : '0;
+    end
+  end
+
+  for (genvar counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin : g_err_sum
+    assign err_sum[counter] = {1'b0, err_count_r[counter]} + (COUNT_W + 1)'(err_step_r[counter]);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       err_count_r <= '0;
-    end else if (i_init_done) begin
+    end else if (clear_err_counts) begin
+      for (int unsigned counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin
+        err_count_r[counter] <= COUNT_W'(err_step_r[counter]);
+      end
+    end else begin
       for (int unsigned counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin
         err_count_r[counter] <= err_sum[counter][COUNT_W] ? COUNT_MAX
                                                           : err_sum[counter][COUNT_W-1:0];
