@@ -814,12 +814,14 @@ Each directory way holds a 72-bit state codeword (64 state bits under SECDED) an
 - Both tag copies uncorrectable is outside the fault model. It is fatal, and the set is quarantined until reset: the failed way is not allocated, and every snoop to a region of that set is forwarded to its owning slice. The captured address is zero.
 - Errors of three or more bits in one codeword are outside the fault model.
 
+The RAS unit holds up to eight regions under recovery, shared by the four directory slices. Directory slice ``d`` (0 to 3) queues a new region only while at least ``d + 1`` entries are free, so slices that detect errors in the same cycle never compete for one entry. When a slice finds no room, the uncorrectable way is neither reported, counted nor captured, and nothing is queued. The way keeps its uncorrectable codeword, so the region is still treated as fully present and dirty: its snoops are forwarded, and writebacks, Evicts and completions to it wait. The first lookup, update or scrub read of the set after room is free queues the region and reports the error then. An entry frees when its way is rewritten invalid, so ``STATUS.UE_BUSY`` reads 1 from the first queued region until the last one is back in service.
+
 Scrub reads one set of each directory slice every ``SCRUB_INTERVAL`` cycles while ``CONFIG.SCRUB_EN`` is set, walking sets 0 to 127 in turn. Scrub takes only free arbiter slots and is covered by the withholding rule.
 
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing 1 to ``INJ_CTRL.ARM`` makes the RAS unit read the chosen set of the chosen directory slice and write the chosen codeword of the chosen way back with ``INJ_MASK`` XORed into its stored bits. This write is the next write of that codeword. ``ARM`` reads 1 until the corrupting write has been made. A scrub read of the set follows at once, whether or not scrub is enabled, and reports what it finds as for any other error. One mask bit gives a correctable error and two give an uncorrectable one. The mask bits are numbered over the stored codeword. Only bits 71 to 0 (state) or 37 to 0 (tag) are used.
+Writing 1 to ``INJ_CTRL.ARM`` makes the RAS unit read the chosen set of the chosen directory slice and write the chosen codeword of the chosen way back with ``INJ_MASK`` XORed into its stored bits. This write is the next write of that codeword: the first operation of any kind that reaches the set after ``ARM`` is written makes it, which is normally the RAS unit's own read. A way whose state codeword is already uncorrectable, or whose tag copies are both uncorrectable, is not rewritten this way, and the corruption waits for that way's next regular write. ``ARM`` reads 1 until the corrupting write has been made. A scrub read of the set follows at once, whether or not scrub is enabled, and reports what it finds as for any other error. One mask bit gives a correctable error and two give an uncorrectable one. The mask bits are numbered over the stored codeword. Only bits 71 to 0 (state) or 37 to 0 (tag) are used.
 
 Timeouts
 ~~~~~~~~
