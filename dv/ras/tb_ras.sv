@@ -112,12 +112,14 @@ module tb_ras;
   // order. With backpressure the walk keeps its order and never runs ahead of the interval.
   task automatic test_pacing(int unsigned interval, int unsigned percent);
     int unsigned window;
+    int unsigned enabled_cycle;
     reset();
     ready_percent = percent;
     scrub_interval = 24'(interval);
     idle(20);
     check(reads[0].size() == 0 && reads[3].size() == 0, "scrub read while disabled");
     scrub_enable = 1'b1;
+    enabled_cycle = cycle;
     // Long intervals run for two reads, enough to time the gap between them.
     window = (interval > 1000 ? 2 : 130) * (interval == 0 ? 1 : interval) + 50;
     idle(window);
@@ -134,6 +136,13 @@ module tb_ras;
             $sformatf("slice %0d: %0d reads in %0d cycles at interval %0d", dslice,
                       reads[dslice].size(), window, interval));
       if (percent == 100) begin
+        // The timer starts when scrub is enabled, so the first read waits one whole interval
+        // and the cycle in which the request is registered.
+        check(read_cycles[dslice].size() > 0
+              && read_cycles[dslice][0] - enabled_cycle == (interval == 0 ? 1 : interval) + 1,
+              $sformatf("slice %0d: first read %0d cycles after enabling, interval %0d", dslice,
+                        read_cycles[dslice].size() > 0 ? read_cycles[dslice][0] - enabled_cycle : 0,
+                        interval));
         check(reads[dslice].size() + 2 >= expected,
               $sformatf("slice %0d: only %0d reads in %0d cycles at interval %0d", dslice,
                         reads[dslice].size(), window, interval));
