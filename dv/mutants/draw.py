@@ -28,6 +28,7 @@ UNIT_TESTS = {
     "rtl/lb": "test-line-buffer",
     "rtl/xbar": "test-slice-xbar",
     "rtl/regs": "test-regs",
+    "rtl/ras": "test-ras",
 }
 
 # Fixed operator list, tried in this order
@@ -143,7 +144,8 @@ def main():
         sys.exit(f"draw: only {len(picked)} candidate lines for {args.count} rows")
 
     by_key = {f"{row[1]}:{row[2]}": row for row in pool}
-    next_id = len(existing) + 1
+    # Rows that left the table keep their ids, so the next id follows the highest one.
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     lines = []
     if not TABLE.exists():
         lines.append("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL.")
