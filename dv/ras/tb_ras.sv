@@ -75,6 +75,17 @@ module tb_ras;
     end
   end
 
+  // Exactly one request leaves for the slices, one cycle after each request that arrives,
+  // including the first cycle after reset.
+  logic inj_in_before;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check(inj_out.valid == inj_in_before, "injection request to the slices without a request");
+    end
+    inj_in_before = rst_n && inj_in.valid;
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int dslice = 0; dslice < D; dslice++) begin
