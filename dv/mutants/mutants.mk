@@ -3,7 +3,7 @@
 # Units whose rows are all caught or waived; their rows run in CI. The snoop engine (M03 runs
 # past the wall limit, M13 survives) and the recall engine (M24, M26 and M27 survive) wait for
 # new tests or equivalence proofs.
-MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab
+MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/ras
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-all
