@@ -31,9 +31,9 @@ TOP_DIRECTED := \
 	reset_mid_traffic access_first_cycle apb_registers apb_first_cycle \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
-	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
+	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw ue_recovery_target
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
