@@ -52,7 +52,21 @@
 #define RPF_ERR_ADDR_LO_RESET       0x00000000u
 #define RPF_ERR_ADDR_HI_RESET       0x00000000u
 #define RPF_ERR_SYNDROME_RESET      0x00000000u
+#define RPF_CNT_DIR_CE_RESET        0x00000000u
+#define RPF_CNT_DIR_UE_RESET        0x00000000u
+#define RPF_CNT_PARITY_RESET        0x00000000u
+#define RPF_CNT_POISON_RESET        0x00000000u
+#define RPF_CNT_TIMEOUT_RESET       0x00000000u
+#define RPF_CNT_PROTOCOL_RESET      0x00000000u
+#define RPF_PERF_SNP_DIR_RESET      0x00000000u
+#define RPF_PERF_SNP_FWD_RESET      0x00000000u
+#define RPF_PERF_RECALL_RESET       0x00000000u
+#define RPF_PERF_READ_RESET         0x00000000u
+#define RPF_PERF_WRITEBACK_RESET    0x00000000u
+#define RPF_PERF_ATOMIC_NEAR_RESET  0x00000000u
+#define RPF_PERF_ATOMIC_FAR_RESET   0x00000000u
 #define RPF_COUNTER_RESET           0x00000000u
+#define RPF_COUNTER_MAX             0xFFFFFFFFu
 #define RPF_INJ_CTRL_RESET          0x00000000u
 #define RPF_INJ_MASK0_RESET         0x00000000u
 #define RPF_INJ_MASK1_RESET         0x00000000u
@@ -173,15 +187,67 @@
 #define RPF_ERR_ADDR_HI_SHIFT         0u
 #define RPF_ERR_ADDR_HI_MASK          0x0000FFFFu
 
+/* ERR_INFO.CODEWORD values */
+#define RPF_ERR_CODEWORD_STATE        0u
+#define RPF_ERR_CODEWORD_TAG0         1u
+#define RPF_ERR_CODEWORD_TAG1         2u
+
+/* ERR_SYNDROME for an RX header parity error: channel */
+#define RPF_ERR_SYNDROME_CHANNEL_SHIFT        0u
+#define RPF_ERR_SYNDROME_CHANNEL_MASK         0x00000003u
+#define RPF_ERR_CHANNEL_RXSNP                 0u
+#define RPF_ERR_CHANNEL_RXRSP                 1u
+#define RPF_ERR_CHANNEL_RXDAT                 2u
+
+/* ERR_SYNDROME for both tag copies uncorrectable: syndrome of each copy */
+#define RPF_ERR_SYNDROME_TAG0_SHIFT           0u
+#define RPF_ERR_SYNDROME_TAG0_MASK            0x000000FFu
+#define RPF_ERR_SYNDROME_TAG1_SHIFT           8u
+#define RPF_ERR_SYNDROME_TAG1_MASK            0x0000FF00u
+
+/* ERR_SYNDROME for a directory error: SECDED syndrome of the codeword */
+#define RPF_ERR_SYNDROME_SECDED_SHIFT         0u
+#define RPF_ERR_SYNDROME_SECDED_MASK          0x000000FFu
+
+/* ERR_SYNDROME for a tracker timeout: tracker index */
+#define RPF_ERR_SYNDROME_TRACKER_SHIFT        0u
+#define RPF_ERR_SYNDROME_TRACKER_MASK         0x0000003Fu
+
+/* ERR_SYNDROME for a snoop timeout: the home's snoop txn */
+#define RPF_ERR_SYNDROME_SNP_TXN_SHIFT        0u
+#define RPF_ERR_SYNDROME_SNP_TXN_MASK         0x000000FFu
+
+/* ERR_SYNDROME for a recall timeout: recall entry and granule index */
+#define RPF_ERR_SYNDROME_RECALL_SHIFT         0u
+#define RPF_ERR_SYNDROME_RECALL_MASK          0x0000000Fu
+#define RPF_ERR_SYNDROME_GRANULE_SHIFT        4u
+#define RPF_ERR_SYNDROME_GRANULE_MASK         0x000001F0u
+
+/* ERR_SYNDROME for an unexpected home response: txn, opcode and channel */
+#define RPF_ERR_SYNDROME_UNEXP_TXN_SHIFT      0u
+#define RPF_ERR_SYNDROME_UNEXP_TXN_MASK       0x000000FFu
+#define RPF_ERR_SYNDROME_UNEXP_OP_SHIFT       8u
+#define RPF_ERR_SYNDROME_UNEXP_OP_MASK        0x00000700u
+#define RPF_ERR_SYNDROME_UNEXP_CHANNEL_SHIFT  12u
+#define RPF_ERR_SYNDROME_UNEXP_CHANNEL_MASK   0x00003000u
+
 /* ERR_SYNDROME for a slice protocol error: violation code */
 #define RPF_ERR_SYNDROME_CODE_SHIFT   0u
 #define RPF_ERR_SYNDROME_CODE_MASK    0x0000000Fu
+
+/* ERR_SYNDROME for an RX data parity error: mask of failing words */
+#define RPF_ERR_SYNDROME_WORDS_SHIFT          0u
+#define RPF_ERR_SYNDROME_WORDS_MASK           0x0000000Fu
 
 /* ERR_SYNDROME for poison: word mask and source */
 #define RPF_ERR_SYNDROME_POISON_MASK_SHIFT    0u
 #define RPF_ERR_SYNDROME_POISON_MASK_MASK     0x0000000Fu
 #define RPF_ERR_SYNDROME_POISON_SOURCE_SHIFT  4u
 #define RPF_ERR_SYNDROME_POISON_SOURCE_MASK   0x00000030u
+#define RPF_POISON_SOURCE_RXDAT               0u
+#define RPF_POISON_SOURCE_RXRSP               1u
+#define RPF_POISON_SOURCE_SLICE_REQUEST       2u
+#define RPF_POISON_SOURCE_SLICE_SNOOP_ANSWER  3u
 
 /* INJ_CTRL */
 #define RPF_INJ_CTRL_ARM_SHIFT        0u
