@@ -48,14 +48,15 @@ Units
    * - ``rpf_line_buffer``
      - 1
      - 96 lines of 64 bytes with poison, in two banks by beat
+   * - ``rpf_ras``
+     - 1
+     - scrub walks of the four directory slices, injection sequencing, the
+       queue of regions under uncorrectable-error recovery
    * - ``rpf_regs``
      - 1
      - APB4 registers, first-error capture, counters, interrupt
 
-The atomic unit, the fence engine and the RAS unit (scrub sequencing across
-slices, the uncorrectable-error queue, timeout thresholds) are specified but
-not built yet. Until the RAS unit exists each directory slice scrubs its own
-sets and hands its uncorrectable regions straight to the recall engine.
+The atomic unit and the fence engine are specified but not built yet.
 
 Addresses
 ---------
@@ -156,6 +157,40 @@ merges them into the next operation's lookup results itself.
 A victim region's way is reused by the allocating update at once. From that
 P3 on, the recall entry is the record of the old region, and every later
 operation on one of its granules is applied to the recall entry instead.
+
+RAS unit
+--------
+
+The RAS unit paces scrub and sequences injections, and it holds the regions
+under uncorrectable-error recovery. The directory slices keep doing the
+checking and correcting at P2 and P3, and the register file keeps the
+first-error capture and the counters.
+
+- One interval timer serves all four slices. It restarts whenever scrub is
+  enabled, so the first read comes one interval after ``SCRUB_EN`` is set.
+  Each slice has its own walk pointer and one pending read, offered to its
+  arbiter below every other source.
+- An injection goes to every slice and the named one arms. The RAS unit
+  asks that slice to read the set at once. While armed, the first operation
+  of any kind that reaches P3 in the set writes the chosen way back from
+  its corrected view with the mask applied, and the slice reports the write.
+  The RAS unit then asks for a second read of the set, and the register
+  file clears ``ARM``. We skip a way that is already uncorrectable, because
+  rewriting it from a bad decode would end its recovery without a recall.
+- The queue has eight entries shared by the slices. Slice ``d`` inserts
+  into the ``(d+1)``-th free entry counted from entry 0 and is full when
+  fewer are free. This is worked out from the registers alone, so all four
+  slices can insert in one cycle without a carry chain between them. Each
+  slice reads back the ways of its P3 set that are queued, and hands off its
+  lowest queued region in a P3 cycle that allocates nothing. An entry frees
+  when its way is rewritten invalid at the recall's release, which raises
+  ``UE_DONE`` one cycle later.
+
+The register file registers every error record before the first-error pick.
+The pick then compares each source with every other in parallel and selects
+the record with an AND-OR mux, instead of the serial search that missed the
+clock. Error counters add the events of a cycle as a registered step, so
+several slices reporting together are all counted.
 
 Flow control and forward progress
 ---------------------------------

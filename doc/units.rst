@@ -180,6 +180,25 @@ Units
    slices, recall messages, recall-class lines, claims handed to the
    tracker, and lookup ports (``rcl_cam_t``) for the directory slices.
 
+``rpf_ras``
+   Per directory slice a ``dir_ras_t`` from the slice and a ``ras_dir_t``
+   back. The slice takes a scrub read (``scrub_valid``, ``scrub_set``,
+   always from a register) with ``scrub_ready`` at P0, reports the
+   corrupting write of an injection with ``inj_land``, and at P3 looks up
+   the queued ways of its set (``ue_lookup_set`` to ``ue_known``, answered
+   combinationally from registers), inserts a new uncorrectable way unless
+   ``ue_full``, hands off ``ue_pending`` to the recall engine and reports
+   every way rewritten invalid with ``ue_release``. Toward the register
+   file: the injection request and its completion, ``UE_BUSY`` and the
+   ``UE_DONE`` pulse.
+
+``rpf_regs``
+   APB4 completer, configuration, interrupt, first-error capture and
+   counters. It takes one ``err_event_t`` per reporting unit and directory
+   slice, an ``err_ext_t`` per slice with the codeword and the second tag
+   syndrome, and counter pulses, with one pulse per slice for the
+   directory counters.
+
 Directory slice details
 -----------------------
 
@@ -195,8 +214,8 @@ directory's results.
 - An allocation replays while its set holds a way with a corrected or
   uncorrectable error, or when the operation just ahead corrected that set,
   so the victim never comes from data still being repaired.
-- An uncorrectable way waits in a table of four per slice until a recall
-  slot takes it, in a cycle whose P3 allocates nothing. Until then its
+- An uncorrectable way waits in the RAS unit's queue until a recall slot
+  takes it, in a cycle whose P3 allocates nothing. Until then its
   region forwards snoops, makes writeback and Evict checks wait, and
   replays completions.
 - When the P3 just ahead has handed a region to the recall engine, the
