@@ -1468,7 +1468,8 @@ module tb_req_tracker;
     end
     if (adm_drv && (sreq_is_read(adm_cur.op) ? adm_ready_read : adm_ready_wb)) begin
       on_admit();
-      last_adm_read = sreq_is_read(adm_cur.op);
+      // PERF_READ counts ReadShared and ReadUnique only, not CleanUnique.
+      last_adm_read = adm_cur.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE};
       last_adm_write = last_adm_write || (adm_cur.op == SREQ_WRITEBACK);
       adm_drv = 1'b0;
       last_progress = cycle;

@@ -264,7 +264,7 @@ module rpf_trk_admit
       evt_read_r <= 1'b0;
       evt_writeback_r <= 1'b0;
     end else begin
-      evt_read_r <= adm_fire && adm_read;
+      evt_read_r <= adm_fire && (i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE});
       evt_writeback_r <= (adm_fire && (i_adm.op == SREQ_WRITEBACK)) || rcl_fire;
     end
   end
