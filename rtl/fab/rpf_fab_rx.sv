@@ -187,7 +187,8 @@ module rpf_fab_rx
     o_rsp_hdr_err = '0;
     o_rsp_id_err  = '0;
     if (snp_drop) begin
-      o_snp_hdr_err = fab_error(ERR_HDR_PARITY, {i_rxsnp.granule, GRANULE_OFFSET'(0)}, 8'(0));
+      // The header is not trusted, so its granule is not reported.
+      o_snp_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
     end
     if (rsp_drop) begin
       o_rsp_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
