@@ -75,7 +75,11 @@ synchronous active-low reset drive the block.
   writebacks.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
-- APB4 registers, first-error capture, counters, injection and interrupt.
+- The RAS unit: scrub walks of the four directory slices at the programmed interval, error
+  injection followed by a read of the set, and a queue of eight regions under
+  uncorrectable-error recovery shared by the slices, with `UE_BUSY` and `UE_DONE`.
+- APB4 registers, first-error capture with the full record, counters that count every slice
+  reporting in a cycle, and interrupt.
 
 ## Measured results
 
@@ -84,13 +88,13 @@ synchronous active-low reset drive the block.
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | not measured: the atomic unit is not built | |
-| uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
+| uncorrectable error back in service within 300 cycles | 118 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 64 top-level runs, 63 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 25 deliberate test bugs drawn so far for the nine built unit folders, 19
+Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
+(`make test`). Of the 27 deliberate test bugs in the table for the ten built unit folders, 21
 are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the seven unit
+one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the eight unit
 folders whose rows are all caught or waived (`make mutants`).
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
@@ -99,15 +103,14 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Atomic unit, fence engine and RAS unit not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| Atomic unit and fence engine not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
-| Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
+| Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
-| `CNT_DIR_CE` and `CNT_DIR_UE` count one event when two directory slices report in the same cycle | The four slices' pulses are merged before the counter |
-| `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
+| The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
+| `error_log_parity` (pending) expects `CNT_PARITY` 3 after one RXDAT data parity error and one RXSNP header parity error, and reads 2 | The specification counts a data parity error once per flit and a header parity error once, which gives 2. The test and the specification disagree, so the test stays pending |
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
-| Poison arriving from the home is counted but not logged in the first-error capture | Not built |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
