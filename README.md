@@ -94,8 +94,10 @@ synchronous active-low reset drive the block.
 Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
 (`make test`). Of the 27 deliberate test bugs in the table for the ten built unit folders, 21
 are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the eight unit
-folders whose rows are all caught or waived (`make mutants`).
+one runs past the wall-clock limit (`make mutants-all`). The rows of the RAS unit, register
+file, directory slice, tracker and fabric port were run again after the RAS unit was added, and
+the other figures are from the earlier run. CI runs the rows of the eight unit folders whose rows
+are all caught or waived (`make mutants`).
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
