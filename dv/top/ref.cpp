@@ -43,6 +43,11 @@ void Ref::sreq(int slice, const SReq& flit) {
     return;
   }
   u64 granule = granule_of(flit.addr);
+  // A coherent request on a port that does not own its granule changes nothing.
+  if (owner_slice(granule) != slice && flit.op != SREQ_WRITEBACK) {
+    error_expected_[key] = env_.cycle;
+    return;
+  }
   if (slice_reqs_.count(key)) env_.error("ref: slice %d reused txn %d while outstanding", slice, flit.txn);
   if (slice_req_for(granule, slice) >= 0)
     env_.error("ref: slice %d has two requests for granule %" PRIx64, slice, granule);
@@ -540,10 +545,15 @@ void Ref::txdat(const FDat& flit) {
   dat_beat_next_ = 0;
   dat_wdata_ = -1;
   wdata_dbid_to_txn_.erase(found);
-  if (txn.wdata_valid)
+  if (txn.wdata_valid && cfg.timeouts && txn.wdata.poison == 0xFF) {
+    // A recall timeout gives the possibly dirty granule back fully poisoned.
+    latest_[txn.granule] = txn.wdata;
+    g(txn.granule).dirty_pending = false;
+  } else if (txn.wdata_valid) {
     data_sent(txn.granule, txn.wdata, "WriteData");
-  else if (g(txn.granule).dirty_pending && !cfg.timeouts)
+  } else if (g(txn.granule).dirty_pending && !cfg.timeouts) {
     env_.error("ref: WriteData for granule %" PRIx64 " marked invalid before the snoop took its data", txn.granule);
+  }
 }
 
 void Ref::check_snoop_answer(int id, bool with_data, int state, const Data* data) {

@@ -74,6 +74,7 @@ done
 # Target figures as the perf tests print them, or "not measured" when a run
 # ended before its figure.
 figure() {
+  [ -f "$logs/$1.1.log" ] || return 0
   value=$(grep -h -E "$2" "$logs/$1.1.log" 2>/dev/null | head -1 | awk -v field="$3" '{ print $field }')
   echo "target $4: ${value:-not measured}${5:+ $5} (limit $6, $1)"
 }
@@ -81,6 +82,7 @@ if [ -n "$figures" ]; then
   figure perf_snoop_miss "^alone snoop_miss_latency_max" 3 "directory-miss snoop latency, alone" cycles 8
   figure perf_snoop_miss_mixed "^mixed snoop_miss_latency_max" 3 "directory-miss snoop latency, mixed" cycles 8
   figure perf_read_bw "^read_bandwidth" 2 "coherent read share of RXDAT cycles" "" 0.90
+  figure ue_recovery_target "^ue_recovery" 2 "uncorrectable error, DIR_UE to UE_DONE" cycles 300
 fi
 
 passed=$(grep -c "^PASS" "$logs/results")

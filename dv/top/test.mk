@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -31,9 +31,12 @@ TOP_DIRECTED := \
 	reset_mid_traffic access_first_cycle apb_registers apb_first_cycle \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
-	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw
+	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
+	ras_tracker_timeout ras_snoop_timeout ras_scrub_snoop_latency
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
+	ras_first_error ras_perf_counters ras_scrub_ce ras_ue_dirty ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall \
+	ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -64,7 +67,9 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
-	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 \
+	ras_tracker_timeout ras_snoop_timeout ras_scrub_snoop_latency ras_first_error ras_perf_counters ras_scrub_ce ras_ue_dirty \
+	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
 	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
@@ -107,4 +112,4 @@ test-top: $(TOP_BUILD)/Vrpf_top
 
 test-top-pending: $(TOP_BUILD)/Vrpf_top
 	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs_pending \
-		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)"
+		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)" figures

@@ -14,11 +14,11 @@ std::map<std::string, TestInfo>& test_registry() {
 }
 
 // ADDRESSES
-static u64 region_number(int region) { return 0x12000 + u64(region); }
+u64 region_number(int region) { return 0x12000 + u64(region); }
 
 u64 region_base(int region) { return region_number(region) << 11; }
 
-static u64 granule_in(u64 region, int slice, int index) {
+u64 granule_in(u64 region, int slice, int index) {
   int found = 0;
   for (int gidx = 0; gidx < 32; gidx++) {
     u64 granule = (region << 5) | u64(gidx);
@@ -30,7 +30,7 @@ static u64 granule_in(u64 region, int slice, int index) {
 u64 granule_on(int slice, int region, int index) { return granule_in(region_number(region), slice, index); }
 
 // Regions that share one directory set and directory slice
-static std::vector<u64> conflict_regions(int set, int count) {
+std::vector<u64> conflict_regions(int set, int count) {
   std::vector<u64> regions;
   int dslice = -1;
   for (u64 tag = 0x300; int(regions.size()) < count; tag++) {
@@ -42,12 +42,12 @@ static std::vector<u64> conflict_regions(int set, int count) {
 }
 
 // HELPERS
-static void start(Bench& b) {
+void start(Bench& b) {
   b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
   b.run(INIT_CYCLES + 24);
 }
 
-static void issue(Bench& b, int slice, int op, u64 granule) {
+void issue(Bench& b, int slice, int op, u64 granule) {
   Slice& s = *b.slices[slice];
   bool ok = false;
   switch (op) {
@@ -62,30 +62,15 @@ static void issue(Bench& b, int slice, int op, u64 granule) {
                 gstate_name(s.state(granule)));
 }
 
-static bool settle(Bench& b, int limit = 5000) { return b.drain(limit); }
+bool settle(Bench& b, int limit) { return b.drain(limit); }
 
-static void expect_state(Bench& b, int slice, u64 granule, int state) {
+void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
     b.env.error("test: slice %d holds granule %" PRIx64 " %s, expected %s", slice, granule,
                 gstate_name(b.slices[slice]->state(granule)), gstate_name(state));
 }
 
-// Fabric flits seen by the tests
-struct Tap {
-  std::vector<FReq> txreq;
-  std::vector<u64> txreq_cycle;
-  std::vector<FTxRsp> txrsp;
-  std::vector<u64> txrsp_cycle;
-  std::vector<FDat> txdat;
-  std::vector<SSnp> messages;
-  std::vector<int> message_slice;
-  std::vector<FRxRsp> rxrsp;
-  int count_txreq(int op) const {
-    return int(std::count_if(txreq.begin(), txreq.end(), [&](const FReq& flit) { return flit.op == op; }));
-  }
-};
-
-static void tap(Bench& b, Tap& record) {
+void tap(Bench& b, Tap& record) {
   auto previous = b.monitor;
   b.monitor = [&b, &record, previous](const AgentIn& in, const AgentOut& out) {
     if (previous) previous(in, out);
@@ -103,6 +88,7 @@ static void tap(Bench& b, Tap& record) {
       if (out.ssnp_valid[slice] && in.ssnp_ready[slice]) {
         record.messages.push_back(out.ssnp[slice]);
         record.message_slice.push_back(slice);
+        record.message_cycle.push_back(b.env.cycle);
       }
   };
 }
@@ -746,114 +732,6 @@ static TestRegistration perf_read_bw("perf_read_bw", [](Bench& b) {
 
 namespace tb {
 
-// REGISTERS
-struct RegReset {
-  u32 offset;
-  u32 value;
-  const char* name;
-};
-
-static const RegReset reset_values[] = {
-    {0x000, 0x00525046, "ID"},          {0x004, 0x00010000, "VERSION"},        {0x008, 0x10204048, "HWCFG"},
-    {0x010, 0x00000001, "STATUS"},      {0x020, 0x00001000, "CONFIG"},         {0x024, 0x00000400, "SCRUB_INTERVAL"},
-    {0x028, 0x00000100, "TRK_TIMEOUT"}, {0x02C, 0x00000100, "SNP_TIMEOUT"},    {0x040, 0x00000000, "IRQ_STATUS"},
-    {0x044, 0x000003DA, "IRQ_ENABLE"},  {0x048, 0x00000000, "IRQ_RAW"},        {0x050, 0x00000000, "ERR_INFO"},
-    {0x054, 0x00000000, "ERR_ADDR_LO"}, {0x058, 0x00000000, "ERR_ADDR_HI"},    {0x05C, 0x00000000, "ERR_SYNDROME"},
-    {0x080, 0x00000000, "CNT_DIR_CE"},  {0x084, 0x00000000, "CNT_DIR_UE"},     {0x088, 0x00000000, "CNT_PARITY"},
-    {0x08C, 0x00000000, "CNT_POISON"},  {0x090, 0x00000000, "CNT_TIMEOUT"},    {0x094, 0x00000000, "CNT_PROTOCOL"},
-    {0x0A0, 0x00000000, "PERF_SNP_DIR"}, {0x0A4, 0x00000000, "PERF_SNP_FWD"},  {0x0A8, 0x00000000, "PERF_RECALL"},
-    {0x0AC, 0x00000000, "PERF_READ"},   {0x0B0, 0x00000000, "PERF_WRITEBACK"}, {0x0B4, 0x00000000, "PERF_ATOMIC_NEAR"},
-    {0x0B8, 0x00000000, "PERF_ATOMIC_FAR"}, {0x0C0, 0x00000000, "INJ_CTRL"},   {0x0C4, 0x00000000, "INJ_MASK0"},
-    {0x0C8, 0x00000000, "INJ_MASK1"},   {0x0CC, 0x00000000, "INJ_MASK2"},      {0x0FC, 0x00000000, "CNT_CTRL"},
-};
-
-// Writable fields, restored after the test
-struct RegField {
-  u32 offset;
-  u32 mask;
-  u32 fixed;  // bits that read 1 whatever is written
-};
-
-static const RegField writable[] = {
-    {0x020, 0x0000FF03, 0}, {0x024, 0x00FFFFFF, 0}, {0x028, 0x0000FFFF, 0}, {0x02C, 0x0000FFFF, 0},
-    {0x044, 0x000003F7, 0x8}, {0x0C4, 0xFFFFFFFF, 0}, {0x0C8, 0xFFFFFFFF, 0}, {0x0CC, 0x000000FF, 0},
-};
-
-static void apb_timing(Bench& b, u32 addr, bool write) {
-  // pready must rise in the first access cycle, so the transfer takes two cycles.
-  int phase = 0, ready_phase = -1;
-  auto previous = b.pre_drive;
-  auto watch = b.monitor;
-  b.pre_drive = [&](AgentIn& in) {
-    in.psel = true;
-    in.penable = phase > 0;
-    in.pwrite = write;
-    in.paddr = addr;
-    in.pwdata = 0;
-    in.pstrb = 0;
-  };
-  b.monitor = [&](const AgentIn&, const AgentOut& out) {
-    if (phase > 0 && out.pready && ready_phase < 0) ready_phase = phase;
-    if (phase == 0 && out.pready) b.env.error("test: pready high in the setup phase of %03x", addr);
-  };
-  for (; phase < 4 && ready_phase < 0; phase++) b.cycle();
-  b.pre_drive = previous;
-  b.monitor = watch;
-  if (ready_phase != 1) b.env.error("test: APB %s of %03x took %d access cycles, expected 1", write ? "write" : "read", addr, ready_phase);
-}
-
-static TestRegistration apb_registers("apb_registers", [](Bench& b) {
-  start(b);
-  for (const RegReset& reg : reset_values) {
-    bool error = true;
-    u32 value = b.apb_read(reg.offset, &error);
-    if (error || value != reg.value)
-      b.env.error("test: %s reads %08x slverr %d, reset value %08x", reg.name, value, error, reg.value);
-  }
-  apb_timing(b, 0x000, false);
-  apb_timing(b, 0x024, true);
-
-  // Unmapped and misaligned addresses
-  const u32 unmapped[] = {0x00C, 0x014, 0x030, 0x04C, 0x060, 0x098, 0x0BC, 0x0D0, 0x0F8, 0x100, 0xFFC, 0x001, 0x022, 0x043};
-  for (u32 addr : unmapped) {
-    bool error = false;
-    u32 value = b.apb_read(addr, &error);
-    if (!error || value) b.env.error("test: read of unmapped %03x gave %08x slverr %d", addr, value, error);
-    b.apb_write(addr, 0xFFFFFFFF, 15, &error);
-    if (!error) b.env.error("test: write of unmapped %03x without slverr", addr);
-  }
-
-  // Read-only registers ignore writes without an error
-  for (u32 addr : {0x000u, 0x004u, 0x008u, 0x010u, 0x048u, 0x080u, 0x0A0u}) {
-    bool error = true;
-    u32 before = b.apb_read(addr);
-    b.apb_write(addr, ~before, 15, &error);
-    u32 after = b.apb_read(addr);
-    if (error || after != before) b.env.error("test: write to read-only %03x changed it or gave slverr", addr);
-  }
-
-  // Writable fields with every strobe pattern
-  for (const RegField& reg : writable) {
-    u32 original = b.apb_read(reg.offset);
-    for (u32 strobes : {15u, 1u, 2u, 4u, 8u, 5u}) {
-      u32 pattern = 0xA5C3F00Fu ^ (strobes * 0x01010101u);
-      u32 before = b.apb_read(reg.offset);
-      b.apb_write(reg.offset, pattern, strobes);
-      u32 lanes = 0;
-      for (int lane = 0; lane < 4; lane++)
-        if ((strobes >> lane) & 1) lanes |= 0xFFu << (8 * lane);
-      u32 expected = (((before & ~lanes) | (pattern & lanes)) & reg.mask) | reg.fixed;
-      u32 value = b.apb_read(reg.offset);
-      if (value != expected)
-        b.env.error("test: register %03x after write %08x strobes %x reads %08x, expected %08x", reg.offset, pattern,
-                    strobes, value, expected);
-    }
-    b.apb_write(reg.offset, original);
-  }
-  if (b.apb_read(0x0FC) != 0) b.env.error("test: CNT_CTRL does not read zero");
-  b.flush_and_check();
-});
-
 // Evicts go to the home on a writeback-class entry once EVICT_TO_HOME is set
 static TestRegistration evict_to_home("evict_to_home", [](Bench& b) {
   start(b);
@@ -1034,107 +912,6 @@ static TestRegistration fence_release("fence_release", [](Bench& b) {
   b.flush_and_check();
 }, true);
 
-// PENDING: RAS UNIT
-static TestRegistration error_log_parity("error_log_parity", [](Bench& b) {
-  start(b);
-  b.ref.cfg.snoop_bound = 0;
-  if (b.apb_read(0x048) != 0 || b.apb_read(0x050) != 0) b.env.error("test: error state not clear after reset");
-
-  // Data parity error on RXDAT, logged and counted once per flit
-  b.home.corrupt_next(2, false);
-  issue(b, 1, SREQ_READ_SHARED, granule_on(1, 54));
-  settle(b);
-  u32 raw = b.apb_read(0x048);
-  u32 info = b.apb_read(0x050);
-  if (!(raw & (1 << 4))) b.env.error("test: IRQ_RAW.DATA_PAR not set (%03x)", raw);
-  if (b.apb_read(0x088) != 1) b.env.error("test: CNT_PARITY %u after one data parity error", b.apb_read(0x088));
-  if ((info & 1) != 1 || ((info >> 4) & 15) != 9 || ((info >> 8) & 15) != 0)
-    b.env.error("test: ERR_INFO %08x, expected VALID, type 9, unit 0", info);
-  if (b.apb_read(0x05C) == 0) b.env.error("test: ERR_SYNDROME holds no failing word mask");
-  u64 addr = (u64(b.apb_read(0x058)) << 32) | b.apb_read(0x054);
-  if (addr != granule_on(1, 54) << 6) b.env.error("test: ERR_ADDR %" PRIx64 " is not the granule", addr);
-  b.run(4);
-  if (!b.out.irq) b.env.error("test: o_irq low with DATA_PAR enabled and pending");
-
-  // Poison received, then a second event sets OVERFLOW
-  b.home.poison_next_compdata(0x3);
-  issue(b, 2, SREQ_READ_SHARED, granule_on(2, 54));
-  settle(b);
-  if (!(b.apb_read(0x048) & (1 << 5))) b.env.error("test: IRQ_RAW.POISON not set");
-  if (b.apb_read(0x08C) != 1) b.env.error("test: CNT_POISON %u after one poisoned CompData", b.apb_read(0x08C));
-  if (!(b.apb_read(0x050) & 2)) b.env.error("test: ERR_INFO.OVERFLOW not set by a second event");
-
-  // Clear the capture and the pending bits, then a fatal header parity error
-  b.apb_write(0x050, 1);
-  b.apb_write(0x040, 0x3FF);
-  if (b.apb_read(0x050) != 0 || b.apb_read(0x048) != 0) b.env.error("test: W1C did not clear the capture or IRQ_RAW");
-  b.run(3);
-  if (b.out.irq) b.env.error("test: o_irq still high after every bit was cleared");
-  b.home.corrupt_next(0, true);
-  b.home.raw_snoop(FSNP_SHARED, granule_on(4, 55));
-  b.run(200);
-  info = b.apb_read(0x050);
-  if (((info >> 4) & 15) != 1 || b.apb_read(0x05C) != 0 || !(b.apb_read(0x010) & 2))
-    b.env.error("test: header parity on RXSNP gave ERR_INFO %08x, expected type 1 channel 0 and STATUS.FATAL", info);
-  if (b.apb_read(0x088) != 3) b.env.error("test: CNT_PARITY %u, expected 3", b.apb_read(0x088));
-  b.apb_write(0x0FC, 1);
-  if (b.apb_read(0x088) != 0 || b.apb_read(0x08C) != 0) b.env.error("test: CNT_CTRL did not clear the error counters");
-  b.reset(2);
-  start(b);
-  if (b.apb_read(0x010) != 1) b.env.error("test: STATUS.FATAL survives reset");
-}, true);
-
-// Region with all 32 granules U and dirty, two-bit error injected into its
-// state codeword while the read load runs on other regions.
-static TestRegistration ue_recovery_target("ue_recovery_target", [](Bench& b) {
-  start(b);
-  b.ref.cfg.snoop_bound = 0;
-  u64 region = region_number(56);
-  for (int slice = 0; slice < NUM_SLICES; slice++) {
-    b.slices[slice]->cfg.answer_delay_max = 6;
-    for (int index = 0; index < 4; index++) issue(b, slice, SREQ_READ_UNIQUE, granule_in(region, slice, index));
-  }
-  settle(b);
-  for (int slice = 0; slice < NUM_SLICES; slice++)
-    for (int index = 0; index < 4; index++) b.slices[slice]->store(granule_in(region, slice, index));
-  for (int slice = 0; slice < NUM_SLICES; slice++) {
-    Slice& s = *b.slices[slice];
-    for (int other = 0; other < 200; other++)
-      for (int index = 0; index < 4; index++) s.cfg.pool.push_back(granule_on(slice, 400 + other, index));
-    s.cfg.request_prob = 1;
-    s.cfg.unique_prob = 0;
-    s.cfg.upgrade_prob = 0;
-    s.cfg.drop_prob = 0;
-    s.cfg.capacity = 40;
-    s.cfg.evict_oldest = 1;
-    s.cfg.sequential = true;
-  }
-  b.run(1500);
-  b.apb_write(0x044, 0x2);  // DIR_UE only, FATAL stays enabled
-  b.apb_write(0x0C4, 0x5);  // two bits of the state codeword
-  int inj = (dslice_of_region(region) << 4) | (set_of_region(region) << 8);
-  b.apb_write(0x0C0, u32(inj | 1));
-  long t0 = -1, t1 = -1;
-  bool irq_before = b.out.irq;
-  b.run_until([&] {
-    if (b.out.irq && !irq_before) t0 = b.current();
-    irq_before = b.out.irq;
-    return t0 >= 0;
-  }, 3000, "DIR_UE interrupt");
-  b.apb_write(0x044, 0x4);  // UE_DONE only
-  b.apb_write(0x040, 0x2);
-  irq_before = b.out.irq;
-  b.run_until([&] {
-    if (b.out.irq && !irq_before) t1 = b.current();
-    irq_before = b.out.irq;
-    return t1 >= 0;
-  }, 3000, "UE_DONE interrupt");
-  printf("ue_recovery %ld cycles from DIR_UE to UE_DONE (limit 300)\n", t1 - t0);
-  if (t0 < 0 || t1 < 0 || t1 - t0 > 300)
-    b.env.error("test: recovery took %ld cycles, the specification's limit is 300", t1 - t0);
-  b.flush_and_check(80000);
-}, true);
-
 }  // namespace tb
 
 namespace tb {
@@ -1281,7 +1058,7 @@ namespace tb {
 // Each case of the protocol model becomes a test. Region 0 of a conflict set
 // holds granule A on slice 0, and regions 1 to 7 fill the other ways with two
 // granules each, so a read of region 8 makes region 0 the victim.
-static void fill_set(Bench& b, const std::vector<u64>& regions) {
+void fill_set(Bench& b, const std::vector<u64>& regions) {
   for (int way = 1; way < 8; way++) {
     issue(b, way % 8, SREQ_READ_SHARED, granule_in(regions[way], way % 8, 0));
     issue(b, (way + 3) % 8, SREQ_READ_SHARED, granule_in(regions[way], (way + 3) % 8, 1));
@@ -1289,11 +1066,11 @@ static void fill_set(Bench& b, const std::vector<u64>& regions) {
   }
 }
 
-static void take_victim(Bench& b, const std::vector<u64>& regions) {
+void take_victim(Bench& b, const std::vector<u64>& regions) {
   issue(b, 5, SREQ_READ_SHARED, granule_in(regions[8], 5, 0));
 }
 
-static int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = nullptr) {
+int count_for(const Tap& record, int op, u64 granule, u64* first_cycle) {
   int count = 0;
   for (size_t index = 0; index < record.txreq.size(); index++)
     if (record.txreq[index].op == op && granule_of(record.txreq[index].addr) == granule) {
@@ -1305,7 +1082,7 @@ static int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = 
 
 // Calls the action once, in the cycle a message of the given opcode for the
 // granule transfers to its slice, before the slice sees it.
-static void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action) {
   auto previous = b.monitor;
   auto fired = std::make_shared<bool>(false);
   b.monitor = [&b, granule, op, action, previous, fired](const AgentIn& in, const AgentOut& out) {

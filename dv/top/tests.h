@@ -1,8 +1,10 @@
 #pragma once
 
+#include <algorithm>
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "bench.h"
 
@@ -25,5 +27,35 @@ struct TestRegistration {
 // Addresses used by the tests
 u64 granule_on(int slice, int region, int index = 0);  // index-th granule of region owned by slice
 u64 region_base(int region);
+u64 region_number(int region);
+u64 granule_in(u64 region, int slice, int index);
+std::vector<u64> conflict_regions(int set, int count);  // regions of one directory set and slice
+
+// Fabric flits seen by the tests
+struct Tap {
+  std::vector<FReq> txreq;
+  std::vector<u64> txreq_cycle;
+  std::vector<FTxRsp> txrsp;
+  std::vector<u64> txrsp_cycle;
+  std::vector<FDat> txdat;
+  std::vector<SSnp> messages;
+  std::vector<int> message_slice;
+  std::vector<u64> message_cycle;
+  std::vector<FRxRsp> rxrsp;
+  int count_txreq(int op) const {
+    return int(std::count_if(txreq.begin(), txreq.end(), [&](const FReq& flit) { return flit.op == op; }));
+  }
+};
+
+// Shared steps
+void start(Bench& b);
+void issue(Bench& b, int slice, int op, u64 granule);
+bool settle(Bench& b, int limit = 5000);
+void expect_state(Bench& b, int slice, u64 granule, int state);
+void tap(Bench& b, Tap& record);
+void fill_set(Bench& b, const std::vector<u64>& regions);
+void take_victim(Bench& b, const std::vector<u64>& regions);
+int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = nullptr);
+void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
 
 }  // namespace tb
