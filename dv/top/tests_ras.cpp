@@ -219,8 +219,10 @@ static void read_load(Bench& b, const std::vector<u64>& regions, int capacity) {
   }
 }
 
-// Random reads, upgrades, stores, writebacks and CPU traffic on the given regions
-static void random_load(Bench& b, const std::vector<u64>& regions, double cpu) {
+// Random reads, upgrades, stores, writebacks and CPU traffic on the given
+// regions. A test whose slices hold granules elsewhere raises the capacity, so
+// that no slice evicts them to make room.
+static void random_load(Bench& b, const std::vector<u64>& regions, double cpu, int capacity = 0) {
   for (int slice = 0; slice < NUM_SLICES; slice++) {
     Slice& s = *b.slices[slice];
     s.cfg.pool.clear();
@@ -228,7 +230,7 @@ static void random_load(Bench& b, const std::vector<u64>& regions, double cpu) {
       for (int index = 0; index < 4; index++) s.cfg.pool.push_back(granule_in(region, slice, index));
     s.cfg.request_prob = 0.25;
     s.cfg.store_prob = 0.15;
-    s.cfg.capacity = 6 + slice;
+    s.cfg.capacity = capacity ? capacity : 6 + slice;
   }
   b.home.cfg.cpu_pool.clear();
   for (u64 region : regions)
@@ -866,7 +868,7 @@ static TestRegistration ras_scrub_ce("ras_scrub_ce", [](Bench& b) {
   }
   settle(b);
   for (int slice = 1; slice < NUM_SLICES; slice += 2) b.slices[slice]->store(held[slice]);
-  random_load(b, regions_apart(110, 6, pair), 0.02);
+  random_load(b, regions_apart(110, 6, pair), 0.02, 64);
   b.apb_write(REG_CONFIG, 0x00001002);
   b.apb_write(REG_SCRUB_INTERVAL, 3);
   b.run(1500);
@@ -910,7 +912,7 @@ static TestRegistration ras_scrub_ce("ras_scrub_ce", [](Bench& b) {
   b.flush_and_check();
 }, true, 150000);
 
-// Uncorrectable state error in a region that three slices hold dirty, others
+// Uncorrectable state error in a region that several slices hold dirty, others
 // clean or shared, while a read of one of its granules arrives during the
 // recovery and a snoop meets it. Dirty data leaves once, by the recall's
 // writebacks.
@@ -918,8 +920,6 @@ static TestRegistration ras_ue_dirty("ras_ue_dirty", [](Bench& b) {
   start(b);
   Tap record;
   tap(b, record);
-  ResponseTap responses;
-  tap_responses(b, responses);
   b.ref.cfg.snoop_bound = 0;
   b.home.cfg.unique_on_shared_prob = 0;
   u64 region = region_number(90);
@@ -935,8 +935,16 @@ static TestRegistration ras_ue_dirty("ras_ue_dirty", [](Bench& b) {
     dirty.insert(granule_in(region, slice, 0));
   }
   std::vector<u64> others = regions_apart(120, 8, {region});
-  random_load(b, others, 0.02);
+  random_load(b, others, 0, 64);
   b.run(1000);
+
+  // No more stores, so the granules that are dirty now are the ones the recall must write back
+  dirty.clear();
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    b.slices[slice]->cfg.store_prob = 0;
+    for (int index = 0; index < 4; index++)
+      if (b.slices[slice]->dirty(granule_in(region, slice, index))) dirty.insert(granule_in(region, slice, index));
+  }
 
   b.apb_write(REG_IRQ_ENABLE, 1u << IRQ_DIR_UE);
   b.apb_write(REG_INJ_MASK0, 0);
@@ -945,6 +953,10 @@ static TestRegistration ras_ue_dirty("ras_ue_dirty", [](Bench& b) {
   b.apb_write(REG_INJ_CTRL, inject_ctrl(region, 0, 0) | 1);
   long t0 = wait_irq(b, 2000, "DIR_UE interrupt");
   u64 read = granule_in(region, 4, 3);
+  long filled = -1;
+  b.pre_drive = [&](AgentIn&) {
+    if (filled < 0 && b.slices[4]->state(read) != GS_I) filled = long(b.env.cycle) - 1;
+  };
   issue(b, 4, SREQ_READ_SHARED, read);
   b.home.raw_snoop(FSNP_SHARED, granule_in(region, 2, 1));
   if (!(b.apb_read(REG_STATUS) & STATUS_UE_BUSY)) b.env.error("test: STATUS.UE_BUSY clear while the recovery runs");
@@ -966,14 +978,14 @@ static TestRegistration ras_ue_dirty("ras_ue_dirty", [](Bench& b) {
     if (count_for(record, FREQ_WRITEBACK, granule) != expected)
       b.env.error("test: %d WriteBackFull of granule %" PRIx64 ", expected %d", count_for(record, FREQ_WRITEBACK, granule), granule, expected);
   }
-  for (const FDat& flit : record.txdat)
-    if (flit.op == FDAT_SNP_RESP_DATA) b.env.error("test: SnpRespData seen, the only snoop was to a clean granule");
-  for (size_t index = 0; index < responses.responses.size(); index++)
-    if (responses.slice[index] == 4 && responses.responses[index].op == SRSP_DATA && long(responses.cycle[index]) < t1 - 2 &&
-        long(responses.cycle[index]) > t0)
-      b.env.error("test: read of the failed region filled in cycle %" PRIu64 ", before UE_DONE in cycle %ld",
-                  responses.cycle[index], t1);
-  if (b.slices[4]->state(read) == GS_I) b.env.error("test: read of the failed region did not complete");
+  b.pre_drive = nullptr;
+  int snoop_data = 0;
+  for (const FDat& flit : record.txdat) snoop_data += flit.op == FDAT_SNP_RESP_DATA;
+  if (snoop_data) b.env.error("test: %d SnpRespData beats, the only snoop was to a clean granule", snoop_data);
+  if (filled < 0)
+    b.env.error("test: read of the failed region did not complete");
+  else if (filled < t1 - 2)
+    b.env.error("test: read of the failed region filled in cycle %ld, before UE_DONE in cycle %ld", filled, t1);
 
   ErrorLog log;
   log.enable = 1u << IRQ_UE_DONE;
@@ -1064,6 +1076,8 @@ static TestRegistration ras_ue_during_recall("ras_ue_during_recall", [](Bench& b
   start(b);
   Tap record;
   tap(b, record);
+  ResponseTap responses;
+  tap_responses(b, responses);
   b.ref.cfg.snoop_bound = 0;
   std::vector<u64> regions = conflict_regions(52, 9);
   u64 granule = granule_in(regions[0], 0, 0);
@@ -1085,8 +1099,12 @@ static TestRegistration ras_ue_during_recall("ras_ue_during_recall", [](Bench& b
   if (b.apb_read(cnt_reg(CNT_DIR_UE)) != 1) b.env.error("test: CNT_DIR_UE is not 1 after one two-bit injection");
   if (((raw >> IRQ_DIR_UE) & 1) && !((raw >> IRQ_UE_DONE) & 1)) b.env.error("test: recovery started and never ended");
   if (status != 1) b.env.error("test: STATUS reads %08x at the end", status);
-  if (b.slices[5]->state(granule_in(regions[8], 5, 0)) == GS_I) b.env.error("test: the read that needed the victim did not complete");
-  printf("UE during a victim recall: IRQ_RAW %03x, %d recall messages for the region\n", raw, recalls_of(record, regions[0]));
+  bool filled = false;
+  for (size_t index = 0; index < responses.responses.size(); index++)
+    filled = filled || (responses.slice[index] == 5 && responses.responses[index].op == SRSP_DATA);
+  if (!filled) b.env.error("test: the read that needed the victim did not complete");
+  printf("UE during a victim recall: IRQ_RAW %03x, recall messages: %d of the victim, %d of the new region\n", raw,
+         recalls_of(record, regions[0]), recalls_of(record, regions[8]));
   b.flush_and_check();
 }, true);
 
@@ -1303,7 +1321,7 @@ static TestRegistration ras_reset_mid("ras_reset_mid", [](Bench& b) {
     for (int slice = 0; slice < NUM_SLICES; slice++) issue(b, slice, SREQ_READ_UNIQUE, granule_in(region, slice, round));
     settle(b);
     for (int slice = 0; slice < NUM_SLICES; slice++) b.slices[slice]->store(granule_in(region, slice, round));
-    random_load(b, others, 0.03);
+    random_load(b, others, 0.03, 64);
     b.apb_write(REG_CONFIG, 0x00002002);
     b.apb_write(REG_SCRUB_INTERVAL, 5);
     b.apb_write(REG_TRK_TIMEOUT, 0x1234);
@@ -1322,13 +1340,13 @@ static TestRegistration ras_reset_mid("ras_reset_mid", [](Bench& b) {
       b.run_until([&] { return (b.apb_read(REG_STATUS) & STATUS_UE_BUSY) != 0; }, 400, "UE_BUSY");
       b.run(5);
     } else {
-      // Reset with ARM set: the injection's set is kept busy with snoops and
-      // STARVE_LIMIT at its maximum, so the injection waits.
+      // Reset with ARM set: the injection's directory slice is kept busy with
+      // snoops to its other sets and STARVE_LIMIT is at its maximum, so the
+      // injection read waits for a free slot.
       b.apb_write(REG_CONFIG, 0x0000FF00);
       int flood = 0;
-      for (u64 tag = 0x30000; flood < 300; tag++) {
-        u64 snooped = (tag << 7) | u64(set_of_region(region));
-        if (!same_set(snooped, region)) continue;
+      for (u64 snooped = 0x300000; flood < 300; snooped++) {
+        if (dslice_of_region(snooped) != dslice_of_region(region) || set_of_region(snooped) == set_of_region(region)) continue;
         b.home.raw_snoop(FSNP_SHARED, (snooped << 5) | u64(flood % 32));
         flood++;
       }
@@ -1427,7 +1445,7 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
   random_load(b, regions, 0.02);
   b.apb_write(REG_CONFIG, 0x00001002);
   b.apb_write(REG_SCRUB_INTERVAL, 64);
-  int corrected = 0, uncorrected = 0;
+  int corrected = 0, uncorrected = 0, injections = 0;
   for (int round = 0; round < 24; round++) {
     b.run(b.env.rng.range(300, 900));
     u64 region = regions[b.env.rng.range(0, int(regions.size()) - 1)];
@@ -1444,18 +1462,35 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
       if (flip < 64) low |= 1ull << flip;
       else high |= 1u << (flip - 64);
     }
+    // A second error in a way under recovery is outside what the specification orders.
+    b.run_until([&] { return !(b.apb_read(REG_STATUS) & STATUS_UE_BUSY); }, 3000, "end of the recovery");
+    u32 ce_before = b.apb_read(cnt_reg(CNT_DIR_CE)), ue_before = b.apb_read(cnt_reg(CNT_DIR_UE));
     if (!inject(b, region, way, codeword, low, high)) break;
-    if (two && codeword == 0)
-      uncorrected++;
-    else
-      corrected++;
+    bool uncorrectable = two && codeword == 0;
+    b.run(60);
+    u32 ce = b.apb_read(cnt_reg(CNT_DIR_CE)) - ce_before, ue = b.apb_read(cnt_reg(CNT_DIR_UE)) - ue_before;
+    // The specification counts a two-bit state error of an invalid way without
+    // naming the counter, and the ports do not show whether the way was valid,
+    // so such an error may land in either counter.
+    bool either = uncorrectable && ce + ue == 1;
+    if (!either && (ce != u32(!uncorrectable) || ue != u32(uncorrectable)))
+      b.env.error("test: injection %d into region %" PRIx64 " way %d codeword %d mask %02x%016" PRIx64
+                  " counted %u correctable and %u uncorrectable",
+                  round, region, way, codeword, high, low, ce, ue);
+    corrected += int(ce);
+    uncorrected += int(ue);
+    injections++;
   }
   b.stop_traffic();
   settle(b, 40000);
   u32 ce = b.apb_read(cnt_reg(CNT_DIR_CE)), ue = b.apb_read(cnt_reg(CNT_DIR_UE));
-  printf("injections: %d correctable, %d uncorrectable; CNT_DIR_CE %u, CNT_DIR_UE %u\n", corrected, uncorrected, ce, ue);
-  if (ce != u32(corrected) || ue != u32(uncorrected))
-    b.env.error("test: CNT_DIR_CE %u and CNT_DIR_UE %u after %d and %d injections", ce, ue, corrected, uncorrected);
+  printf("%d injections: %d counted correctable, %d uncorrectable; CNT_DIR_CE %u, CNT_DIR_UE %u\n", injections, corrected,
+         uncorrected, ce, ue);
+  if (injections != 24 || ce != u32(corrected) || ue != u32(uncorrected))
+    b.env.error("test: CNT_DIR_CE %u and CNT_DIR_UE %u at the end, %d and %d counted at the injections", ce, ue, corrected,
+                uncorrected);
+  u32 raw = b.apb_read(REG_IRQ_RAW);
+  if (uncorrected && !(raw & (1u << IRQ_UE_DONE))) b.env.error("test: uncorrectable errors counted but no UE_DONE (IRQ_RAW %03x)", raw);
   u32 status = b.apb_read(REG_STATUS);
   if (status != 1) b.env.error("test: STATUS reads %08x after the injections drained", status);
   b.flush_and_check(60000);
