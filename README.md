@@ -108,6 +108,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
 | Poison arriving from the home is counted but not logged in the first-error capture | Not built |
-| Eleven pending RAS and register tests fail (`make test-top-pending`) | `PERF_READ` counts CleanUniques, an unexpected home response is not counted and its syndrome has no channel, `ERR_ADDR` of parity errors is wrong, and injections, UE recovery and recall timeouts are not seen at the ports. The cases are in the top-level known-failures note |
+| The pending RAS and register tests fail (`make test-top-pending`) | `PERF_READ` counts CleanUniques, an unexpected home response is not counted and its syndrome has no channel, poison from the home is not captured, `ERR_ADDR` of parity errors is wrong, and injections, UE recovery and recall timeouts are not seen at the ports. The cases are in the top-level known-failures note |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
