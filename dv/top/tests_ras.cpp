@@ -129,8 +129,10 @@ class ErrorLog {
     return counters[type];
   }
 
-  // Reads every error register and holds it to the model
+  // Reads every error register and holds it to the model. The specification
+  // bounds no delay from an event to its logging, so a few cycles pass first.
   void check(Bench& b, const char* when) const {
+    b.run(32);
     auto expect = [&](u32 addr, u32 value, const char* name) {
       u32 seen = b.apb_read(addr);
       if (seen != value) b.env.error("test: %s: %s reads %08x, expected %08x", when, name, seen, value);
@@ -671,6 +673,51 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   settle(b);
   b.flush_and_check();
 }, true);
+
+// Protocol errors on all eight ports in one cycle: the lowest port is captured.
+// The ports show only the transfers, so the eight events are taken to be of
+// one cycle when the eight transfers are.
+static TestRegistration ras_error_priority("ras_error_priority", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  std::vector<long> transfers(NUM_SLICES, -1);
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+      if (in.sreq_valid[slice] && out.sreq_ready[slice] && transfers[slice] < 0) transfers[slice] = long(b.env.cycle);
+  };
+  for (int slice = NUM_SLICES - 1; slice >= 0; slice--) {
+    SReq reserved;
+    reserved.op = SREQ_RESERVED;
+    reserved.txn = 220;
+    b.slices[slice]->raw_request(reserved, false);
+  }
+  settle(b);
+  b.monitor = previous;
+  for (int slice = 1; slice < NUM_SLICES; slice++)
+    if (transfers[slice] != transfers[0])
+      b.env.error("test: the eight requests did not transfer in one cycle (port %d in %ld, port 0 in %ld)", slice,
+                  transfers[slice], transfers[0]);
+  ErrorLog log;
+  std::vector<ErrorEvent> events;
+  for (int slice = NUM_SLICES - 1; slice >= 0; slice--) {
+    ErrorEvent event;
+    event.type = ERR_PROTOCOL;
+    event.unit = UNIT_XBAR;
+    event.instance = slice;
+    event.syndrome = 2;
+    event.check_addr = false;
+    events.push_back(event);
+  }
+  log.log(events);
+  // The specification bounds no logging delay, and OVERFLOW is not specified
+  // for the other events of the capture's cycle, so it is read, not predicted.
+  b.run(200);
+  log.overflow = b.apb_read(REG_ERR_INFO) & 2;
+  log.check(b, "eight protocol errors in one cycle");
+  b.flush_and_check();
+});
 
 // The performance counters against the transfers seen at the ports
 static TestRegistration ras_perf_counters("ras_perf_counters", [](Bench& b) {
