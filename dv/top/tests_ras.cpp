@@ -513,10 +513,9 @@ static TestRegistration apb_registers("apb_registers", [](Bench& b) {
   b.flush_and_check();
 });
 
-// Events of known content and cycle alignment, each read back through the whole
-// error register set: slice protocol errors, an unexpected home response, a
-// data parity error together with poison in one RXDAT flit, and the header
-// parity error that makes the agent fatal.
+// Slice protocol errors read back through the whole error register set: the
+// capture, OVERFLOW, the rearm by VALID, the interrupt timing against the
+// enable and clear writes, and the counter clears.
 static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   start(b);
   b.ref.cfg.snoop_bound = 0;  // error events void the bound
@@ -594,7 +593,46 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   b.apb_write(REG_IRQ_STATUS, 0x3FF);
   log.clear_irq(0x3FF);
 
-  // Unexpected home response: a Comp naming tracker 70
+  // IRQ_STATUS W1C clears a raw bit whatever its enable
+  b.slices[2]->raw_request(wrong_port, false);
+  settle(b);
+  log.log(port);
+  b.apb_write(REG_IRQ_ENABLE, 0);
+  log.enable = 0;
+  b.apb_write(REG_IRQ_STATUS, 1u << IRQ_PROTOCOL);
+  log.clear_irq(1u << IRQ_PROTOCOL);
+  log.check(b, "after clearing a disabled bit");
+
+  // Counter clears: bit 0 the error counters only, bit 1 the performance counters only
+  issue(b, 1, SREQ_READ_SHARED, granule_on(1, 66));
+  settle(b);
+  u32 reads = b.apb_read(REG_PERF_READ);
+  if (reads != 1) b.env.error("test: PERF_READ reads %u after one ReadShared", reads);
+  b.apb_write(REG_CNT_CTRL, 1);
+  log.clear_counters(1);
+  log.check(b, "after CNT_CTRL bit 0");
+  if (b.apb_read(REG_PERF_READ) != reads) b.env.error("test: CNT_CTRL bit 0 cleared PERF_READ");
+  b.apb_write(REG_CNT_CTRL, 2);
+  if (b.apb_read(REG_PERF_READ) != 0) b.env.error("test: CNT_CTRL bit 1 did not clear PERF_READ");
+  log.check(b, "after CNT_CTRL bit 1");
+
+  b.reset(2);
+  start(b);
+  check_reset_values(b, "after the reset");
+  issue(b, 3, SREQ_READ_SHARED, granule_on(3, 68));
+  settle(b);
+  b.flush_and_check();
+});
+
+// Fabric events read back through the error registers: an unexpected Comp
+// naming tracker 70, a data parity error together with poison in one RXDAT
+// flit, and the header parity error that makes the agent fatal.
+static TestRegistration ras_error_sources("ras_error_sources", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;  // error events void the bound
+  ErrorLog log;
+
+  // Unexpected home response
   FRxRsp stray;
   stray.op = FRXRSP_COMP;
   stray.txn = 70;
@@ -608,13 +646,6 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   log.check(b, "unexpected Comp");
   b.apb_write(REG_ERR_INFO, 1);
   log.clear_capture();
-
-  // IRQ_STATUS W1C clears a raw bit whatever its enable
-  b.apb_write(REG_IRQ_ENABLE, 0);
-  log.enable = 0;
-  b.apb_write(REG_IRQ_STATUS, 1u << IRQ_UNEXP);
-  log.clear_irq(1u << IRQ_UNEXP);
-  log.check(b, "after clearing a disabled bit");
 
   // One RXDAT flit with a data parity error in word 0 and poison in word 1:
   // types 9 and 10 in one cycle, so type 9 is captured.
@@ -634,24 +665,17 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   poison.addr = granule << 6;
   poison.syndrome = 0x2;
   log.log({poison, parity});
-  log.overflow = false;  // whether the losing event of the cycle sets OVERFLOW is not specified
-  u32 info = b.apb_read(REG_ERR_INFO);
-  log.overflow = info & 2;
+  b.run(32);
+  log.overflow = b.apb_read(REG_ERR_INFO) & 2;  // not specified for the losing event of the cycle
   log.check(b, "data parity and poison in one flit");
-
-  // Counter clears: bit 0 the error counters only, bit 1 the performance counters only
-  u32 reads = b.apb_read(REG_PERF_READ);
-  if (reads != 1) b.env.error("test: PERF_READ reads %u after one ReadShared", reads);
-  b.apb_write(REG_CNT_CTRL, 1);
-  log.clear_counters(1);
-  log.check(b, "after CNT_CTRL bit 0");
-  if (b.apb_read(REG_PERF_READ) != reads) b.env.error("test: CNT_CTRL bit 0 cleared PERF_READ");
-  b.apb_write(REG_CNT_CTRL, 2);
-  if (b.apb_read(REG_PERF_READ) != 0) b.env.error("test: CNT_CTRL bit 1 did not clear PERF_READ");
 
   // Fatal header parity error on RXSNP, with every enable off except FATAL
   b.apb_write(REG_ERR_INFO, 1);
   log.clear_capture();
+  b.apb_write(REG_IRQ_ENABLE, 0);
+  log.enable = 0;
+  b.apb_write(REG_IRQ_STATUS, 0x3FF);
+  log.clear_irq(0x3FF);
   b.home.corrupt_next(0, true);
   b.home.raw_snoop(FSNP_SHARED, granule_on(4, 67));
   b.run(100);
