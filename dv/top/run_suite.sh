@@ -76,7 +76,7 @@ done
 figure() {
   [ -f "$logs/$1.1.log" ] || return 0
   value=$(grep -h -E "$2" "$logs/$1.1.log" 2>/dev/null | head -1 | awk -v field="$3" '{ print $field }')
-  echo "target $4: ${value:-not measured}${5:+ $5} (limit $6, $1)"
+  echo "target $4: ${value:-not measured}${value:+${5:+ $5}} (limit $6, $1)"
 }
 if [ -n "$figures" ]; then
   figure perf_snoop_miss "^alone snoop_miss_latency_max" 3 "directory-miss snoop latency, alone" cycles 8
