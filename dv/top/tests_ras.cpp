@@ -64,9 +64,8 @@ constexpr u32 ENABLE_RESET = 0x3DA;
 static u32 cnt_reg(int counter) { return 0x080 + 4 * u32(counter); }
 
 // ERROR LOG REFERENCE
-// What the Errors and Registers sections make of a sequence of error events.
-// Directory syndromes depend on the SECDED code, which the specification does
-// not give, so for them only a nonzero value inside the field is required.
+// Directory syndromes depend on the SECDED matrix, which is not given at the
+// ports, so for them only a nonzero value inside the field is required.
 struct ErrorEvent {
   int type = 0;
   int unit = 0;
@@ -129,8 +128,7 @@ class ErrorLog {
     return counters[type];
   }
 
-  // Reads every error register and holds it to the model. The specification
-  // bounds no delay from an event to its logging, so a few cycles pass first.
+  // Logging has no bounded delay after its event, so a few cycles pass first.
   void check(Bench& b, const char* when) const {
     b.run(32);
     auto expect = [&](u32 addr, u32 value, const char* name) {
@@ -735,8 +733,8 @@ static TestRegistration ras_error_priority("ras_error_priority", [](Bench& b) {
     events.push_back(event);
   }
   log.log(events);
-  // The specification bounds no logging delay, and OVERFLOW is not specified
-  // for the other events of the capture's cycle, so it is read, not predicted.
+  // OVERFLOW is left open for the other events of the capture's cycle, so it
+  // is read rather than predicted.
   b.run(200);
   log.overflow = b.apb_read(REG_ERR_INFO) & 2;
   log.check(b, "eight protocol errors in one cycle");
@@ -1140,9 +1138,8 @@ static TestRegistration ras_ue_upgrade_at_home("ras_ue_upgrade_at_home", [](Benc
 static TestRegistration ras_ue_upgrade_held("ras_ue_upgrade_held", [](Bench& b) { ue_meets_upgrade(b, false); }, true);
 
 // A UE hits the way of a region while its victim recall is still waiting for a
-// slow slice answer. The specification does not say whether the way still
-// holds the region then, so either outcome is allowed: recovery of the region,
-// or an uncorrectable error in an invalid way. The dirty granule leaves once.
+// slow slice answer. The way may then hold the victim, the new region or
+// nothing, so any recovery is accepted. The dirty granule leaves once.
 static TestRegistration ras_ue_during_recall("ras_ue_during_recall", [](Bench& b) {
   start(b);
   Tap record;
@@ -1533,16 +1530,15 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
       if (flip < 64) low |= 1ull << flip;
       else high |= 1u << (flip - 64);
     }
-    // A second error in a way under recovery is outside what the specification orders.
+    // A second error in a way under recovery has no defined outcome
     b.run_until([&] { return !(b.apb_read(REG_STATUS) & STATUS_UE_BUSY); }, 3000, "end of the recovery");
     u32 ce_before = b.apb_read(cnt_reg(CNT_DIR_CE)), ue_before = b.apb_read(cnt_reg(CNT_DIR_UE));
     if (!inject(b, region, way, codeword, low, high)) break;
     bool uncorrectable = two && codeword == 0;
     b.run(60);
     u32 ce = b.apb_read(cnt_reg(CNT_DIR_CE)) - ce_before, ue = b.apb_read(cnt_reg(CNT_DIR_UE)) - ue_before;
-    // The specification counts a two-bit state error of an invalid way without
-    // naming the counter, and the ports do not show whether the way was valid,
-    // so such an error may land in either counter.
+    // A two-bit state error of an invalid way is counted without a named
+    // counter, and the ports do not show whether the way was valid.
     bool either = uncorrectable && ce + ue == 1;
     if (!either && (ce != u32(!uncorrectable) || ue != u32(uncorrectable)))
       b.env.error("test: injection %d into region %" PRIx64 " way %d codeword %d mask %02x%016" PRIx64
