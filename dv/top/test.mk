@@ -32,7 +32,7 @@ TOP_DIRECTED := \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
-	ras_tracker_timeout ras_snoop_timeout ras_scrub_snoop_latency ras_error_priority ras_first_error
+	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release error_log_parity ue_recovery_target \
 	ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall \
@@ -68,7 +68,7 @@ test-top-codec: $(TOP_BUILD)/codec_check
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
 	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 \
-	ras_tracker_timeout ras_snoop_timeout ras_scrub_snoop_latency ras_error_priority ras_first_error ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty \
+	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty \
 	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \

@@ -1242,6 +1242,32 @@ static TestRegistration ras_tracker_timeout("ras_tracker_timeout", [](Bench& b) 
   b.flush_and_check();
 }, false, 60000);
 
+// Thresholds of zero: a home 5,000 cycles late and a slice answering 5,000
+// cycles late time nothing out.
+static TestRegistration ras_timeout_disabled("ras_timeout_disabled", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.apb_write(REG_TRK_TIMEOUT, 0);
+  b.apb_write(REG_SNP_TIMEOUT, 0);
+  u64 dirty = granule_on(6, 76);
+  issue(b, 6, SREQ_READ_UNIQUE, dirty);
+  settle(b);
+  b.slices[6]->store(dirty);
+  b.slices[6]->cfg.answer_delay_min = b.slices[6]->cfg.answer_delay_max = 5000;
+  b.home.cfg.latency = 5000;
+  u64 read = granule_on(3, 77);
+  issue(b, 3, SREQ_READ_SHARED, read);
+  b.home.raw_snoop(FSNP_UNIQUE, dirty);
+  settle(b, 12000);
+  expect_state(b, 3, read, GS_S);
+  if (b.apb_read(cnt_reg(CNT_TIMEOUT)) || b.apb_read(REG_IRQ_RAW))
+    b.env.error("test: CNT_TIMEOUT %u and IRQ_RAW %03x with both thresholds zero", b.apb_read(cnt_reg(CNT_TIMEOUT)),
+                b.apb_read(REG_IRQ_RAW));
+  b.home.cfg.latency = 96;
+  b.flush_and_check();
+}, false, 60000);
+
 // Snoop: SNP_TIMEOUT 4 and a slice that answers only after 1,500 cycles
 static TestRegistration ras_snoop_timeout("ras_snoop_timeout", [](Bench& b) {
   start(b);

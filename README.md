@@ -87,7 +87,7 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 69 top-level runs, 68 pass and one (`perf_read_bw`) is the known failure below
+Of the 70 top-level runs, 69 pass and one (`perf_read_bw`) is the known failure below
 (`make test-top`). Of the 25 deliberate test bugs drawn so far for the nine built unit folders, 19
 are caught by their unit tests, one is waived as equivalent with its reason, four survive and
 one runs past the wall-clock limit (`make mutants-all`). CI runs the rows of the seven unit
