@@ -113,11 +113,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | `error_log_parity` (pending) expects `CNT_PARITY` 3 after one RXDAT data parity error and one RXSNP header parity error, and reads 2 | The specification counts a data parity error once per flit and a header parity error once, which gives 2. The test and the specification disagree, so the test stays pending |
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
-<<<<<<< HEAD
-=======
-| Poison arriving from the home is counted but not logged in the first-error capture | Not built |
-| The pending RAS and register tests fail (`make test-top-pending`) | `PERF_READ` counts CleanUniques, an unexpected home response is not counted and its syndrome has no channel, poison from the home is not captured, `ERR_ADDR` of parity errors is wrong, and injections, UE recovery and recall timeouts are not seen at the ports. The cases are in the top-level known-failures note |
->>>>>>> wt/vras
+| The pending RAS and register tests fail (`make test-top-pending`) | See the top-level known-failures note |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
