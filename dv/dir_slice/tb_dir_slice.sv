@@ -1464,6 +1464,8 @@ module tb_dir_slice;
     check(evt_ce == any, "scrub corrected-error event");
     if (err.valid && err.err == ERR_DIR_CE) begin
       check(first_set(ce) == int'(err.way), "scrub corrected report way");
+      check(err.addr == {region_join_tb(m_tag[set][err.way], set), 11'b0},
+            $sformatf("scrub corrected report address %h, tag %h", err.addr, m_tag[set][err.way]));
     end
     rewrite_ways(set, written, cycle);
     if (evt_ce) begin

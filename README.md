@@ -111,9 +111,8 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
-| `error_log_parity` (pending) expects `CNT_PARITY` 3 after one RXDAT data parity error and one RXSNP header parity error, and reads 2 | The specification counts a data parity error once per flit and a header parity error once, which gives 2. The test and the specification disagree, so the test stays pending |
 | Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
-| The pending RAS and register tests fail (`make test-top-pending`) | See the top-level known-failures note |
+| Five pending RAS tests fail (`make test-top-pending`): `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone, because the injected way holds no region in the design's directory), `ras_ue_dirty` (the recall message and forwarded snoop below), `ras_recall_timeout` (not built) and `ras_ue_atomic_snoop` (needs the atomic unit) | The cases are in the top-level known-failures note. The test of `ras_scrub_ce` names the way it expects the region in, and the cause of the difference is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
