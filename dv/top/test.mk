@@ -33,11 +33,11 @@ TOP_DIRECTED := \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
 	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error \
-	ue_recovery_target error_log_parity
+	ue_recovery_target error_log_parity ras_perf_counters ras_ue_upgrade_at_home ras_ue_upgrade_held \
+	ras_ue_during_recall ras_reset_mid random_inject
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
 TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release \
-	ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall \
-	ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop
+	ras_error_sources ras_scrub_ce ras_ue_dirty ras_recall_timeout ras_ue_atomic_snoop
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
