@@ -29,7 +29,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A recall takes an S granule under an outstanding CleanUnique. The home saw no conflict and completes the upgrade without data, so the slice ends up U with no valid data. Holding the recall until the upgrade completes deadlocks against the completion update, which waits for the recall.
      - high
      - A recall holds the message for a granule whose upgrade is at the home. The upgrade's completion update applies inside the recall entry (granule U), and the granule is then recalled as U.
-     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``. The UE and atomic variants are not written.
+     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is not written.
    * - DR-03
      - A timeout freed a writeback's ID. A late DBIDResp finds no data, so the home waits forever and serialises the granule behind it. A late CompData is never acknowledged. Requests held under Retry time out and leak IDs.
      - high
