@@ -79,7 +79,7 @@ The last column names the tests and runs that cover each finding, and says where
      - UE recovery was gated on tracker entries for the recall writebacks. With reads holding the shared trackers, 32 dirty granules take about 330 cycles.
      - high
      - The region returns to service when every granule has answered and every dirty granule is claimed in a recall line. The writebacks follow as entries free. An injection is followed at once by a scrub read.
-     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation), RAS unit test (injection reads before and after the corrupting write) and top-level ``ue_recovery_target`` (118 cycles from ``DIR_UE`` to ``UE_DONE`` under read load, ``make test``).
+     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation), RAS unit test (injection reads before and after the corrupting write) and top-level ``ue_recovery_target`` (111 cycles from ``DIR_UE`` to ``UE_DONE`` under read load, ``make test``).
    * - DR-13
      - TXRSP has no slack at one snoop per cycle. A forwarded answer or a CompAck either pushes every later miss past 8 cycles or starves forever. Scrub pre-empting P0 has the same effect.
      - medium

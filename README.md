@@ -88,10 +88,10 @@ synchronous active-low reset drive the block.
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | not measured: the atomic unit is not built | |
-| uncorrectable error back in service within 300 cycles | 118 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
+| uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 65 top-level runs, 64 pass and one (`perf_read_bw`) is the known failure below
+Of the 78 top-level runs, 77 pass and one (`perf_read_bw`) is the known failure below
 (`make test`). Of the 27 deliberate test bugs in the table for the ten built unit folders, 21
 are caught by their unit tests, one is waived as equivalent with its reason, four survive and
 one runs past the wall-clock limit (`make mutants-all`). The rows of the RAS unit, register
