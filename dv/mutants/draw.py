@@ -29,6 +29,7 @@ UNIT_TESTS = {
     "rtl/xbar": "test-slice-xbar",
     "rtl/regs": "test-regs",
     "rtl/ras": "test-ras",
+    "rtl/fence": "test-fence-engine",
 }
 
 # Fixed operator list, tried in this order
@@ -144,7 +145,7 @@ def main():
         sys.exit(f"draw: only {len(picked)} candidate lines for {args.count} rows")
 
     by_key = {f"{row[1]}:{row[2]}": row for row in pool}
-    # Rows that left the table keep their ids, so the next id follows the highest one.
+    # Rows that left the table keep their ids, so numbering goes on from the highest id.
     next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     lines = []
     if not TABLE.exists():

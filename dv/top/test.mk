@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_fence.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -34,10 +34,13 @@ TOP_DIRECTED := \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
 	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error \
 	ue_recovery_target error_log_parity ras_perf_counters ras_ue_upgrade_at_home ras_ue_upgrade_held \
-	ras_ue_during_recall ras_reset_mid random_inject
+	ras_ue_during_recall ras_reset_mid random_inject fence_release
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison
-TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate fence_release \
-	ras_error_sources ras_scrub_ce ras_ue_dirty ras_recall_timeout ras_ue_atomic_snoop
+TOP_FENCE := fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_atomic fence_recall_victim fence_queued_write \
+	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
+	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset
+TOP_PENDING := model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate \
+	ras_error_sources ras_scrub_ce ras_ue_dirty ras_recall_timeout ras_ue_atomic_snoop $(TOP_FENCE)
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -70,10 +73,14 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
 	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 \
 	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty \
-	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop
+	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop \
+	fence_recall_victim fence_write_timeout
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
-	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss
+	5:atomic_ops_exact 5:atomic_near_add 6:fence_release 7:snoop_miss \
+	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
+	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \
+	11:fence_random_retry 12:fence_order 12:fence_random_snoop 13:fence_no_writes 14:fence_later_write 11:fence_random_reset
 
 $(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
 	@mkdir -p $(TOP_BUILD)

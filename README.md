@@ -80,6 +80,11 @@ synchronous active-low reset drive the block.
   uncorrectable-error recovery shared by the slices, with `UE_BUSY` and `UE_DONE`.
 - APB4 registers, first-error capture with the full record, counters that count every slice
   reporting in a cycle, and interrupt.
+- Fences on 16 streams: writes stamped with their stream's epoch at the slice-port handshake,
+  system-scope releases completed once every covered write is performed, fences of a stream
+  completed in ingress order, four fences and a bounded count of writes outstanding per stream.
+- One-flit responses (atomic results and fence completions) into every port, one a cycle from
+  each source, and the fifth-outstanding-atomic check.
 
 ## Measured results
 
@@ -91,13 +96,16 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 78 top-level runs, 77 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 27 deliberate test bugs in the table for the ten built unit folders, 21
-are caught by their unit tests, one is waived as equivalent with its reason, four survive and
-one runs past the wall-clock limit (`make mutants-all`). The rows of the RAS unit, register
-file, directory slice, tracker and fabric port were run again after the RAS unit was added, and
-the other figures are from the earlier run. CI runs the rows of the eight unit folders whose rows
-are all caught or waived (`make mutants`).
+Of the top-level runs of `make test`, all pass except `perf_read_bw`, the known failure below;
+the counts of the last run are in the RAS unit's report of this round. Of the 30 deliberate test
+bugs in the table for the eleven built unit folders, 24 are caught by their unit tests, one is
+waived as equivalent with its reason, four survive and one runs past the wall-clock limit
+(`make mutants-all`). CI runs the rows of the nine unit folders whose rows are all caught or
+waived (`make mutants`). The fence engine's three rows were run after its unit test passed, and
+the RAS unit's three after its own. The rows of the register file, directory slice, tracker and
+fabric port were run again after the RAS unit was added. The crossbar's rows were not run again
+after the fence changes to it, except M01, which ran past the wall-clock limit on a loaded
+machine while its testbench was being built.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -105,13 +113,15 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Atomic unit and fence engine not built | Atomics and fences are held at the slice ports forever, so slices must not send them yet. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
+| Atomic unit not built | Atomics are held at the slice ports forever, so slices must not send them yet, and a system-scope release on a stream with an atomic outstanding never completes. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker, crossbar, register file and the line-buffer refill searches at the top, see `syn/README.rst` |
+| Clock missed on the unbuffered netlist | Tracker and the line-buffer refill searches at the top, see `syn/README.rst` |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
-| Fence-epoch stamping at the slice ingress not built | It belongs with the fence engine |
+| A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
+| A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
+| No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
-| Slice protocol-error codes 5 (fifth atomic) and 6 (second request for one granule) not checked | The first needs the atomic unit; the second is not built |
+| Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Five pending RAS tests fail (`make test-top-pending`): `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone, because the injected way holds no region in the design's directory), `ras_ue_dirty` (the recall message and forwarded snoop below), `ras_recall_timeout` (not built) and `ras_ue_atomic_snoop` (needs the atomic unit) | The cases are in the top-level known-failures note. The test of `ras_scrub_ce` names the way it expects the region in, and the cause of the difference is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
