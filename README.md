@@ -96,8 +96,8 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the top-level runs of `make test`, all pass except `perf_read_bw`, the known failure below;
-the counts of the last run are in the RAS unit's report of this round. Of the 30 deliberate test
+Of the 79 top-level runs, 78 pass and one (`perf_read_bw`) is the known failure below
+(`make test`). Of the 30 deliberate test
 bugs in the table for the eleven built unit folders, 24 are caught by their unit tests, one is
 waived as equivalent with its reason, four survive and one runs past the wall-clock limit
 (`make mutants-all`). CI runs the rows of the nine unit folders whose rows are all caught or
