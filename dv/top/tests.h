@@ -53,7 +53,7 @@ void issue(Bench& b, int slice, int op, u64 granule);
 bool settle(Bench& b, int limit = 5000);
 void expect_state(Bench& b, int slice, u64 granule, int state);
 void tap(Bench& b, Tap& record);
-void fill_set(Bench& b, const std::vector<u64>& regions);
+void fill_set(Bench& b, const std::vector<u64>& regions);  // ways 1 to 7 of the set, two granules each
 void take_victim(Bench& b, const std::vector<u64>& regions);
 int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = nullptr);
 void on_message(Bench& b, u64 granule, int op, std::function<void()> action);

@@ -96,16 +96,17 @@ synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 79 top-level runs, 78 pass and one (`perf_read_bw`) is the known failure below
-(`make test`). Of the 30 deliberate test
-bugs in the table for the eleven built unit folders, 24 are caught by their unit tests, one is
-waived as equivalent with its reason, four survive and one runs past the wall-clock limit
-(`make mutants-all`). CI runs the rows of the nine unit folders whose rows are all caught or
-waived (`make mutants`). The fence engine's three rows were run after its unit test passed, and
-the RAS unit's three after its own. The rows of the register file, directory slice, tracker and
-fabric port were run again after the RAS unit was added. The crossbar's rows were not run again
-after the fence changes to it, except M01, which ran past the wall-clock limit on a loaded
-machine while its testbench was being built.
+Of the top-level runs of `make test`, every one passes except `perf_read_bw`, the known
+failure below (79 runs before the last merge of the main line, 78 passing; the merged suite was
+not run in full again). Of the 29 deliberate test bugs in the table for the eleven built unit
+folders, 24 are caught by their unit tests, two are waived as equivalent on reachable states with
+their reasons, and three survive (`make mutants-all`). CI runs the rows of the nine unit folders
+whose rows are all caught or waived (`make mutants`). The fence engine's three rows were run after
+its unit test passed, the RAS unit's three after its own, and the snoop engine's, recall engine's
+and line buffer's rows after their last changes. The rows of the register file, directory slice,
+tracker and fabric port were run again after the RAS unit was added. The crossbar's rows were not
+run again after the fence changes to it, except M01, which ran past the wall-clock limit on a
+loaded machine while its testbench was being built.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -115,7 +116,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 |---|---|
 | Atomic unit not built | Atomics are held at the slice ports forever, so slices must not send them yet, and a system-scope release on a stream with an atomic outstanding never completes. Their pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker and the line-buffer refill searches at the top, see `syn/README.rst` |
+| Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
@@ -123,6 +124,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Five pending RAS tests fail (`make test-top-pending`): `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone, because the injected way holds no region in the design's directory), `ras_ue_dirty` (the recall message and forwarded snoop below), `ras_recall_timeout` (not built) and `ras_ue_atomic_snoop` (needs the atomic unit) | The cases are in the top-level known-failures note. The test of `ras_scrub_ce` names the way it expects the region in, and the cause of the difference is not analysed |
-| Planted faults M13, M26 and M27 (loop bounds one past the end) and M24 (a recall entry's set-unique flag forced) survive, and M03 runs past the wall limit | Their unit tests do not catch them, and the cause is not yet analysed; the loop-bound faults may be equivalent but are not proved. The rows of these two units are left out of CI until then |
+| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
