@@ -29,7 +29,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A recall takes an S granule under an outstanding CleanUnique. The home saw no conflict and completes the upgrade without data, so the slice ends up U with no valid data. Holding the recall until the upgrade completes deadlocks against the completion update, which waits for the recall.
      - high
      - A recall holds the message for a granule whose upgrade is at the home. The upgrade's completion update applies inside the recall entry (granule U), and the granule is then recalled as U.
-     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``. The UE and atomic variants are not written.
+     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is not written.
    * - DR-03
      - A timeout freed a writeback's ID. A late DBIDResp finds no data, so the home waits forever and serialises the granule behind it. A late CompData is never acknowledged. Requests held under Retry time out and leak IDs.
      - high
@@ -79,7 +79,7 @@ The last column names the tests and runs that cover each finding, and says where
      - UE recovery was gated on tracker entries for the recall writebacks. With reads holding the shared trackers, 32 dirty granules take about 330 cycles.
      - high
      - The region returns to service when every granule has answered and every dirty granule is claimed in a recall line. The writebacks follow as entries free. An injection is followed at once by a scrub read.
-     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation). The top-level measurement ``ue_recovery_target`` is pending, because the RAS unit is not built.
+     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation), RAS unit test (injection reads before and after the corrupting write) and top-level ``ue_recovery_target`` (111 cycles from ``DIR_UE`` to ``UE_DONE`` under read load, ``make test``).
    * - DR-13
      - TXRSP has no slack at one snoop per cycle. A forwarded answer or a CompAck either pushes every later miss past 8 cycles or starves forever. Scrub pre-empting P0 has the same effect.
      - medium

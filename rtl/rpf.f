@@ -25,8 +25,6 @@ dir/rpf_dir_pkg.sv
 dir/rpf_plru.sv
 dir/rpf_dir_victim.sv
 dir/rpf_dir_arb.sv
-dir/rpf_dir_scrub.sv
-dir/rpf_dir_ue_table.sv
 dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
@@ -55,6 +53,9 @@ xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv
 atm/rpf_atomic_unit.sv
+ras/rpf_ras_scrub.sv
+ras/rpf_ras_ue_queue.sv
+ras/rpf_ras.sv
 fence/rpf_fence_engine.sv
 regs/rpf_regs_pkg.sv
 regs/rpf_regs.sv

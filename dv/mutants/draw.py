@@ -28,6 +28,7 @@ UNIT_TESTS = {
     "rtl/lb": "test-line-buffer",
     "rtl/xbar": "test-slice-xbar",
     "rtl/regs": "test-regs",
+    "rtl/ras": "test-ras",
     "rtl/fence": "test-fence-engine",
     "rtl/atm": "test-atm-unit",
 }

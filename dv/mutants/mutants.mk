@@ -4,7 +4,7 @@
 # survives) and the recall engine (M24, M26 and M27 survive) wait for their equivalence proofs,
 # whose eqy scripts are in dv/mutants/equiv and run with mutants-equiv. M24 is equivalent on
 # reachable states by the reasoning in the README's known issues, which no tool has proved.
-MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm
+MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm rtl/ras
 MUTANT_JOBS ?= 4
 
 .PHONY: mutants mutants-all mutants-equiv

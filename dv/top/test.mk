@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -32,6 +32,9 @@ TOP_DIRECTED := \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout \
 	model_cex_1 model_cex_2 model_cex_3 model_cex_4 model_cex_4_during model_cex_5 model_cex_7 model_cex_8 \
 	perf_snoop_miss perf_snoop_miss_mixed perf_read_bw \
+	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error \
+	ue_recovery_target error_log_parity ras_perf_counters ras_ue_upgrade_at_home ras_ue_upgrade_held \
+	ras_ue_during_recall ras_reset_mid random_inject ras_error_sources ras_scrub_ce ras_ue_dirty ras_ue_atomic_snoop \
 	review_recall_then_upgrade review_saturation review_recall_slots \
 	model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate \
 	atomic_ops_edges atomic_port_order atomic_retry_snoop atomic_acquire_snoop atomic_acquire_retry_snoop \
@@ -44,7 +47,7 @@ TOP_DIRECTED := \
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop
-TOP_PENDING := error_log_parity ue_recovery_target
+TOP_PENDING := ras_recall_timeout
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -75,7 +78,10 @@ test-top-codec: $(TOP_BUILD)/codec_check
 # mixed snoop-latency figure do not apply to it.
 TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_registers apb_first_cycle evict_to_home \
 	tracker_timeout_shared tracker_timeout_unique tracker_timeout_upgrade snoop_timeout perf_atomic_rate error_log_parity ue_recovery_target \
-	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 fence_recall_victim fence_write_timeout \
+	model_cex_1 model_cex_4 model_cex_4_during model_cex_5 model_cex_6 model_cex_8 \
+	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty \
+	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop \
+	fence_recall_victim fence_write_timeout \
 	review_recall_then_upgrade review_saturation review_recall_slots
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
@@ -127,4 +133,4 @@ test-top: $(TOP_BUILD)/Vrpf_top
 
 test-top-pending: $(TOP_BUILD)/Vrpf_top
 	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs_pending \
-		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)"
+		"$(foreach test,$(TOP_PENDING),$(test):1)" $(TOP_KNOWN) "$(TOP_PLUSARGS)" figures

@@ -75,7 +75,11 @@ synchronous active-low reset drive the block.
   writebacks.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
-- APB4 registers, first-error capture, counters, injection and interrupt.
+- The RAS unit: scrub walks of the four directory slices at the programmed interval, error
+  injection followed by a read of the set, and a queue of eight regions under
+  uncorrectable-error recovery shared by the slices, with `UE_BUSY` and `UE_DONE`.
+- APB4 registers, first-error capture with the full record, counters that count every slice
+  reporting in a cycle, and interrupt.
 - The atomic unit, near mode: 64 unique lines, all ten operations in both sizes with poison,
   per-line queues in admission order, one atomic per cycle on a held line with result
   forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
@@ -96,18 +100,10 @@ synchronous active-low reset drive the block.
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
-| uncorrectable error back in service within 300 cycles | not measured at the top: the RAS unit is not built; the recall engine alone releases a region of 32 dirty granules 52 cycles after allocation | `make test` (`test-recall-engine`) |
+| uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 70 top-level runs, 69 pass and one (`perf_read_bw`) is the known failure below
-(`make test-top`). Of the 31 deliberate test bugs drawn so far for the eleven built unit
-folders, 24 are caught by their unit tests, two are waived as equivalent with their reasons,
-four survive and one runs past the wall-clock limit. CI runs the rows of the nine unit folders
-whose rows are all caught or waived (`make mutants`). The atomic unit's three rows were run
-with `python3 dv/mutants/run.py --units rtl/atm`: two caught and one waived (M33). The fence engine's three rows
-were run after its unit test passed. The crossbar's, tracker's and directory slice's rows were
-not run again after the fence and atomic changes to those units, except M01, which ran past the
-wall-clock limit on a loaded machine while its testbench was being built.
+RUNCOUNTS
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -115,7 +111,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| RAS unit not built | Its pending top-level tests are in `make test-top-pending`, outside `make test` |
 | Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
 | Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
 | An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
@@ -123,15 +118,14 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker and register file, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
-| Recall timeouts not built | The specification's recall timer needs the RAS unit and a poisoned claimed writeback |
+| Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
+| Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
 | No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
-| `CNT_DIR_CE` and `CNT_DIR_UE` count one event when two directory slices report in the same cycle | The four slices' pulses are merged before the counter |
-| `ERR_INFO.CODEWORD` reads 0, syndromes are cut to 8 bits, `UE_BUSY` and `UE_DONE` never set | The error record and the UE status come with the RAS unit |
+| The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
-| Poison arriving from the home is counted but not logged in the first-error capture | Not built |
+| Five pending RAS tests fail (`make test-top-pending`): `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone, because the injected way holds no region in the design's directory), `ras_ue_dirty` (the recall message and forwarded snoop below), `ras_recall_timeout` (not built) and `ras_ue_atomic_snoop` (needs the atomic unit) | The cases are in the top-level known-failures note. The test of `ras_scrub_ce` names the way it expects the region in, and the cause of the difference is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
