@@ -63,184 +63,184 @@ module rpf_top
   assign init_done = &dir_init_done;
 
   // DIRECTORY SOURCES
-  logic                    [               D-1:0] snp_lookup_valid;
-  logic                    [               D-1:0] snp_lookup_ready;
-  dir_op_t                 [               D-1:0] snp_lookup;
-  logic                    [               D-1:0] snp_update_valid;
-  logic                    [               D-1:0] snp_update_ready;
-  dir_op_t                 [               D-1:0] snp_update;
-  logic                    [               D-1:0] trk_update_valid;
-  logic                    [               D-1:0] trk_update_ready;
-  dir_op_t                 [               D-1:0] trk_update;
-  logic                    [               D-1:0] trk_check_valid;
-  logic                    [               D-1:0] trk_check_ready;
-  dir_op_t                 [               D-1:0] trk_check;
-  logic                    [               D-1:0] rcl_update_valid;
-  logic                    [               D-1:0] rcl_update_ready;
-  dir_op_t                 [               D-1:0] rcl_update;
-  logic                    [               D-1:0] rcl_release_valid;
-  logic                    [               D-1:0] rcl_release_ready;
-  dir_op_t                 [               D-1:0] rcl_release;
+  logic [D-1:0] snp_lookup_valid;
+  logic [D-1:0] snp_lookup_ready;
+  dir_op_t [D-1:0] snp_lookup;
+  logic [D-1:0] snp_update_valid;
+  logic [D-1:0] snp_update_ready;
+  dir_op_t [D-1:0] snp_update;
+  logic [D-1:0] trk_update_valid;
+  logic [D-1:0] trk_update_ready;
+  dir_op_t [D-1:0] trk_update;
+  logic [D-1:0] trk_check_valid;
+  logic [D-1:0] trk_check_ready;
+  dir_op_t [D-1:0] trk_check;
+  logic [D-1:0] rcl_update_valid;
+  logic [D-1:0] rcl_update_ready;
+  dir_op_t [D-1:0] rcl_update;
+  logic [D-1:0] rcl_release_valid;
+  logic [D-1:0] rcl_release_ready;
+  dir_op_t [D-1:0] rcl_release;
 
   // DIRECTORY RESULTS AND SIDE EFFECTS
-  logic                    [               D-1:0] snp_res_valid;
-  logic                    [               D-1:0] trk_res_valid;
-  logic                    [               D-1:0] rcl_res_valid;
-  dir_res_t                [               D-1:0] dir_res;
-  granule_t                [               D-1:0] trk_cam_granule;
-  trk_cam_t                [               D-1:0] trk_cam;
-  region_t                 [               D-1:0] rcl_cam_region;
-  gidx_t                   [               D-1:0] rcl_cam_gidx;
-  rcl_cam_t                [               D-1:0] rcl_cam;
-  logic                    [               D-1:0] trk_cmd_valid;
-  trk_cmd_t                [               D-1:0] trk_cmd;
-  logic                    [               D-1:0] rcl_alloc_valid;
-  rcl_alloc_t              [               D-1:0] rcl_alloc;
-  logic                    [               D-1:0] rcl_slot_avail;
-  logic                    [               D-1:0] rcl_cmd_valid;
-  rcl_cmd_t                [               D-1:0] rcl_cmd;
-  logic                    [               D-1:0] dir_starve;
-  err_event_t              [               D-1:0] dir_err;
-  logic                    [               D-1:0] dir_evt_ce;
-  logic                    [               D-1:0] dir_evt_ue;
-  err_ext_t                [               D-1:0] dir_err_ext;
-  dir_ras_t                [               D-1:0] dir_ras;
-  ras_dir_t                [               D-1:0] ras_dir;
-  inj_t                                           ras_inj;
+  logic [D-1:0] snp_res_valid;
+  logic [D-1:0] trk_res_valid;
+  logic [D-1:0] rcl_res_valid;
+  dir_res_t [D-1:0] dir_res;
+  granule_t [D-1:0] trk_cam_granule;
+  trk_cam_t [D-1:0] trk_cam;
+  region_t [D-1:0] rcl_cam_region;
+  gidx_t [D-1:0] rcl_cam_gidx;
+  rcl_cam_t [D-1:0] rcl_cam;
+  logic [D-1:0] trk_cmd_valid;
+  trk_cmd_t [D-1:0] trk_cmd;
+  logic [D-1:0] rcl_alloc_valid;
+  rcl_alloc_t [D-1:0] rcl_alloc;
+  logic [D-1:0] rcl_slot_avail;
+  logic [D-1:0] rcl_cmd_valid;
+  rcl_cmd_t [D-1:0] rcl_cmd;
+  logic [D-1:0] dir_starve;
+  err_event_t [D-1:0] dir_err;
+  logic [D-1:0] dir_evt_ce;
+  logic [D-1:0] dir_evt_ue;
+  err_ext_t [D-1:0] dir_err_ext;
+  dir_ras_t [D-1:0] dir_ras;
+  ras_dir_t [D-1:0] ras_dir;
+  inj_t ras_inj;
 
   // LINE BUFFER
-  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
-  line_id_t                [NUM_LINE_CLASSES-1:0] lb_alloc_line;
-  logic                    [NUM_LINE_CLASSES-1:0] lb_alloc;
-  logic                    [   LB_FREE_PORTS-1:0] lb_free_valid;
-  line_id_t                [   LB_FREE_PORTS-1:0] lb_free_line;
-  logic                    [        LB_PORTS-1:0] lb_wr_valid;
-  logic                    [        LB_PORTS-1:0] lb_wr_ready;
-  lb_wr_t                  [        LB_PORTS-1:0] lb_wr;
-  logic                    [        LB_PORTS-1:0] lb_rd_valid;
-  logic                    [        LB_PORTS-1:0] lb_rd_ready;
-  lb_rd_t                  [        LB_PORTS-1:0] lb_rd;
-  logic                    [        LB_PORTS-1:0] lb_rdata_valid;
-  lb_rdata_t               [        LB_PORTS-1:0] lb_rdata;
+  logic [NUM_LINE_CLASSES-1:0] lb_alloc_ready;
+  line_id_t [NUM_LINE_CLASSES-1:0] lb_alloc_line;
+  logic [NUM_LINE_CLASSES-1:0] lb_alloc;
+  logic [LB_FREE_PORTS-1:0] lb_free_valid;
+  line_id_t [LB_FREE_PORTS-1:0] lb_free_line;
+  logic [LB_PORTS-1:0] lb_wr_valid;
+  logic [LB_PORTS-1:0] lb_wr_ready;
+  lb_wr_t [LB_PORTS-1:0] lb_wr;
+  logic [LB_PORTS-1:0] lb_rd_valid;
+  logic [LB_PORTS-1:0] lb_rd_ready;
+  lb_rd_t [LB_PORTS-1:0] lb_rd;
+  logic [LB_PORTS-1:0] lb_rdata_valid;
+  lb_rdata_t [LB_PORTS-1:0] lb_rdata;
   // The free count is for a status register that the map does not have yet.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    [         LINE_ID_W:0] lb_free_count;
+  logic [LINE_ID_W:0] lb_free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // TRACKER CHANNELS
-  logic                                           adm_valid;
-  logic                                           adm_ready_read;
-  logic                                           adm_ready_wb;
-  trk_adm_t                                       adm;
-  logic                                           trk_rsp_valid;
-  logic                                           trk_rsp_ready;
-  trk_rsp_t                                       trk_rsp;
-  logic                                           rsp_done_valid;
-  trk_id_t                                        rsp_done_entry;
-  logic                                           txreq_valid;
-  logic                                           txreq_ready;
-  trk_txreq_t                                     txreq;
-  logic                                           reissue_valid;
-  trk_id_t                                        reissue_entry;
-  logic                                           ack_valid;
-  logic                                           ack_ready;
-  fab_txn_t                                       ack_dbid;
-  trk_id_t                                        ack_entry;
-  logic                                           acked_valid;
-  trk_id_t                                        acked_entry;
-  logic                                           wdata_valid;
-  logic                                           wdata_ready;
-  fab_wdata_t                                     wdata;
-  logic                                           trk_rxrsp_valid;
-  trk_rxrsp_t                                     trk_rxrsp;
-  logic                                           trk_rxdat_valid;
-  trk_rxdat_t                                     trk_rxdat;
-  trk_id_t                                        fill_lookup_entry;
-  line_id_t                                       fill_lookup_line;
-  logic                                           fill_lookup_ok;
-  granule_t                                       fill_lookup_granule;
-  logic                                           rcl_trk_cam_valid;
-  granule_t                                       rcl_trk_cam_granule;
-  trk_cam_t                                       rcl_trk_cam;
-  logic                                           rcl_lost_valid;
-  trk_id_t                                        rcl_lost_entry;
-  logic                                           rcl_wb_valid;
-  logic                                           rcl_wb_ready;
-  rcl_wb_t                                        rcl_wb;
-  err_event_t                                     trk_err;
-  logic                                           trk_evt_read;
-  logic                                           trk_evt_writeback;
+  logic adm_valid;
+  logic adm_ready_read;
+  logic adm_ready_wb;
+  trk_adm_t adm;
+  logic trk_rsp_valid;
+  logic trk_rsp_ready;
+  trk_rsp_t trk_rsp;
+  logic rsp_done_valid;
+  trk_id_t rsp_done_entry;
+  logic txreq_valid;
+  logic txreq_ready;
+  trk_txreq_t txreq;
+  logic reissue_valid;
+  trk_id_t reissue_entry;
+  logic ack_valid;
+  logic ack_ready;
+  fab_txn_t ack_dbid;
+  trk_id_t ack_entry;
+  logic acked_valid;
+  trk_id_t acked_entry;
+  logic wdata_valid;
+  logic wdata_ready;
+  fab_wdata_t wdata;
+  logic trk_rxrsp_valid;
+  trk_rxrsp_t trk_rxrsp;
+  logic trk_rxdat_valid;
+  trk_rxdat_t trk_rxdat;
+  trk_id_t fill_lookup_entry;
+  line_id_t fill_lookup_line;
+  logic fill_lookup_ok;
+  granule_t fill_lookup_granule;
+  logic rcl_trk_cam_valid;
+  granule_t rcl_trk_cam_granule;
+  trk_cam_t rcl_trk_cam;
+  logic rcl_lost_valid;
+  trk_id_t rcl_lost_entry;
+  logic rcl_wb_valid;
+  logic rcl_wb_ready;
+  rcl_wb_t rcl_wb;
+  err_event_t trk_err;
+  logic trk_evt_read;
+  logic trk_evt_writeback;
 
   // SNOOP ENGINE CHANNELS
-  logic                                           snp_req_valid;
-  logic                                           snp_req_ready;
-  snp_req_t                                       snp_req;
-  logic                                           snp_txrsp_valid;
-  logic                                           snp_txrsp_ready;
-  snp_txrsp_t                                     snp_txrsp;
-  logic                                           snp_txdat_valid;
-  logic                                           snp_txdat_ready;
-  snp_txdat_t                                     snp_txdat;
-  logic                                           snp_msg_valid;
-  logic                                           snp_msg_ready;
-  slice_snp_t                                     snp_msg;
-  snp_id_t                                        snp_line_lookup_id;
-  line_id_t                                       snp_line_lookup_line;
-  logic                                           snp_msg_rsp_valid;
-  slice_snp_rsp_t                                 snp_msg_rsp;
-  granule_t                                       snp_cam_granule;
-  logic                                           snp_cam_hit;
-  err_event_t                                     snp_err;
-  logic                                           snp_evt_dir_answered;
-  logic                                           snp_evt_forwarded;
+  logic snp_req_valid;
+  logic snp_req_ready;
+  snp_req_t snp_req;
+  logic snp_txrsp_valid;
+  logic snp_txrsp_ready;
+  snp_txrsp_t snp_txrsp;
+  logic snp_txdat_valid;
+  logic snp_txdat_ready;
+  snp_txdat_t snp_txdat;
+  logic snp_msg_valid;
+  logic snp_msg_ready;
+  slice_snp_t snp_msg;
+  snp_id_t snp_line_lookup_id;
+  line_id_t snp_line_lookup_line;
+  logic snp_msg_rsp_valid;
+  slice_snp_rsp_t snp_msg_rsp;
+  granule_t snp_cam_granule;
+  logic snp_cam_hit;
+  err_event_t snp_err;
+  logic snp_evt_dir_answered;
+  logic snp_evt_forwarded;
 
   // RECALL ENGINE CHANNELS
-  logic                                           rcl_msg_valid;
-  logic                                           rcl_msg_ready;
-  slice_snp_t                                     rcl_msg;
-  snp_msg_id_t                                    rcl_line_lookup_id;
-  line_id_t                                       rcl_line_lookup_line;
-  logic                                           rcl_msg_rsp_valid;
-  slice_snp_rsp_t                                 rcl_msg_rsp;
-  err_event_t                                     rcl_err;
-  logic                                           rcl_evt_recall;
+  logic rcl_msg_valid;
+  logic rcl_msg_ready;
+  slice_snp_t rcl_msg;
+  snp_msg_id_t rcl_line_lookup_id;
+  line_id_t rcl_line_lookup_line;
+  logic rcl_msg_rsp_valid;
+  slice_snp_rsp_t rcl_msg_rsp;
+  err_event_t rcl_err;
+  logic rcl_evt_recall;
 
   // XBAR AND FABRIC EVENTS
-  err_event_t                                     xbar_err;
+  err_event_t xbar_err;
   // The protocol counter reads the crossbar's error record instead.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                           xbar_evt_protocol;
+  logic xbar_evt_protocol;
   /* verilator lint_on UNUSEDSIGNAL */
-  err_event_t                                     fab_err;
-  logic                                           fab_evt_parity;
-  logic                                           fab_evt_poison;
+  err_event_t fab_err;
+  logic fab_evt_parity;
+  logic fab_evt_poison;
 
   // ATOMIC UNIT CHANNELS
-  logic                                           atm_adm_valid;
-  logic                                           atm_adm_ready;
-  rpf_xbar_pkg::xbar_adm_t                        atm_adm;
-  logic                                           atm_rsp_valid;
-  logic                                           atm_rsp_ready;
-  srsp_short_t                                    atm_rsp;
-  logic                                           atm_acq_valid;
-  logic                                           atm_acq_pending;
-  atm_acq_t                                       atm_acq;
-  logic                                           atm_exec_valid;
-  atm_line_t                                      atm_exec_line;
-  logic                                           atm_wb_valid;
-  logic                                           atm_wb_ready;
-  rcl_wb_t                                        atm_wb;
-  granule_t                [               D-1:0] atm_cam_granule;
-  atm_cam_t                [               D-1:0] atm_cam;
-  logic                    [               D-1:0] atm_cmd_valid;
-  atm_cmd_t                [               D-1:0] atm_cmd;
-  logic                                           atm_lb_snp_alloc;
-  logic                                           atm_lb_wb_alloc;
-  logic                                           atm_lb_wr_valid;
-  lb_wr_t                                         atm_lb_wr;
-  logic                                           atm_evt_near;
-  logic                                           atm_fence_perf_valid;
-  fence_stamp_t                                   atm_fence_perf;
+  logic atm_adm_valid;
+  logic atm_adm_ready;
+  rpf_xbar_pkg::xbar_adm_t atm_adm;
+  logic atm_rsp_valid;
+  logic atm_rsp_ready;
+  srsp_short_t atm_rsp;
+  logic atm_acq_valid;
+  logic atm_acq_pending;
+  atm_acq_t atm_acq;
+  logic atm_exec_valid;
+  atm_line_t atm_exec_line;
+  logic atm_wb_valid;
+  logic atm_wb_ready;
+  rcl_wb_t atm_wb;
+  granule_t [D-1:0] atm_cam_granule;
+  atm_cam_t [D-1:0] atm_cam;
+  logic [D-1:0] atm_cmd_valid;
+  atm_cmd_t [D-1:0] atm_cmd;
+  logic atm_lb_snp_alloc;
+  logic atm_lb_wb_alloc;
+  logic atm_lb_wr_valid;
+  lb_wr_t atm_lb_wr;
+  logic atm_evt_near;
+  logic atm_fence_perf_valid;
+  fence_stamp_t atm_fence_perf;
 
   // SHARED CHANNELS
   // Acquisitions enter the tracker on the crossbar's admission channel and go
@@ -249,17 +249,21 @@ module rpf_top
   // lines share the crossbar's line-buffer write port, where the unit goes
   // first, and the snoop and writeback allocation ports, where it goes last.
   // Its claimed writebacks share the recall engine's channel, behind it.
-  logic                                           xbar_adm_valid;
-  trk_adm_t                                       xbar_adm;
-  logic                                           xbar_lb_alloc;
-  logic                                           xbar_lb_wr_valid;
-  lb_wr_t                                         xbar_lb_wr;
-  logic                                           snp_lb_alloc;
-  logic                                           rcl_wb_out_valid;
-  rcl_wb_t                                        rcl_wb_out;
-  logic                                           rcl_wb_out_ready;
+  logic xbar_adm_valid;
+  trk_adm_t xbar_adm;
+  logic xbar_lb_alloc;
+  logic xbar_lb_wr_valid;
+  lb_wr_t xbar_lb_wr;
+  logic snp_lb_alloc;
+  logic rcl_wb_out_valid;
+  rcl_wb_t rcl_wb_out;
+  logic rcl_wb_out_ready;
+  logic lb_wr_xbar_wait_r;  // crossbar write offered, not taken
+  logic lb_wr_pick_atm;
+  logic rcl_wb_atm_wait_r;  // atomic-unit writeback offered, not taken
+  logic rcl_wb_pick_rcl;
 
-  trk_adm_t                                       acq_adm;
+  trk_adm_t acq_adm;
 
   always_comb begin
     acq_adm = '0;
@@ -272,12 +276,29 @@ module rpf_top
   assign adm = atm_acq_valid ? acq_adm : xbar_adm;
   assign lb_alloc[LCLASS_WB] = xbar_lb_alloc || atm_lb_wb_alloc;
   assign lb_alloc[LCLASS_SNOOP] = snp_lb_alloc || atm_lb_snp_alloc;
-  assign lb_wr_valid[LB_PORT_XBAR] = atm_lb_wr_valid || xbar_lb_wr_valid;
-  assign lb_wr[LB_PORT_XBAR] = atm_lb_wr_valid ? atm_lb_wr : xbar_lb_wr;
-  assign rcl_wb_valid = rcl_wb_out_valid || atm_wb_valid;
-  assign rcl_wb = rcl_wb_out_valid ? rcl_wb_out : atm_wb;
-  assign rcl_wb_out_ready = rcl_wb_ready;
-  assign atm_wb_ready = rcl_wb_ready && !rcl_wb_out_valid;
+  assign lb_wr_valid[LB_PORT_XBAR] = lb_wr_pick_atm || xbar_lb_wr_valid;
+  assign lb_wr[LB_PORT_XBAR] = lb_wr_pick_atm ? atm_lb_wr : xbar_lb_wr;
+  assign rcl_wb_valid = rcl_wb_pick_rcl || atm_wb_valid;
+  assign rcl_wb = rcl_wb_pick_rcl ? rcl_wb_out : atm_wb;
+  assign rcl_wb_out_ready = rcl_wb_ready && rcl_wb_pick_rcl;
+  assign atm_wb_ready = rcl_wb_ready && !rcl_wb_pick_rcl;
+
+  // SHARED PORT HOLDS
+  // A write or claimed writeback that was offered and not taken keeps its port
+  // until it transfers, because the sources hold their payload while they wait
+  // and a switch to the other source would change it under a valid.
+  assign lb_wr_pick_atm = atm_lb_wr_valid && !lb_wr_xbar_wait_r;
+  assign rcl_wb_pick_rcl = rcl_wb_out_valid && !rcl_wb_atm_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lb_wr_xbar_wait_r <= 1'b0;
+      rcl_wb_atm_wait_r <= 1'b0;
+    end else begin
+      lb_wr_xbar_wait_r <= !lb_wr_pick_atm && xbar_lb_wr_valid && !lb_wr_ready[LB_PORT_XBAR];
+      rcl_wb_atm_wait_r <= !rcl_wb_pick_rcl && atm_wb_valid && !rcl_wb_ready;
+    end
+  end
 
   // FENCE ENGINE CHANNELS
   // The admission payload carries atomic fields that a fence leaves unused.
@@ -374,7 +395,7 @@ module rpf_top
       .i_lb_alloc_line       (lb_alloc_line[LCLASS_WB]),
       .o_lb_alloc            (xbar_lb_alloc),
       .o_lb_wr_valid         (xbar_lb_wr_valid),
-      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !atm_lb_wr_valid),
+      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !lb_wr_pick_atm),
       .o_lb_wr               (xbar_lb_wr),
       .o_lb_rd_valid         (lb_rd_valid[LB_PORT_XBAR]),
       .i_lb_rd_ready         (lb_rd_ready[LB_PORT_XBAR]),
@@ -764,7 +785,7 @@ module rpf_top
       .i_lb_wb_line      (lb_alloc_line[LCLASS_WB]),
       .o_lb_wb_alloc     (atm_lb_wb_alloc),
       .o_lb_wr_valid     (atm_lb_wr_valid),
-      .i_lb_wr_ready     (lb_wr_ready[LB_PORT_XBAR]),
+      .i_lb_wr_ready     (lb_wr_ready[LB_PORT_XBAR] && lb_wr_pick_atm),
       .o_lb_wr           (atm_lb_wr),
       .o_fence_perf_valid(atm_fence_perf_valid),
       .o_fence_perf      (atm_fence_perf),
