@@ -83,6 +83,7 @@ if [ -n "$figures" ]; then
   figure perf_snoop_miss_mixed "^mixed snoop_miss_latency_max" 3 "directory-miss snoop latency, mixed" cycles 8
   figure perf_read_bw "^read_bandwidth" 2 "coherent read share of RXDAT cycles" "" 0.90
   figure ue_recovery_target "^ue_recovery" 2 "uncorrectable error, DIR_UE to UE_DONE" cycles 300
+  figure perf_atomic_rate "^atomic_rate" 2 "SRSP_ATOMIC per cycle, eight slices to one address" "" 0.5
 fi
 
 passed=$(grep -c "^PASS" "$logs/results")

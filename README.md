@@ -4,31 +4,36 @@ Raasay-PF is a region-granularity probe filter and system-coherence agent betwee
 slices of a GPU and the coherent fabric of a CPU-GPU SoC. It keeps an inclusive, SECDED-protected
 directory of 4,096 regions of 2 KB, answers fabric snoops from it when no slice can hold the
 granule, forwards them to the one slice that can, and carries the slices' coherent misses,
-upgrades, writebacks and clean evictions to the home. One clock (320 MHz target on ASAP7) and one
-synchronous active-low reset drive the block.
+upgrades, writebacks and clean evictions to the home. It runs system-scope atomics in unique
+lines of its own, completes release fences once the home has acknowledged the writes they cover,
+and recovers from uncorrectable directory errors by recalling the region. One clock (320 MHz
+target on ASAP7) and one synchronous active-low reset drive the block.
 
 ```
              8 L2 slice ports (request, response, snoop, snoop response)
                                      |
-                           +-------------------+
-                           |  rpf_slice_xbar   |----------------------+
-                           +-------------------+                      |
-                             |         |      ^                       |
-                 admission   |         |      | snoops, recalls       |
-                             v         |      |                       v
-   +----------------+   +------------------+  |  +----------------+  +-----------------+
-   | rpf_dir_slice  |<->| rpf_req_tracker  |  +--| rpf_snoop_eng. |  | rpf_line_buffer |
-   | x4, P0..P3,    |   | 64 entries       |  |  | 32 trackers    |  | 96 x 64 B       |
-   | SECDED, victim |<->+------------------+  |  +----------------+  +-----------------+
-   |                |<----------------------------------+   ^                 ^
-   |                |<->+-------------------+ |              |                 |
-   +----------------+   | rpf_recall_engine |-+              |                 |
-                        | 16 regions        |                |                 |
-                        +-------------------+                |                 |
-                             |                               |                 |
-                        +---------------------------------------------------------+
-                        |  rpf_fabric_port: credits, Retry bank, parity, poison   |
-                        +---------------------------------------------------------+
+        +---------------------------------------------------------+
+        |  rpf_slice_xbar: ingress, fence stamps, admission,      |
+        |  response and snoop egress                              |
+        +---------------------------------------------------------+
+          | atomics      | fences       | coherent         ^ snoops, recalls
+          v              v              v                  |
+   +--------------+ +--------------+ +------------------+  |  +----------------+
+   | rpf_atomic_  | | rpf_fence_   | | rpf_req_tracker  |  +--| rpf_snoop_eng. |
+   | unit, 64     | | engine, 16   | | 64 entries       |  |  | 32 trackers    |
+   | lines, ALU   | | streams      | +------------------+  |  +----------------+
+   +--------------+ +--------------+    ^      |           |        ^
+          | acquisitions, writebacks    |      |     +-------------------+
+          +-----------------------------+      |     | rpf_recall_engine |
+                                               |     | 16 regions        |
+   +----------------+  lookups, checks, updates|     +-------------------+
+   | rpf_dir_slice  |<-------------------------+-------------+
+   | x4, P0..P3,    |<-- rpf_ras: scrub, injection, UE queue
+   | SECDED, victim |
+   +----------------+        rpf_line_buffer: 96 x 64 B, poison
+        +---------------------------------------------------------+
+        |  rpf_fabric_port: credits, Retry bank, parity, poison   |
+        +---------------------------------------------------------+
                                      |
                   fabric TXREQ, TXRSP, TXDAT / RXSNP, RXRSP, RXDAT
    rpf_regs: APB4 registers, first-error capture, counters, injection, interrupt
@@ -50,6 +55,7 @@ synchronous active-low reset drive the block.
 | command | what it does |
 |---|---|
 | `make test` | every unit and top-level test; this is the test command CI runs |
+| `make test-top-pending` | top-level tests of features not built yet, outside `make test` |
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
@@ -111,7 +117,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
+| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. `atomic_far_dirty` fails on it (known failure F12). The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
 | Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
 | An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
 | Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
@@ -120,12 +126,12 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
-| A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A fence completion takes at least four cycles through the crossbar, but a TXDAT flit held longer for link credits would let the release reach its slice first. No test holds TXDAT credits across a release |
-| A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. The pending top-level test `fence_random_recall` fails on it (19 early releases in 20,441 cycles) |
+| A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
+| A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
 | No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
-| Five pending RAS tests fail (`make test-top-pending`): `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone, because the injected way holds no region in the design's directory), `ras_ue_dirty` (the recall message and forwarded snoop below), `ras_recall_timeout` (not built) and `ras_ue_atomic_snoop` (needs the atomic unit) | The cases are in the top-level known-failures note. The test of `ras_scrub_ce` names the way it expects the region in, and the cause of the difference is not analysed |
+| Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
