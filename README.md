@@ -109,7 +109,12 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-RUNCOUNTS
+Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
+(F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
+deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
+survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
+with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
+(`make mutants`), and the snoop engine's and recall engine's rows run with `make mutants-all`.
 
 Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
@@ -123,6 +128,7 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
 | The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
+| Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
