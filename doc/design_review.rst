@@ -24,12 +24,12 @@ The last column names the tests and runs that cover each finding, and says where
      - Requests were checked only at admission. A slice ReadUnique to A is in flight and an atomic to A chains behind it. When the atomic reaches the head it goes to the home unchecked, while slice 3 now holds A dirty, so there are two unique holders. The same happens to a slice read chained behind an atomic acquisition, and to a read that arrives after a recall has claimed A's dirty data.
      - high
      - Every request is checked when it reaches the head of its granule chain. The check chains it behind claims, makes the atomic unit write its line back, or starts the recall of the granule from its slice.
-     - Directory slice unit test (every check result against its model) and tracker unit test (check at the chain head, a claimed writeback ahead of a waiting read). Top-level random tests with the order checker on slice traffic. The atomic orders are not written, because the atomic unit is not built.
+     - Directory slice unit test (every check result against its model) and tracker unit test (check at the chain head, a claimed writeback ahead of a waiting read). Top-level random tests with the order checker on slice traffic. The atomic orders: top-level ``atomic_after_read_unique``, ``atomic_read_behind_acquisition``, ``atomic_line_then_read`` and ``atomic_line_then_read_unique``, and the random mixes ``atomic_random_cpu`` and ``atomic_random_retry_snoop`` on three seeds.
    * - DR-02
      - A recall takes an S granule under an outstanding CleanUnique. The home saw no conflict and completes the upgrade without data, so the slice ends up U with no valid data. Holding the recall until the upgrade completes deadlocks against the completion update, which waits for the recall.
      - high
      - A recall holds the message for a granule whose upgrade is at the home. The upgrade's completion update applies inside the recall entry (granule U), and the granule is then recalled as U.
-     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is not written.
+     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is ``atomic_upgrade_lost``. An acquisition recalls the whole region rather than the one granule, a known deviation.
    * - DR-03
      - A timeout freed a writeback's ID. A late DBIDResp finds no data, so the home waits forever and serialises the granule behind it. A late CompData is never acknowledged. Requests held under Retry time out and leak IDs.
      - high
@@ -54,7 +54,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A snoop reaches an atomic line that is still being acquired. The snoop waits on the line, the line on the home's ReadUnique, and the home on the snoop, which is a deadlock. Without the wait, an unfilled line is returned as dirty data.
      - high
      - A line counts as held only from its CompData until it is given up. A snoop during the acquisition is answered as for a read in flight and is no loss.
-     - Not written: the atomic unit is not built. The top-level pending tests ``atomic_near_add`` and ``atomic_far_mode`` are ready for it.
+     - Top-level ``atomic_acquire_snoop`` and ``atomic_acquire_retry_snoop`` (a snoop during the acquisition, also under Retry, is no loss), and ``atomic_retry_snoop``.
    * - DR-08
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
@@ -94,12 +94,12 @@ The last column names the tests and runs that cover each finding, and says where
      - The atomic unit's acquisition of G is at the head of G's chain and a slice CleanUnique for G is chained behind it. The acquisition's check starts a recall of G from the slice. If that recall waited for every outstanding upgrade, it would wait for the CleanUnique, which waits for the acquisition, which waits for the recall. Waiting for a request held under Retry also ties the recall to the home's grant policy.
      - high
      - A recall may take a granule whose CleanUnique is still chained or held under Retry. The upgrade is marked lost and later sent as ReadUnique. A recall message waits only for an upgrade that is at the home.
-     - Recall engine unit test (the lost mark for an unsent upgrade) and tracker unit test (an upgrade lost while held under Retry). The atomic variant is not written.
+     - Recall engine unit test (the lost mark for an unsent upgrade) and tracker unit test (an upgrade lost while held under Retry). The atomic variant is top-level ``atomic_upgrade_lost``.
    * - R2-3
      - Slice 4 holds G U and dirty when an atomic to G is in far mode. The home does not snoop the agent for the agent's own request, so it performs the atomic on the stale memory value, and slice 4's later writeback overwrites the result. The update is lost and two sides held G unique.
      - high
      - The check of a far atomic recalls the granule from its slice. The atomic goes to the home only after any dirty data has been written back, as for an acquisition.
-     - Not written: the atomic unit is not built.
+     - Top-level ``atomic_far_dirty``, which fails because far mode is not built (a known failure of ``make test``).
    * - R2-4
      - A stream of slice writebacks keeps all four reserved tracker entries busy. Claimed recall writebacks never get an entry, the recall lines stay full, the next victim recall cannot send its messages for dirty granules, and reads that need its way replay forever.
      - medium
@@ -114,7 +114,7 @@ The last column names the tests and runs that cover each finding, and says where
      - With one request per granule per slice, eight slices issuing atomics to one address have at most eight outstanding. With a round trip of about 16 cycles through ingress, admission, execution and the response, that is at most one atomic every two cycles, and any bubble misses the target.
      - medium
      - A slice may have several atomics to one granule outstanding, at most four per slice, and the agent executes them in port order.
-     - Not written: the atomic unit is not built. The top-level pending test ``perf_atomic_rate`` is ready for it.
+     - Top-level ``atomic_port_order`` (four atomics per slice to one granule, port order kept) and ``perf_atomic_rate`` (1.00 results per cycle against 0.5, ``make test``).
    * - R3-1
      - Slice 0 reads A shared and then holds ``i_srsp_ready`` low for 5,000 cycles, which no slice rule forbids. CompAck has left at the hand-off, so the home sends SnpUnique A for a CPU store, and the agent holds it on the unaccepted fill. The snoop timer runs from the RXSNP flit and fires after about 4,096 cycles at its reset value. The agent answers SnpRespData I with every word poisoned and records A as I, and slice 0 then accepts the fill and holds A in S untracked. With CompAck after the acceptance, the same backpressure only kept the snoop at the home. The proposal also left the specification saying that the two virtual channels never wait on each other and that a snoop waits only on slice answers, atomic lines and arbitration.
      - medium
