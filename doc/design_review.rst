@@ -129,7 +129,7 @@ The last column names the tests and runs that cover each finding, and says where
      - Slice 0 owns A, sends an atomic to A and is slow to accept its ``SRSP_ATOMIC``. Meanwhile region R, which holds A, enters uncorrectable-error recovery, and its recall message for A goes to slice 0. The proposed slice rule forbids any snoop or recall message while "a response for that granule" waits at that slice, but the tracker field that holds recall messages, and now snoops, covers only tracker responses. A testbench written from the rule flags this run, and an agent built to the rule would hold snoops on atomic results that the answer bound does not count.
      - low
      - The rule names ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` and states that one-flit atomic, fence and error responses hold no message.
-     - Not written: the atomic unit is not built.
+     - Not written: the RTL change is pending.
    * - R3-4
      - ``TRK_TIMEOUT`` is 7, so the timer fires 96 to 128 cycles after the TXREQ flit. The home answers ReadShared A after 96 cycles with beat 0 and sends beat 1 thirty cycles later, interleaved with other beats as the specification allows. The timer, which the proposal runs to the last beat, fires while the update started on beat 0 is in P1, or while it replays because A's region is under recall. The slice gets ``SRSP_DATA`` I poisoned, P3 then records A in S at slice 0, which the proposed timeout row allows only for a timeout after the update, and the update's done result loads a second ``SRSP_DATA`` for a request the slice has completed.
      - medium
