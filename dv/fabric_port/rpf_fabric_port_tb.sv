@@ -360,6 +360,7 @@ module rpf_fabric_port_tb;
   int unsigned seen_hdr_errors;
   int unsigned seen_word_errors;
   int unsigned seen_id_errors;
+  int unsigned id_syndromes[$];  // txn, opcode and channel of each unknown-id flit sent
   int unsigned seen_parity_events;
 
   // Coverage of the interesting cases, printed at the end
@@ -840,7 +841,16 @@ module rpf_fabric_port_tb;
       case (o_err.err)
         ERR_HDR_PARITY: seen_hdr_errors++;
         ERR_DATA_PARITY: seen_word_errors++;
-        ERR_UNKNOWN_ID: seen_id_errors++;
+        ERR_UNKNOWN_ID: begin
+          int where[$];
+          seen_id_errors++;
+          where = id_syndromes.find_first_index(item) with (item == 32'(o_err.syndrome));
+          if (where.size() == 0) begin
+            fail($sformatf("unknown-id record syndrome %h matches no flit sent", o_err.syndrome));
+          end else begin
+            id_syndromes.delete(where[0]);
+          end
+        end
         ERR_POISON: begin
           seen_poison_records++;
           if (o_err.syndrome[5:4] != 2'd0 || o_err.syndrome[3:0] == '0) begin
@@ -1252,7 +1262,10 @@ module rpf_fabric_port_tb;
         flit.parity = !flit.parity;
         expect_hdr_errors++;
       end
-      2: expect_id_errors++;
+      2: begin
+        expect_id_errors++;
+        id_syndromes.push_back(32'(flit.txn) | (32'(flit.op) << 8) | (1 << 12));
+      end
       default: begin
         if (flit.op == FRXRSP_PCRD_GRANT) begin
           last_grant[pcrd] = cycle + 1;
@@ -1301,7 +1314,10 @@ module rpf_fabric_port_tb;
         flit.hdr_parity = !flit.hdr_parity;
         expect_hdr_errors++;
       end
-      2: expect_id_errors++;
+      2: begin
+        expect_id_errors++;
+        id_syndromes.push_back(32'(flit.txn) | (32'(flit.op) << 8) | (2 << 12));
+      end
       default: begin
         beat_poison_t bad;
         bad = '0;

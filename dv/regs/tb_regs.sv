@@ -251,7 +251,7 @@ module tb_regs;
     event_out.err = kind;
     event_out.unit = unit;
     event_out.addr = addr;
-    event_out.syndrome = syndrome;
+    event_out.syndrome = ERR_SYNDROME_W'(syndrome);
     event_out.set = set;
     event_out.way = way;
     return event_out;
@@ -786,7 +786,7 @@ module tb_regs;
         directory = best >= ERR_SRC_DIR;
         want = 32'h1 | (32'(best_key >> 16) << 4) | (32'((best_key >> 8) & 15) << 8)
             | (32'(best_key & 7) << 12);
-        want_syndrome = {8'h0, events[best].syndrome};
+        want_syndrome = events[best].syndrome;
         if (directory) begin
           want |= (32'(events[best].set) << 16) | (32'(events[best].way) << 24)
               | (32'(exts[best-ERR_SRC_DIR].codeword) << 28);

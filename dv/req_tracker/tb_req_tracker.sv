@@ -1140,7 +1140,7 @@ module tb_req_tracker;
       int where[$];
       where = unknown_expected.find_first_index(item) with (item == int'(event_rec.syndrome));
       if ((where.size() == 0) || (event_rec.unit != UNIT_FABRIC)) begin
-        fail($sformatf("unexpected unknown-id report for %0d", event_rec.syndrome));
+        fail($sformatf("unexpected unknown-id report, syndrome %h", event_rec.syndrome));
       end else begin
         unknown_expected.delete(where[0]);
         cov_unknown++;
@@ -1743,7 +1743,7 @@ module tb_req_tracker;
       end else begin
         rsp_flit.op = chance(50) ? FRXRSP_COMP_FAILED : FRXRSP_PCRD_GRANT;
       end
-      unknown_expected.push_back(entry);
+      unknown_expected.push_back(entry | (int'(rsp_flit.op) << 8) | (1 << 12));
     end
 
     drv_rxdat = 1'b0;
@@ -1784,7 +1784,7 @@ module tb_req_tracker;
         drv_rxdat_bogus = 1'b1;
         dat_flit.entry = trk_id_t'(entry);
         dat_flit.state = GS_S;
-        unknown_expected.push_back(entry);
+        unknown_expected.push_back(entry | (int'(FDAT_COMP_DATA) << 8) | (2 << 12));
       end
     end
 

@@ -958,7 +958,7 @@ module tb_slice_xbar;
         exp_evt_t evt;
         if (side == 0 ? exp_req_evt[port].size() > 0 : exp_ans_evt[port].size() > 0) begin
           evt = side == 0 ? exp_req_evt[port][0] : exp_ans_evt[port][0];
-          if (evt.err == err.err && evt.syndrome == err.syndrome &&
+          if (evt.err == err.err && ERR_SYNDROME_W'(evt.syndrome) == err.syndrome &&
               {evt.granule, 6'd0} == err.addr) begin
             found = 1'b1;
             if (side == 0) begin

@@ -113,7 +113,7 @@ package rpf_fab_pkg;
     record.err = err;
     record.unit = UNIT_FABRIC;
     record.addr = addr;
-    record.syndrome = syndrome;
+    record.syndrome = ERR_SYNDROME_W'(syndrome);
     return record;
   endfunction
 

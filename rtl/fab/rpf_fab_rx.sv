@@ -194,7 +194,8 @@ module rpf_fab_rx
       o_rsp_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
     end
     if (rsp_head_valid && !rsp_is_grant && !rsp_id_ok) begin
-      o_rsp_id_err = fab_error(ERR_UNKNOWN_ID, '0, rsp_head.txn);
+      o_rsp_id_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
+      o_rsp_id_err.syndrome = unexpected_syndrome(rsp_head.txn, rsp_head.op, RX_CHAN_RSP);
     end
   end
 

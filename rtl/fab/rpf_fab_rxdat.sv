@@ -228,7 +228,8 @@ module rpf_fab_rxdat
       o_poison_err = fab_error(ERR_POISON, head_addr, {2'd0, POISON_FROM_RXDAT, head_home_poison});
     end
     if (pop && !look_ok) begin
-      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, head.hdr.txn);
+      o_id_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
+      o_id_err.syndrome = unexpected_syndrome(head.hdr.txn, 3'(FDAT_COMP_DATA), RX_CHAN_DAT);
     end
   end
 

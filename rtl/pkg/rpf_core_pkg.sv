@@ -325,12 +325,14 @@ package rpf_core_pkg;
     UNIT_RAS = 4'd8
   } err_unit_e;
 
+  localparam int unsigned ERR_SYNDROME_W = 16;
+
   typedef struct packed {
     logic valid;
     err_type_e err;
     err_unit_e unit;
     addr_t addr;
-    logic [7:0] syndrome;
+    logic [ERR_SYNDROME_W-1:0] syndrome;
     set_t set;
     way_t way;
   } err_event_t;
@@ -454,5 +456,17 @@ package rpf_core_pkg;
     region_t ue_pending_region;
     way_t ue_pending_way;
   } ras_dir_t;
+
+  // UNEXPECTED HOME RESPONSES
+  typedef enum logic [1:0] {
+    RX_CHAN_SNP = 2'd0,
+    RX_CHAN_RSP = 2'd1,
+    RX_CHAN_DAT = 2'd2
+  } rx_chan_e;
+
+  function automatic logic [ERR_SYNDROME_W-1:0] unexpected_syndrome(fab_txn_t txn, logic [2:0] op,
+                                                                    rx_chan_e channel);
+    return ERR_SYNDROME_W'({channel, 1'b0, op, 8'(txn)});
+  endfunction
 
 endpackage

@@ -30,8 +30,8 @@ package rpf_rcl_pkg;
   } handoff_e;
 
   // SLICE PROTOCOL ERROR CODES
-  localparam logic [7:0] PROTO_UNKNOWN_ID = 8'd7;
-  localparam logic [7:0] PROTO_BAD_STATE = 8'd8;
-  localparam logic [7:0] PROTO_DIRTY_NO_LINE = 8'd10;
+  localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_UNKNOWN_ID = 16'd7;
+  localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_BAD_STATE = 16'd8;
+  localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_DIRTY_NO_LINE = 16'd10;
 
 endpackage

@@ -239,7 +239,7 @@ module rpf_regs
       event_record[source].unit = err_key[source].unit;
       event_record[source].instance_id = err_key[source].instance_id;
       event_record[source].addr = i_err[source].addr;
-      event_record[source].syndrome = {8'd0, i_err[source].syndrome};
+      event_record[source].syndrome = i_err[source].syndrome;
       event_record[source].set = '0;
       event_record[source].way = '0;
       event_record[source].codeword = '0;

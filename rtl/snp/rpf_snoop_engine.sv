@@ -887,7 +887,7 @@ module rpf_snoop_engine
         err_r.err <= ERR_SNP_TIMEOUT;
         err_r.unit <= UNIT_SNOOP;
         err_r.addr <= {txdat_granule_r, GRANULE_OFFSET'(0)};
-        err_r.syndrome <= txdat_r.txn;
+        err_r.syndrome <= ERR_SYNDROME_W'(txdat_r.txn);
       end else if (err_hold_r.valid) begin
         err_r <= err_hold_r;
       end else begin

@@ -625,6 +625,7 @@ module rpf_req_tracker
   // it is reported. Timeouts wait in their entries.
   logic       unknown_rsp_r;
   trk_id_t    unknown_rsp_entry_r;
+  frxrsp_op_e unknown_rsp_op_r;
   logic       unknown_dat_r;
   trk_id_t    unknown_dat_entry_r;
   trk_id_t    err_idx;
@@ -659,13 +660,17 @@ module rpf_req_tracker
       err_nxt.valid = 1'b1;
       err_nxt.err = ERR_UNKNOWN_ID;
       err_nxt.unit = UNIT_FABRIC;
-      err_nxt.syndrome = 8'(report_rsp ? unknown_rsp_entry_r : unknown_dat_entry_r);
+      err_nxt.syndrome = report_rsp ? unexpected_syndrome(
+          fab_txn_t'(unknown_rsp_entry_r), unknown_rsp_op_r, RX_CHAN_RSP
+      ) : unexpected_syndrome(
+          fab_txn_t'(unknown_dat_entry_r), 3'(FDAT_COMP_DATA), RX_CHAN_DAT
+      );
     end else if (report_timeout) begin
       err_nxt.valid = 1'b1;
       err_nxt.err = ERR_TRK_TIMEOUT;
       err_nxt.unit = UNIT_TRACKER;
       err_nxt.addr = {entry[err_idx].granule, GRANULE_OFFSET'(0)};
-      err_nxt.syndrome = 8'(err_idx);
+      err_nxt.syndrome = ERR_SYNDROME_W'(err_idx);
     end
   end
 
@@ -684,6 +689,7 @@ module rpf_req_tracker
   always_ff @(posedge i_clk) begin
     if (unknown_rsp && (!unknown_rsp_r || report_rsp)) begin
       unknown_rsp_entry_r <= i_rxrsp.entry;
+      unknown_rsp_op_r <= i_rxrsp.op;
     end
     if (unknown_dat && (!unknown_dat_r || report_dat)) begin
       unknown_dat_entry_r <= i_rxdat.entry;

@@ -101,7 +101,7 @@ package rpf_xbar_pkg;
     event_out.err = err;
     event_out.unit = UNIT_XBAR;
     event_out.addr = {granule, {GRANULE_OFFSET{1'b0}}};
-    event_out.syndrome = syndrome;
+    event_out.syndrome = ERR_SYNDROME_W'(syndrome);
     event_out.set = '0;
     event_out.way = port;
     return event_out;
