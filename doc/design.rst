@@ -145,7 +145,14 @@ row, so two writes can be missing from the data that reaches P1:
 P2 chooses the victim twice: once with the row and pseudo-LRU bits that
 P3 will leave, and once with the row as read, for the case where P3 waits
 for a recall slot and writes nothing. The slot input only selects between
-the two. P2 also reads out the operation's granule state in every way and
+the two. Each choice takes the lowest-numbered invalid way when there is
+one, and walks the pseudo-LRU tree only over valid ways.
+
+A planned allocation that waits for its slot can still see its victim way
+written by the same P3, when that way is corrected or takes an injection.
+The way then keeps its own entry. P3 encodes both the kept entries and the
+target entry ahead, so the slot input only steers the last mux before the
+RAM. P2 also reads out the operation's granule state in every way and
 the quarantine bit of the set, so that P3 needs neither the granule select
 nor the flag array.
 

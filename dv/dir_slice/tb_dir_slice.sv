@@ -336,7 +336,7 @@ module tb_dir_slice;
     return result;
   endfunction
 
-  // Lowest key, ties walked down the tree
+  // The lowest-numbered invalid way, else the lowest key with ties walked down the tree
   function automatic int choose_victim(int unsigned set);
     int unsigned key[NUM_WAYS];
     int unsigned best;
@@ -344,6 +344,9 @@ module tb_dir_slice;
     int low;
     int size;
     int node;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (!m_valid[set][way]) return way;
+    end
     best = 1000;
     for (int way = 0; way < NUM_WAYS; way++) begin
       key[way] = (m_valid[set][way] ? 64 : 0) + region_count(set, way);
@@ -1440,8 +1443,9 @@ module tb_dir_slice;
           ));
       check(err.syndrome != '0, "error report with a zero syndrome");
       if (kind != ERR_DIR_FATAL) begin
-        check(err.addr == {region_join_tb(tag, set_of_region(region)), 11'b0},
-              "error report address");
+        check(err.addr == {region_join_tb(tag, set_of_region(region)), 11'b0}, $sformatf(
+              "error report address %h, want %h", err.addr, {
+              region_join_tb(tag, set_of_region(region)), 11'b0}));
       end
     end
   endtask

@@ -84,7 +84,7 @@ module rpf_dir_slice
         err: err,
         unit: UNIT_DIR,
         addr: {region_join(tag, set), {REGION_OFFSET{1'b0}}},
-        syndrome: syndrome,
+        syndrome: ERR_SYNDROME_W'(syndrome),
         set: set,
         way: way
     }
@@ -260,6 +260,7 @@ module rpf_dir_slice
   // P2: MERGE OF THE P3 WRITE
   // Ways that P3 writes now are taken from P3 as clean data, with the count of the updated way.
   dir_entry_t write_entry   [NUM_WAYS];
+  dir_entry_t kept_entry    [NUM_WAYS];
   logic       p3_same_set_r;
   logic       p3_same_set;
   dir_entry_t view_entry    [NUM_WAYS];
@@ -291,7 +292,7 @@ module rpf_dir_slice
       planned_key[way] = row_key[way];
       if (p3_same_set && (p3_lookup_r.ce[way] || planned_mask[way])) begin
         planned_key[way] = {
-          write_entry[way].valid,
+          planned_mask[way] ? decision.target_entry.valid : kept_entry[way].valid,
           planned_mask[way] ? decision.target_count : p3_lookup_r.counts[way]
         };
       end
@@ -597,28 +598,35 @@ module rpf_dir_slice
   assign o_ras.ue_release_way = decision.target;
 
   // P3: ROW WRITE
-  way_code_t write_code [NUM_WAYS];
+  // A planned target that waits for a recall slot can still be written for a correction or an
+  // injection, and then keeps its own entry. Both codewords are encoded ahead, so the slot input
+  // only steers the last mux.
+  way_code_t kept_code   [NUM_WAYS];
+  way_code_t target_code;
   row_t      write_data;
 
+  rpf_dir_way_enc u_target_enc (
+      .i_entry(decision.target_entry),
+      .o_code (target_code)
+  );
+
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_write
+    // An invalid way is written back with no present granule.
     always_comb begin
-      if (planned_mask[way]) begin
-        // The planned target is written only when the ways mask says so.
-        write_entry[way] = decision.target_entry;
-      end else begin
-        // An invalid way is written back with no present granule.
-        write_entry[way] = p3_lookup_r.entries[way];
-        write_entry[way].gstates = p3_lookup_r.entries[way].valid
-            ? p3_lookup_r.entries[way].gstates : '0;
-      end
+      kept_entry[way] = p3_lookup_r.entries[way];
+      kept_entry[way].gstates = p3_lookup_r.entries[way].valid
+          ? p3_lookup_r.entries[way].gstates : '0;
     end
 
+    assign write_entry[way] = target_mask[way] ? decision.target_entry : kept_entry[way];
+
     rpf_dir_way_enc u_way_enc (
-        .i_entry(write_entry[way]),
-        .o_code (write_code[way])
+        .i_entry(kept_entry[way]),
+        .o_code (kept_code[way])
     );
 
-    assign write_data[way*WAY_CODE_W+:WAY_CODE_W] = write_code[way];
+    assign write_data[way*WAY_CODE_W+:WAY_CODE_W] = target_mask[way] ? target_code
+                                                                       : kept_code[way];
   end
 
   // P3: INJECTION
@@ -815,6 +823,14 @@ module rpf_dir_slice
   end
 
   // ASSERTIONS
+  // A way written beside the write target, for a correction or an injection, keeps its region.
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_kept_checks
+    a_side_write_keeps_region :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      p3_r.valid && p3_ways[way] && !target_mask[way] |-> write_entry[way].valid
+          == p3_lookup_r.entries[way].valid && write_entry[way].tag == p3_lookup_r.entries[way].tag);
+  end
+
   logic [5:0] readies;
 
   assign readies = {

@@ -45,12 +45,31 @@ module rpf_dir_victim
   assign upper_pair = pair_upper[upper];
   assign upper_way = way_upper[{upper, upper_pair}];
 
-  assign o_way = {upper, upper_pair, upper_way};
+  // INVALID WAYS
+  // The lowest-numbered invalid way goes first, so the walk only chooses among valid ways.
+  way_mask_t invalid;
+  way_t      first_invalid;
+  logic      any_invalid;
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_invalid
+    assign invalid[way] = !i_key[way][KEY_W-1];
+  end
+
+  rpf_pick_first #(
+      .N(NUM_WAYS)
+  ) u_pick_invalid (
+      .i_vec  (invalid),
+      .o_idx  (first_invalid),
+      .o_valid(any_invalid)
+  );
+
+  assign o_way = any_invalid ? first_invalid : {upper, upper_pair, upper_way};
 
   // ASSERTIONS
   always_comb begin
     assert final (tied != '0);
-    assert final (tied[o_way]);
+    assert final (any_invalid || tied[o_way]);
+    assert final (!any_invalid || (invalid[o_way] && (o_way == first_invalid)));
   end
 
 endmodule
