@@ -827,8 +827,9 @@ module rpf_dir_slice
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_kept_checks
     a_side_write_keeps_region :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      p3_r.valid && p3_ways[way] && !target_mask[way] |-> write_entry[way].valid
-          == p3_lookup_r.entries[way].valid && write_entry[way].tag == p3_lookup_r.entries[way].tag);
+      p3_r.valid && p3_ways[way] && !target_mask[way]
+      |-> (write_entry[way].valid == p3_lookup_r.entries[way].valid)
+          && (write_entry[way].tag == p3_lookup_r.entries[way].tag));
   end
 
   logic [5:0] readies;
