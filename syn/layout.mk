@@ -1,0 +1,27 @@
+# Layout of one unit on ASAP7, given by PNR_UNIT with its netlist and constraints
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# CORNERS
+# Setup is signed off at the slow corner and hold at both.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# MACROS
+# Register file macros behind the RAM wrapper. They have no layout of their own in the kit.
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
