@@ -24,6 +24,7 @@ SYNTH_UNITS ?= rpf_fabric_port rpf_line_buffer rpf_dir_slice rpf_req_tracker rpf
 # A run with a raised memory limit is exploration and keeps its own folder.
 SYNTH_MEMORY_MAX_BITS ?=
 SYNTH_UNIT_OUT = $(SYNTH_DIR)/units/$(UNIT)$(if $(SYNTH_MEMORY_MAX_BITS),-mem$(SYNTH_MEMORY_MAX_BITS))
+SYNTH_TOP_OUT = $(SYNTH_DIR)/$(SYNTH_TOP)$(if $(SYNTH_MEMORY_MAX_BITS),-mem$(SYNTH_MEMORY_MAX_BITS))
 
 export SYNTH_CELL_LIBS SYNTH_MACRO_LIBS SYNTH_DONT_USE SYNTH_THREADS SYNTH_RESET SYNTH_MEMORY_MAX_BITS
 
@@ -53,8 +54,7 @@ endef
 .PHONY: synth synth-unit synth-units
 
 synth: tools-present
-	@test -z "$(SYNTH_MEMORY_MAX_BITS)" || { echo "synth: SYNTH_MEMORY_MAX_BITS is for synth-unit only"; exit 1; }
-	$(call synth_run,$(SYNTH_TOP),$(SYNTH_TOP_SDC),$(SYNTH_DIR)/$(SYNTH_TOP),$(RTL_FILES))
+	$(call synth_run,$(SYNTH_TOP),$(SYNTH_TOP_SDC),$(SYNTH_TOP_OUT),$(RTL_FILES))
 
 synth-unit: tools-present
 	@test -n "$(UNIT)" || { echo "synth-unit: name the unit, as in UNIT=rpf_dir_slice"; exit 1; }

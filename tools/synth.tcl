@@ -22,9 +22,16 @@ if {[info exists ::env(SYNTH_MEMORY_MAX_BITS)] && $::env(SYNTH_MEMORY_MAX_BITS) 
 }
 
 # CONSTRAINTS AND BUILD
+# For layout the inner stages and the reference of the equivalence check are written too.
 read_sdc $sdc
-synthesize
-write_netlist $out_dir/$top.v
+if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) ne ""} {
+  synthesize -stages $out_dir/stages
+  write_netlist $out_dir/$top.v
+  write_reference -findings $out_dir/ref.findings $out_dir/ref.v
+} else {
+  synthesize
+  write_netlist $out_dir/$top.v
+}
 
 # REPORTS
 # Slacks are taken at the period of the SDC, so a clock that is out of reach is never relaxed.
@@ -32,6 +39,7 @@ report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_checks -path_count 10 -as_given > $out_dir/paths.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count 100000 -slack_max 0 -format end -as_given > $out_dir/failing.rpt
 
 set summary [open $out_dir/slack.rpt w]
 puts $summary "worst setup slack [worst_slack -max -as_given]"

@@ -65,3 +65,4 @@ tool-versions:
 	@poppy --version
 	@eqcheck --version
 include tools/synth.mk
+include tools/pnr.mk

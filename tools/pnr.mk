@@ -1,0 +1,153 @@
+# Layout unit by unit: gatesyn, laypnr under OpenROAD-flow-scripts, eqcheck and a Poppy run of
+# the netlist, outside CI
+
+PNR_DIR := build/pnr
+CLEAN_DIRS += $(PNR_DIR)
+PNR_UNITS ?= rpf_regs rpf_ras rpf_fence_engine rpf_line_buffer
+PNR_CONFIG := syn/layout.mk
+PNR_SDC := syn/layout.sdc
+PNR_REPORT := syn/layout_report.tcl
+PNR_THREADS ?= 2
+PNR_OUT = $(PNR_DIR)/$(UNIT)
+PNR_FLOW = $(abspath $(PNR_OUT)/flow)
+comma := ,
+space := $(subst ,, )
+
+# One flow call. The stock flow's own synthesis is skipped by handing it the netlist.
+pnr_flow = nice make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
+  PNR_UNIT=$(UNIT) PNR_NETLIST=$(abspath $(PNR_OUT)/synth/$(UNIT).v) PNR_SDC=$(abspath $(PNR_SDC))
+
+.PHONY: pnr pnr-unit pnr-tools pnr-synth pnr-layout pnr-report pnr-equiv pnr-gates pnr-gates-test
+
+# Every unit in its own make, so one failure does not hide the others
+pnr: pnr-tools
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	python3 tools/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+
+# Synthesis and layout come first. The checks of a finished layout all run, whatever each finds.
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: name the unit, as in UNIT=rpf_regs"; exit 1; }
+	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
+	@record() { echo "$$1 $$2" >> $(PNR_OUT)/steps.txt; }; \
+	step() { if $(MAKE) --no-print-directory pnr-$$1 UNIT=$(UNIT); then record $$1 pass; else record $$1 fail; return 1; fi; }; \
+	if step synth && step layout; then \
+	  failed=0; for check in report equiv gates; do step $$check || failed=1; done; exit $$failed; \
+	else \
+	  for later in layout report equiv gates; do grep -q "^$$later " $(PNR_OUT)/steps.txt || record $$later not-run; done; \
+	  exit 1; \
+	fi
+
+pnr-tools:
+	@for tool in gatesyn laypnr eqcheck poppy slang; do \
+	  command -v $$tool > /dev/null || { echo "pnr: $$tool is not on PATH"; exit 1; }; \
+	done
+	@test -f $(FLOW_HOME)/Makefile || { echo "pnr: no OpenROAD-flow-scripts at FLOW_HOME ($(FLOW_HOME))"; exit 1; }
+
+# SYNTHESIS
+# The same script and libraries as make synth, with the inner stages and the reference kept.
+pnr-synth:
+	@echo "pnr $(UNIT): synthesis"
+	@mkdir -p $(PNR_OUT)/synth
+	@SYNTH_EQUIV=1 SYNTH_THREADS=$(PNR_THREADS) nice gatesyn tools/synth.tcl $(UNIT) $(SYNTH_UNIT_SDC) $(PNR_OUT)/synth \
+	  $(call synth_unit_files,$(UNIT)) > $(PNR_OUT)/synth/synth.log 2>&1 \
+	  || { tail -n 30 $(PNR_OUT)/synth/synth.log; echo "pnr: synthesis of $(UNIT) failed"; exit 1; }
+	@python3 tools/synth_summary.py $(UNIT) $(PNR_OUT)/synth > $(PNR_OUT)/synth/summary.txt \
+	  || { cat $(PNR_OUT)/synth/summary.txt; exit 1; }
+
+# LAYOUT
+# Floorplan to the final netlist in one call. A stage that fails stops the flow with its log.
+pnr-layout:
+	@echo "pnr $(UNIT): layout"
+	@$(pnr_flow) finish > $(PNR_OUT)/flow.log 2>&1 \
+	  || { tail -n 40 $(PNR_OUT)/flow.log; echo "pnr: layout of $(UNIT) failed, log in $(PNR_OUT)/flow.log"; exit 1; }
+
+# ROUTED TIMING, WIRING AND DRC
+pnr-report:
+	@echo "pnr $(UNIT): routed checks"
+	@$(pnr_flow) run RUN_SCRIPT=$(abspath $(PNR_REPORT)) RUN_LOG_NAME_STEM=7_report > $(PNR_OUT)/report.log 2>&1 \
+	  || { tail -n 30 $(PNR_OUT)/report.log; echo "pnr: routed checks of $(UNIT) could not run"; exit 1; }
+	@python3 tools/pnr_check.py $(UNIT) $(PNR_OUT) | tee $(PNR_OUT)/check.txt; exit $${PIPESTATUS[0]}
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so the reference, the
+# routed netlist and the synthesis stages are copied one folder below it.
+PNR_EQUIV = $(PNR_OUT)/equiv
+PNR_FINAL = $(PNR_FLOW)/results/asap7/$(UNIT)/base/6_final.v
+PNR_EQUIV_LIBS = $(addprefix in/,$(patsubst %.gz,%,$(notdir $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))))
+PNR_EQUIV_WALL ?= 1800
+
+pnr-equiv:
+	@echo "pnr $(UNIT): equivalence of the routed netlist"
+	@rm -rf $(PNR_EQUIV) && mkdir -p $(PNR_EQUIV)/in
+	@cp $(PNR_OUT)/synth/ref.v $(PNR_OUT)/synth/ref.v.boxes $(PNR_FINAL) $(PNR_EQUIV)/in/
+	@cp -r $(PNR_OUT)/synth/stages $(PNR_EQUIV)/in/stages
+	@for lib in $(filter %.gz,$(SYNTH_CELL_LIBS)); do gunzip -c $$lib > $(PNR_EQUIV)/in/$$(basename $$lib .gz); done
+	@for lib in $(filter-out %.gz,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)); do cp $$lib $(PNR_EQUIV)/in/; done
+	@{ echo "input_paths:"; \
+	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	  echo "  - ['in/6_final.v', 'in/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(UNIT)'"; \
+	  echo "verilog_design2_top: '$(UNIT)'"; \
+	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach lib,$(PNR_EQUIV_LIBS),'$(lib)')))]"; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['i_clk']"; \
+	  echo "hints: ['in/stages']"; \
+	  echo "threads: $(PNR_THREADS)"; \
+	  echo "budget_wall_s: $(PNR_EQUIV_WALL)"; \
+	  echo "report_json: report.json"; \
+	  echo "log_file: eqcheck.log"; } > $(PNR_EQUIV)/job.yaml
+	@cd $(PNR_EQUIV) && nice eqcheck --config job.yaml > run.log 2>&1; status=$$?; \
+	  tail -n 5 run.log; \
+	  if [ $$status -ne 0 ]; then echo "pnr: $(UNIT) routed netlist not proved equal to its RTL (exit $$status)"; exit 1; fi
+
+# GATE-LEVEL SIMULATION
+# The routed netlist with the kit's cell models, timing paths off, from X through reset. Units
+# whose testbench runs on the netlist run one seed of it as well.
+PNR_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+PNR_MACRO_MODELS = $(MACRO_MODELS)
+PNR_GATES = $(PNR_OUT)/gates
+
+pnr-gates:
+	@echo "pnr $(UNIT): routed netlist from X through reset"
+	@rm -rf $(PNR_GATES) && mkdir -p $(PNR_GATES)
+	@slang -q $(call synth_unit_files,$(UNIT)) $(MACRO_MODELS) --top $(UNIT) --ast-json $(PNR_GATES)/ast.json \
+	  --ast-json-detailed-types > $(PNR_GATES)/slang.log 2>&1 || { cat $(PNR_GATES)/slang.log; exit 1; }
+	@python3 dv/gates/reset_bench.py $(PNR_FINAL) $(PNR_GATES)/ast.json $(UNIT) $(PNR_GATES)/tb_reset.sv
+	@nice poppy sim -nospecify $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_GATES)/tb_reset.sv \
+	  --top tb_reset_$(UNIT) --seed 1 > $(PNR_GATES)/reset.log 2>&1 \
+	  || { tail -n 30 $(PNR_GATES)/reset.log; echo "pnr: $(UNIT) netlist does not leave reset with known outputs"; exit 1; }
+	@grep -q "^every control output of $(UNIT) known" $(PNR_GATES)/reset.log \
+	  || { tail -n 30 $(PNR_GATES)/reset.log; echo "pnr: $(UNIT) reset run ended without its verdict"; exit 1; }
+	@tail -n 1 $(PNR_GATES)/reset.log
+	@$(if $(PNR_TEST_$(UNIT)),$(MAKE) --no-print-directory pnr-gates-test UNIT=$(UNIT),echo "pnr $(UNIT): no testbench")
+
+# One seed of the unit's own testbench on the routed netlist. The copy drops parameter overrides
+# that equal the defaults, and fails on any other.
+PNR_TEST_PACKAGES := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv
+PNR_TEST_rpf_line_buffer := dv/line_buffer/rpf_line_buffer_tb.sv
+PNR_TEST_PACKAGES_rpf_line_buffer := rtl/lb/rpf_lb_pkg.sv
+PNR_TEST_TOP_rpf_line_buffer := rpf_line_buffer_tb
+PNR_TEST_ARGS_rpf_line_buffer := +seed=1 +cycles=4000
+PNR_TEST_rpf_ras := dv/ras/tb_ras.sv
+PNR_TEST_TOP_rpf_ras := tb_ras
+PNR_TEST_rpf_fence_engine := dv/fence_engine/tb_fence_engine.sv
+PNR_TEST_TOP_rpf_fence_engine := tb_fence_engine
+PNR_TEST_ARGS_rpf_fence_engine := +seed=1
+PNR_TEST_rpf_regs := dv/regs/tb_regs.sv
+PNR_TEST_PACKAGES_rpf_regs := rtl/regs/rpf_regs_pkg.sv
+PNR_TEST_TOP_rpf_regs := tb_regs
+
+pnr-gates-test:
+	@echo "pnr $(UNIT): $(PNR_TEST_TOP_$(UNIT)) on the routed netlist"
+	@python3 dv/gates/netlist_bench.py $(PNR_TEST_$(UNIT)) $(wildcard rtl/*/$(UNIT).sv) $(UNIT) $(PNR_GATES)/bench.sv
+	@nice poppy sim -nospecify $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_TEST_PACKAGES) \
+	  $(PNR_TEST_PACKAGES_$(UNIT)) $(PNR_GATES)/bench.sv --top $(PNR_TEST_TOP_$(UNIT)) --seed 1 $(PNR_TEST_ARGS_$(UNIT)) \
+	  > $(PNR_GATES)/test.log 2>&1 \
+	  || { tail -n 30 $(PNR_GATES)/test.log; echo "pnr: $(PNR_TEST_TOP_$(UNIT)) failed on the $(UNIT) netlist"; exit 1; }
+	@tail -n 3 $(PNR_GATES)/test.log
