@@ -624,7 +624,9 @@ module tb_regs;
     wr(12'h0FC, 32'h2);
     expect_read(12'h0A0, 32'h0, "after clearing performance counters");
     expect_read(12'h0FC, 32'h0, "CNT_CTRL reads zero");
+`ifndef RPF_NETLIST
     // saturation, started near the top, with four slices in one cycle past the top
+    // A netlist has no counter registers by these names to preset, so its run skips this check.
     u_dut.err_count_r[CNT_DIR_CE] = 32'hFFFF_FFFE;
     u_dut.err_count_r[CNT_PROTOCOL] = 32'hFFFF_FFFE;
     u_dut.perf_count_r[PERF_READ] = 32'hFFFF_FFFE;
@@ -637,6 +639,7 @@ module tb_regs;
     expect_read(12'h080, 32'hFFFF_FFFF, "error counter saturates on a step of four");
     expect_read(12'h094, 32'hFFFF_FFFF, "error counter saturates");
     expect_read(12'h0AC, 32'hFFFF_FFFF, "performance counter saturates");
+`endif
     wr(12'h0FC, 32'h3);
     wr(12'h050, 32'h1);
     wr(12'h040, 32'h3FF);
