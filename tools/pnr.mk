@@ -146,7 +146,7 @@ PNR_TEST_TOP_rpf_regs := tb_regs
 pnr-gates-test:
 	@echo "pnr $(UNIT): $(PNR_TEST_TOP_$(UNIT)) on the routed netlist"
 	@python3 dv/gates/netlist_bench.py $(PNR_TEST_$(UNIT)) $(wildcard rtl/*/$(UNIT).sv) $(UNIT) $(PNR_GATES)/bench.sv
-	@nice poppy sim -nospecify $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_TEST_PACKAGES) \
+	@nice poppy sim -nospecify -D RPF_NETLIST $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_TEST_PACKAGES) \
 	  $(PNR_TEST_PACKAGES_$(UNIT)) $(PNR_GATES)/bench.sv --top $(PNR_TEST_TOP_$(UNIT)) --seed 1 $(PNR_TEST_ARGS_$(UNIT)) \
 	  > $(PNR_GATES)/test.log 2>&1 \
 	  || { tail -n 30 $(PNR_GATES)/test.log; echo "pnr: $(PNR_TEST_TOP_$(UNIT)) failed on the $(UNIT) netlist"; exit 1; }
