@@ -15,13 +15,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # MACROS
 # Register file macros behind the RAM wrapper. They have no layout of their own in the kit.
+# The halo is wider than the 2 um usual on this kit, because every pin of the macro sits on one
+# edge. With 2 um the macro placer packed the line buffer's eight macros so that 212 pins faced a
+# 2 um channel, and the router left hundreds of shorts there.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 6 6
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 40
+export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+export CORE_MARGIN = 5
 export PLACE_DENSITY ?= 0.60
