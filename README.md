@@ -61,6 +61,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
+| `make pnr`, `make pnr-unit UNIT=...` | layout of each unit at both corners, equivalence of the routed netlist and a gate-level run, outside CI |
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants` and
 `make test`.
@@ -107,7 +108,8 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
+| 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the memory limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
+| 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr` |
 
 Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
 (F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
@@ -116,7 +118,8 @@ survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
 (`make mutants`), and the snoop engine's and recall engine's rows run with `make mutants-all`.
 
-Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
+Layout, equivalence of the routed netlists and the gate-level runs (`make pnr`) cover four
+units so far. Coverage and formal proofs are not set up yet.
 
 ## Known issues
 
@@ -130,7 +133,11 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
+| Clock missed on the unbuffered netlist | 895 endpoints in the tracker reached from the atomic unit (-617 ps), 290 inside the atomic unit (-32 ps) and the crossbar's ready path from `i_sreq` (-4 ps), see `syn/README.rst` |
+| `make synth` of the whole top stops on the atomic unit | Its `slot_op_r` holds 5,216 bits in flops, over the 4,096-bit limit for arrays outside the RAM wrapper. The top figures come from an exploratory run with the limit raised |
+| Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The other units and the top as a whole have not been laid out, and no top-level test has run on the synthesized top |
+| The line buffer's layout leaves 228 router DRC violations | All sit at the pin edge of the one register file macro placed against the core's left edge. Timing, equivalence and the gate-level run pass. The macro placement is still open |
+| The fence engine's testbench cannot run on its netlist | It sets `COUNT_W` to 6 so that random traffic reaches the write block, and the netlist has the default of 8, so the gate-level step of `make pnr` fails for that unit |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
