@@ -76,7 +76,8 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 - Fabric snoops answered from the directory or forwarded to the owning slice, with dirty data
   collected and returned.
 - Four directory slices with a four-stage pipeline, hazard bypass, SECDED on every codeword,
-  two tag copies, victim choice by fewest present granules with a pseudo-LRU tie break, scrub,
+  two tag copies, victim choice by the lowest invalid way, else by fewest present granules with a
+  pseudo-LRU tie break, scrub,
   injection and initialisation.
 - The recall engine: 16 region recalls with claims of dirty data and hand-off of the claimed
   writebacks.
@@ -138,12 +139,12 @@ units so far. Coverage and formal proofs are not set up yet.
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The other units and the top as a whole have not been laid out, and no top-level test has run on the synthesized top |
 | The line buffer's layout leaves 228 router DRC violations | All sit at the pin edge of the one register file macro placed against the core's left edge. Timing, equivalence and the gate-level run pass. The macro placement is still open |
 | The fence engine's testbench cannot run on its netlist | It sets `COUNT_W` to 6 so that random traffic reaches the write block, and the netlist has the default of 8, so the gate-level step of `make pnr` fails for that unit |
-| Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
+| Recall timeouts not built | The recall engine keeps no per-message timer yet. A slice that never answers a recall message holds its region forever, and `ras_recall_timeout` waits in `make test-top-pending`. The plan we worked out but did not build: a slice port has at most four messages outstanding (its answer slots) and one shown, so a pool of five timers per port suffices, started when a recall message is first valid at the pins. A timed-out granule that may be dirty needs its line written with every word poisoned before its outcome claims it, and the data of a late dirty answer must not be written into that line or into any other. We did not check what the crossbar's line lookup returns for such an answer |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
 | No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
-| Slice protocol-error code 6 (second request for one granule) not checked | Not built |
+| Slice protocol error 6 is checked at tracker admission, not at the slice pins | A second request that reaches admission only after the slice has accepted the first one's response is taken as a new request. Admission normally follows the handshake within a few cycles, but it waits while the tracker is full |
 | Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
