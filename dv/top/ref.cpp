@@ -30,7 +30,6 @@ void Ref::sreq(int slice, const SReq& flit) {
     if (flit.op != SREQ_WRITEBACK || flit.beat != 1 || flit.txn != first.txn || flit.addr != first.addr)
       env_.error("ref: slice %d writeback beat 1 broken by %s txn %d", slice, sreq_name(flit.op), flit.txn);
     wb_first_beat_.erase(slice);
-    if (error_expected_.count(key)) return;
     SliceReq& req = slice_reqs_[key];
     req.beats_in = 2;
     return;
@@ -50,13 +49,8 @@ void Ref::sreq(int slice, const SReq& flit) {
     return;
   }
   if (slice_reqs_.count(key)) env_.error("ref: slice %d reused txn %d while outstanding", slice, flit.txn);
-  // A second coherent request for a granule while the port's first is outstanding changes
-  // nothing and is answered SRSP_ERROR, after both beats of a writeback.
-  if (slice_req_for(granule, slice) >= 0) {
-    error_expected_[key] = env_.cycle;
-    if (flit.op == SREQ_WRITEBACK) wb_first_beat_[slice] = flit;
-    return;
-  }
+  if (slice_req_for(granule, slice) >= 0)
+    env_.error("ref: slice %d has two requests for granule %" PRIx64, slice, granule);
 
   SliceReq req;
   req.op = flit.op;

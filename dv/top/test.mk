@@ -35,7 +35,6 @@ TOP_DIRECTED := \
 	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error \
 	ue_recovery_target error_log_parity ras_perf_counters ras_ue_upgrade_at_home ras_ue_upgrade_held \
 	ras_ue_during_recall ras_reset_mid random_inject ras_error_sources ras_scrub_ce ras_ue_dirty ras_ue_atomic_snoop \
-	ras_second_request \
 	review_recall_then_upgrade review_saturation review_recall_slots \
 	model_cex_6 atomic_near_add atomic_far_mode atomic_ops_exact perf_atomic_rate \
 	atomic_ops_edges atomic_port_order atomic_retry_snoop atomic_acquire_snoop atomic_acquire_retry_snoop \

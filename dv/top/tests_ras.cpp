@@ -622,60 +622,6 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   b.flush_and_check();
 });
 
-// Second coherent request for a granule from its owning slice while the first
-// is outstanding (slice protocol error 6): a ReadShared behind a ReadShared, and
-// a two-beat WriteBackFull behind a ReadUnique, both while the home is slow.
-// Each is answered SRSP_ERROR and changes nothing, and the first requests
-// complete as usual.
-static TestRegistration ras_second_request("ras_second_request", [](Bench& b) {
-  start(b);
-  b.ref.cfg.snoop_bound = 0;  // error events void the bound
-  b.home.cfg.unique_on_shared_prob = 0;
-  b.home.cfg.latency = 300;
-  ErrorLog log;
-  u64 shared = granule_on(0, 70);
-  u64 unique = granule_on(3, 71);
-
-  issue(b, 0, SREQ_READ_SHARED, shared);
-  b.run(8);
-  SReq second_read;
-  second_read.op = SREQ_READ_SHARED;
-  second_read.txn = 250;
-  second_read.addr = shared << 6;
-  b.slices[0]->raw_request(second_read, false);
-  b.run(40);
-
-  issue(b, 3, SREQ_READ_UNIQUE, unique);
-  b.run(8);
-  SReq second_write;
-  second_write.op = SREQ_WRITEBACK;
-  second_write.txn = 251;
-  second_write.addr = unique << 6;
-  b.slices[3]->raw_request(second_write, true);
-  settle(b, 20000);
-
-  if (b.slices[0]->errors_seen != 1 || b.slices[3]->errors_seen != 1)
-    b.env.error("test: SRSP_ERROR seen %d times at slice 0 and %d at slice 3, expected once each",
-                b.slices[0]->errors_seen, b.slices[3]->errors_seen);
-  expect_state(b, 0, shared, GS_S);
-  expect_state(b, 3, unique, GS_U);
-  ErrorEvent first;
-  first.type = ERR_PROTOCOL;
-  first.unit = UNIT_XBAR;
-  first.instance = 0;
-  first.syndrome = 6;
-  first.addr = shared << 6;
-  log.log(first);
-  ErrorEvent later = first;
-  later.instance = 3;
-  later.addr = unique << 6;
-  log.log(later);
-  log.check(b, "second requests");
-  u32 reads = b.apb_read(REG_PERF_READ);
-  if (reads != 2) b.env.error("test: PERF_READ reads %u, expected 2 without the refused ReadShared", reads);
-  b.flush_and_check();
-});
-
 // Fabric events read back through the error registers: an unexpected Comp
 // naming tracker 70, a data parity error together with poison in one RXDAT
 // flit, and the header parity error that makes the agent fatal.

@@ -167,13 +167,10 @@ module rpf_regs
       err_key[source].type_code = type_code(i_err[source].err, i_err[source].unit);
       err_key[source].unit = i_err[source].unit;
       case (source)
-        ERR_SRC_FABRIC, ERR_SRC_SNOOP, ERR_SRC_RECALL: err_key[source].instance_id = '0;
-        // The crossbar names its slice port in the way field, and so does the tracker for the
-        // second-request check that it makes for the crossbar.
+        ERR_SRC_FABRIC, ERR_SRC_TRACKER, ERR_SRC_SNOOP, ERR_SRC_RECALL:
+        err_key[source].instance_id = '0;
+        // The crossbar names its slice port in the way field.
         ERR_SRC_XBAR: err_key[source].instance_id = i_err[source].way;
-        ERR_SRC_TRACKER: begin
-          err_key[source].instance_id = (i_err[source].unit == UNIT_XBAR) ? i_err[source].way : '0;
-        end
         default: err_key[source].instance_id = 3'(source - ERR_SRC_DIR);
       endcase
       if (err_valid[source]) begin

@@ -665,14 +665,6 @@ module rpf_req_tracker
       ) : unexpected_syndrome(
           fab_txn_t'(unknown_dat_entry_r), 3'(FDAT_COMP_DATA), RX_CHAN_DAT
       );
-    end else if (report_timeout && entry[err_idx].proto_err) begin
-      // Logged as the crossbar's, with the slice port in the way field.
-      err_nxt.valid = 1'b1;
-      err_nxt.err = ERR_PROTOCOL;
-      err_nxt.unit = UNIT_XBAR;
-      err_nxt.addr = {entry[err_idx].granule, GRANULE_OFFSET'(0)};
-      err_nxt.syndrome = ERR_SYNDROME_W'(PROTO_SECOND_REQUEST);
-      err_nxt.way = way_t'(entry[err_idx].port);
     end else if (report_timeout) begin
       err_nxt.valid = 1'b1;
       err_nxt.err = ERR_TRK_TIMEOUT;
