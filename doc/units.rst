@@ -165,11 +165,7 @@ Units
    slices and the recall engine. It takes claimed recall writebacks
    (``rcl_wb_t``) into the writeback class and puts each at the head of its
    granule's chain. ``i_rcl_lost`` marks a CleanUnique that a recall is
-   about to take. Admission also makes the crossbar's check of slice
-   protocol error 6: a request whose granule has an entry with its
-   response not yet accepted joins the chain, answers ``SRSP_ERROR`` at
-   once, returns its line and reports the error with unit ``UNIT_XBAR``
-   and the slice port in the record's way field.
+   about to take.
 
 ``rpf_snoop_engine``
    32 trackers. Lookups and outcomes toward the directory slices, messages

@@ -143,9 +143,8 @@ units so far. Coverage and formal proofs are not set up yet.
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
 | No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
-| The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
-| Slice protocol error 6 is checked at tracker admission, not at the slice pins | A second request that reaches admission only after the slice has accepted the first one's response is taken as a new request. Admission normally follows the handshake within a few cycles, but it waits while the tracker is full |
-| Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
+| Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn. It compared the request's granule with every entry whose response state was not yet done, but that state is set by the crossbar's done report, which follows the slice's acceptance by a few cycles. A slice that sent its next request for the granule (an Evict after a ReadShared, for example) right after accepting the response got `SRSP_ERROR`, which `ras_perf_counters` showed four times. A correct check needs the acceptance itself, or a hold of admission until the done report |
+| Three RAS tests fail in the runs we made on this branch and are listed as known failures: `ras_error_sources` (R10, poison captured ahead of a data parity error of the same flit, which R2 hid until now), `ras_ue_dirty` (the recall message and forwarded snoop below) and `random_inject` (R9 on seed 1, an injection never counted). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. R9 may be the case that the specification's Error injection section now allows, an update that rewrites the way from data read before the corrupting write, but the run was not traced |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
