@@ -90,6 +90,8 @@ module rpf_fabric_port_tb;
   err_event_t                      o_err;
   logic                            o_evt_parity;
   logic                            o_evt_poison;
+  logic                            o_fence_perf_valid;
+  fence_stamp_t                    o_fence_perf;
 
   rpf_fabric_port u_dut (
       .i_clk              (clk),
@@ -158,7 +160,11 @@ module rpf_fabric_port_tb;
       .o_lb_free_line     (o_lb_free_line),
       .o_err              (o_err),
       .o_evt_parity       (o_evt_parity),
-      .o_evt_poison       (o_evt_poison)
+      .o_evt_poison       (o_evt_poison),
+      .i_snp_dat_stamp_valid(1'b0),
+      .i_snp_dat_stamp      ('0),
+      .o_fence_perf_valid   (o_fence_perf_valid),
+      .o_fence_perf         (o_fence_perf)
   );
 
   // CHECK REPORTING
@@ -661,6 +667,8 @@ module rpf_fabric_port_tb;
     if (o_rxsnp_lcrd != snp_give_due) begin
       fail($sformatf("RXSNP credit %0d, the model expects %0d", o_rxsnp_lcrd, snp_give_due));
     end
+    // No snoop answer here carries a fence stamp, so no write is reported performed.
+    if (o_fence_perf_valid) fail("performed write reported without a stamp");
     if (o_evt_poison != poison_due) begin
       fail($sformatf("poison event %0d, the model expects %0d", o_evt_poison, poison_due));
     end

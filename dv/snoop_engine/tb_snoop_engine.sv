@@ -57,6 +57,10 @@ module tb_snoop_engine;
   logic                   evt_fwd;
   logic                   fence_perf_valid;
   fence_stamp_t           fence_perf;
+  logic         [D-1:0]   fence_take_valid;
+  fence_stamp_t [D-1:0]   fence_take_stamp;
+  logic                   txdat_stamp_valid;
+  fence_stamp_t           txdat_stamp;
 
   rpf_snoop_engine u_dut (
       .i_clk             (clk),
@@ -96,10 +100,12 @@ module tb_snoop_engine;
       .o_err             (err),
       .o_evt_dir_answered(evt_dir),
       .o_evt_forwarded   (evt_fwd),
-      .i_fence_take_valid('0),
-      .i_fence_take_stamp('0),
+      .i_fence_take_valid(fence_take_valid),
+      .i_fence_take_stamp(fence_take_stamp),
       .o_fence_perf_valid(fence_perf_valid),
-      .o_fence_perf      (fence_perf)
+      .o_fence_perf      (fence_perf),
+      .o_txdat_stamp_valid(txdat_stamp_valid),
+      .o_txdat_stamp      (txdat_stamp)
   );
 
   // KNOBS
@@ -156,6 +162,8 @@ module tb_snoop_engine;
     int       resp_cyc;
     bit       timed_out;
     bit       poison_seen;
+    bit       stamped;      // a writeback's fence stamp was handed over with its data
+    bit       stamp_seen;
   } snoop_t;
 
   snoop_t   sn                [int];
@@ -172,6 +180,10 @@ module tb_snoop_engine;
   int       exp_dir_count;
   int       exp_fwd_count;
   int       timeout_err_count;
+  int       stamps_given;
+  int       stamps_on_txdat;
+  int       stamps_orphan;
+  int       stamp_owner       [int];  // stamp key to the snoop it was handed to
   int       exp_timeouts;
   int       max_miss_latency;
   granule_t next_granule;
@@ -277,6 +289,8 @@ module tb_snoop_engine;
     sn[id].resp_cyc = 0;
     sn[id].timed_out = 0;
     sn[id].poison_seen = 0;
+    sn[id].stamped = 0;
+    sn[id].stamp_seen = 0;
     sn[id].scen = pick_scen();
     sn[id].granule = next_granule;
     gran_owner[next_granule] = id;
@@ -416,6 +430,21 @@ module tb_snoop_engine;
           sn[id].outcome_done = 1;
           sn[id].outcome_cyc = cyc;
         end
+        // A writeback's stamp follows a take of its data, or a dirty answer that supersedes it.
+        fence_take_valid[d] <= 1'b0;
+        if (res_valid[d] && ((res[d].opc == DOP_SNP_LOOKUP && res[d].res == DRES_TAKE_DATA) ||
+                             (res[d].opc == DOP_SNP_OUTCOME && sn[tag_owner[int'(res[d].tag)]].dirty))
+            && pct(70) != 0) begin
+          int id;
+          id = tag_owner[int'(res[d].tag)];
+          if (!sn[id].stamped) begin
+            sn[id].stamped = 1;
+            stamp_owner[int'(stamp_of(id))] = id;
+            stamps_given++;
+            fence_take_valid[d] <= 1'b1;
+            fence_take_stamp[d] <= stamp_of(id);
+          end
+        end
         res_valid[d] <= 1'b0;
         if (res_q[d].size() > 0 && res_q[d][0].due == cyc + 1) begin
           res_valid[d] <= 1'b1;
@@ -532,7 +561,9 @@ module tb_snoop_engine;
       if (txrsp_valid && txrsp_ready) begin
         check_answer(int'(txrsp.txn), 1'b0, txrsp.state, txrsp.from_dir, '0, 1'b0, 1'b0);
       end
+      if (fence_perf_valid) check_orphan_stamp();
       if (txdat_valid && txdat_ready) begin
+        check_txdat_stamp(int'(txdat.txn));
         check_answer(int'(txdat.txn), 1'b1, txdat.state, 1'b0, txdat.line, txdat.poison_all,
                      txdat.free_line);
       end
@@ -577,6 +608,42 @@ module tb_snoop_engine;
       if (evt_fwd) evt_fwd_count++;
     end
   end
+
+  // FENCE STAMPS
+  // A stamp handed over with a snoop's data must leave exactly once: beside that snoop's
+  // SnpRespData on TXDAT, or on the performed port when the snoop had already timed out.
+  function automatic fence_stamp_t stamp_of(int id);
+    return fence_stamp_t'(id % (NUM_STREAMS << FENCE_EPOCH_W));
+  endfunction
+
+  function automatic void check_txdat_stamp(int txn);
+    int id;
+    if (!txn_owner.exists(txn)) return;
+    id = txn_owner[txn];
+    if (txdat_stamp_valid) begin
+      if (!sn[id].stamped || sn[id].stamp_seen || txdat_stamp != stamp_of(id))
+        fail($sformatf("stamp %0d beside the answer of snoop %0d", txdat_stamp, id));
+      sn[id].stamp_seen = 1;
+      stamps_on_txdat++;
+    end else if (sn[id].stamped && !sn[id].stamp_seen) begin
+      fail($sformatf("answer of snoop %0d left without its stamp", id));
+    end
+  endfunction
+
+  function automatic void check_orphan_stamp();
+    int key;
+    int id;
+    key = int'(fence_perf);
+    id = stamp_owner.exists(key) ? stamp_owner[key] : -1;
+    if (id < 0 || !sn[id].stamped || sn[id].stamp_seen) begin
+      fail($sformatf("stamp %0d performed twice or never handed over", fence_perf));
+    end else if (!sn[id].late) begin
+      fail($sformatf("stamp of snoop %0d performed without its answer", id));
+    end else begin
+      sn[id].stamp_seen = 1;
+      stamps_orphan++;
+    end
+  endfunction
 
   // Answer check against the scenario
   function automatic void check_answer(int txn, bit with_data, gstate_e state, bit from_dir,
@@ -729,6 +796,8 @@ module tb_snoop_engine;
     req_valid = 1'b0;
     msg_rsp_valid = 1'b0;
     res_valid = '0;
+    fence_take_valid = '0;
+    fence_take_stamp = '0;
     lookup_ready = '1;
     update_ready_knob = '1;
     msg_ready = 1'b1;
@@ -802,6 +871,12 @@ module tb_snoop_engine;
            ));
     if (claim_line_held.size() != 0) fail("claim lines not taken by an answer");
     foreach (sn[k]) if (!sn[k].responded) fail($sformatf("snoop %0d never answered", k));
+    foreach (sn[k]) begin
+      if (sn[k].stamped && !sn[k].stamp_seen) fail($sformatf("stamp of snoop %0d lost", k));
+    end
+    if (stamps_given == 0 || stamps_on_txdat == 0) fail("no fence stamp was exercised");
+    $display("fence stamps: %0d handed over, %0d beside their answers, %0d after a timeout",
+             stamps_given, stamps_on_txdat, stamps_orphan);
 
     if (errors != 0) begin
       $display("FAIL: %0d errors (seed %0d)", errors, seed);

@@ -31,7 +31,12 @@ module rpf_fab_txdat
     input  order_t     i_fwd_sent_count,
     output logic       o_write_accept,
     output order_t     o_write_accept_count,
-    output order_t     o_write_sent_count
+    output order_t     o_write_sent_count,
+    // FENCE STAMPS OF SNOOP DATA
+    input  logic         i_snp_dat_stamp_valid,
+    input  fence_stamp_t i_snp_dat_stamp,
+    output logic         o_fence_perf_valid,
+    output fence_stamp_t o_fence_perf
 );
 
   // TRANSFER QUEUE
@@ -81,23 +86,32 @@ module rpf_fab_txdat
     end
   end
 
+  // A snoop answer that carries a taken write brings the write's fence stamp along.
+  logic         push_stamp_valid;
+  fence_stamp_t push_stamp;
+
+  assign push_stamp_valid = push_snp && i_snp_dat_stamp_valid;
+  assign push_stamp = i_snp_dat_stamp;
+
   logic                                           head_valid;
   logic                                           pop;
   txdat_entry_t                                   head;
+  logic                                           head_stamp_valid;
+  fence_stamp_t                                   head_stamp;
   logic         [$clog2(TXDAT_QUEUE_DEPTH+1)-1:0] count;
 
   rpf_fifo #(
-      .WIDTH($bits(txdat_entry_t)),
+      .WIDTH($bits(txdat_entry_t) + 1 + $bits(fence_stamp_t)),
       .DEPTH(TXDAT_QUEUE_DEPTH)
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_enable && (push_snp || push_write)),
       .o_push_ready(push_ready),
-      .i_push_data (push_entry),
+      .i_push_data ({push_stamp_valid, push_stamp, push_entry}),
       .o_pop_valid (head_valid),
       .i_pop_ready (pop),
-      .o_pop_data  (head),
+      .o_pop_data  ({head_stamp_valid, head_stamp, head}),
       .o_count     (count)
   );
 
@@ -138,9 +152,11 @@ module rpf_fab_txdat
   );
 
   // READ DATA STAGE
-  logic        data_valid_r;
-  txdat_beat_t data_r;
-  fdat_t       flit;
+  logic         data_valid_r;
+  txdat_beat_t  data_r;
+  logic         data_stamp_valid_r;
+  fence_stamp_t data_stamp_r;
+  fdat_t        flit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -161,6 +177,15 @@ module rpf_fab_txdat
       data_r.poison_all <= head.poison_all;
       data_r.free_line <= head.free_line;
       data_r.beat <= beat_r;
+      data_stamp_r <= head_stamp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_stamp_valid_r <= 1'b0;
+    end else if (issue) begin
+      data_stamp_valid_r <= head_stamp_valid && beat_r;
     end
   end
 
@@ -201,6 +226,29 @@ module rpf_fab_txdat
 
   assign o_txdat_valid = txdat_valid_r;
   assign o_txdat = txdat_r;
+
+  // PERFORMED WRITES
+  // A write taken by a snoop is performed as the last beat of its SnpRespData goes to the pins,
+  // so a flit held for a link credit holds the fence as well.
+  logic         perf_valid_r;
+  fence_stamp_t perf_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      perf_valid_r <= 1'b0;
+    end else begin
+      perf_valid_r <= data_valid_r && data_stamp_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (data_valid_r) begin
+      perf_r <= data_stamp_r;
+    end
+  end
+
+  assign o_fence_perf_valid = perf_valid_r;
+  assign o_fence_perf = perf_r;
 
   // ORDER COUNTS
   order_t write_accept_count_r;
@@ -248,6 +296,16 @@ module rpf_fab_txdat
 
   a_one_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push_snp && push_write));
+
+  a_snp_stamp_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snp_dat_valid && !o_snp_dat_ready |=> $stable(
+      {i_snp_dat_stamp_valid, i_snp_dat_stamp}
+  ));
+
+  a_perf_with_last_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fence_perf_valid |-> o_txdat_valid && o_txdat.beat && o_txdat.op == FDAT_SNP_RESP_DATA);
 
   a_order_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -80,7 +80,12 @@ module rpf_fabric_port
     // ERRORS AND EVENTS
     output err_event_t                      o_err,
     output logic                            o_evt_parity,
-    output logic                            o_evt_poison
+    output logic                            o_evt_poison,
+    // FENCE STAMPS
+    input  logic                            i_snp_dat_stamp_valid,
+    input  fence_stamp_t                    i_snp_dat_stamp,
+    output logic                            o_fence_perf_valid,
+    output fence_stamp_t                    o_fence_perf
 );
 
   // LINK ENABLE
@@ -252,7 +257,11 @@ module rpf_fabric_port
       .i_fwd_sent_count    (fwd_sent_count),
       .o_write_accept      (write_accept),
       .o_write_accept_count(write_accept_count),
-      .o_write_sent_count  (write_sent_count)
+      .o_write_sent_count  (write_sent_count),
+      .i_snp_dat_stamp_valid(i_snp_dat_stamp_valid),
+      .i_snp_dat_stamp      (i_snp_dat_stamp),
+      .o_fence_perf_valid   (o_fence_perf_valid),
+      .o_fence_perf         (o_fence_perf)
   );
 
   // ERROR REPORTS

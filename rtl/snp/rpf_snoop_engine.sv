@@ -57,7 +57,9 @@ module rpf_snoop_engine
     input  logic           [NUM_DIR_SLICES-1:0] i_fence_take_valid,
     input  fence_stamp_t   [NUM_DIR_SLICES-1:0] i_fence_take_stamp,
     output logic                                o_fence_perf_valid,
-    output fence_stamp_t                        o_fence_perf
+    output fence_stamp_t                        o_fence_perf,
+    output logic                                o_txdat_stamp_valid,
+    output fence_stamp_t                        o_txdat_stamp
 );
 
   localparam int unsigned T = NUM_SNP_TRACKERS;
@@ -937,8 +939,9 @@ module rpf_snoop_engine
   // FENCE STAMPS
   // The tracker hands over a writeback's stamp one cycle after the directory result that took
   // its data. The stamp moves into the TXDAT register with the answer, taken straight from the
-  // hand-over when both meet, and the write is performed when that SnpRespData leaves. A snoop
-  // that already timed out sends no data for it, so its stamp is reported at once.
+  // hand-over when both meet, and goes to the fabric port beside the flit, which reports the
+  // write performed once the flit is on the link. A snoop that already timed out sends no data
+  // for it, so its stamp is reported at once.
   snp_id_t      [D-1:0] take_id_r;
   logic         [D-1:0] take_res_r;
   logic         [T-1:0] take_now;
@@ -948,16 +951,10 @@ module rpf_snoop_engine
   fence_stamp_t         stamp_r             [T];
   logic                 txdat_stamp_valid_r;
   fence_stamp_t         txdat_stamp_r;
-  logic                 txdat_leaves;
-  logic                 leave_perf;
-  logic                 orphan_pend_r;
-  logic                 orphan_pend_nxt;
-  fence_stamp_t         orphan_stamp_r;
+  logic                 orphan;
+  fence_stamp_t         orphan_stamp;
   logic                 fence_perf_valid_r;
   fence_stamp_t         fence_perf_r;
-
-  assign txdat_leaves = txdat_valid_r && i_txdat_ready;
-  assign leave_perf   = txdat_leaves && txdat_stamp_valid_r;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
@@ -974,14 +971,15 @@ module rpf_snoop_engine
 
   always_comb begin
     stamp_valid_nxt = stamp_valid_r | (take_now & ~timed_out_r);
-    orphan_pend_nxt = orphan_pend_r;
     if (txdat_load) begin
       stamp_valid_nxt[txdat_idx] = 1'b0;
     end
-    if (|(take_now & timed_out_r)) begin
-      orphan_pend_nxt = 1'b1;
-    end else if (!leave_perf) begin
-      orphan_pend_nxt = 1'b0;
+    orphan = |(take_now & timed_out_r);
+    orphan_stamp = i_fence_take_stamp[0];
+    for (int unsigned t = 0; t < T; t++) begin
+      if (take_now[t] && timed_out_r[t]) begin
+        orphan_stamp = take_stamp_now[t];
+      end
     end
   end
 
@@ -993,14 +991,13 @@ module rpf_snoop_engine
       if (take_now[t]) begin
         stamp_r[t] <= take_stamp_now[t];
       end
-      if (take_now[t] && timed_out_r[t]) begin
-        orphan_stamp_r <= take_stamp_now[t];
-      end
     end
     if (txdat_load) begin
       txdat_stamp_r <= take_now[txdat_idx] ? take_stamp_now[txdat_idx] : stamp_r[txdat_idx];
     end
-    fence_perf_r <= leave_perf ? txdat_stamp_r : orphan_stamp_r;
+    if (orphan) begin
+      fence_perf_r <= orphan_stamp;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -1008,7 +1005,6 @@ module rpf_snoop_engine
       take_res_r <= '0;
       stamp_valid_r <= '0;
       txdat_stamp_valid_r <= 1'b0;
-      orphan_pend_r <= 1'b0;
       fence_perf_valid_r <= 1'b0;
     end else begin
       take_res_r <= i_dir_res_valid;
@@ -1016,13 +1012,14 @@ module rpf_snoop_engine
       if (txdat_load) begin
         txdat_stamp_valid_r <= stamp_valid_r[txdat_idx] || take_now[txdat_idx];
       end
-      orphan_pend_r <= orphan_pend_nxt;
-      fence_perf_valid_r <= leave_perf || orphan_pend_r;
+      fence_perf_valid_r <= orphan;
     end
   end
 
   assign o_fence_perf_valid = fence_perf_valid_r;
   assign o_fence_perf = fence_perf_r;
+  assign o_txdat_stamp_valid = txdat_valid_r && txdat_stamp_valid_r;
+  assign o_txdat_stamp = txdat_stamp_r;
 
   // ASSERTIONS
   for (genvar d = 0; d < D; d++) begin : g_take_assert
@@ -1036,9 +1033,14 @@ module rpf_snoop_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stamp_valid_r & free_vec) == '0);
 
   a_fence_orphan_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      take_now & timed_out_r
-  ) && !(orphan_pend_r && |(take_now & timed_out_r) && leave_perf));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_now & timed_out_r));
+
+  // The stamp holds with its flit
+  a_fence_stamp_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_txdat_valid && !i_txdat_ready |=> $stable(
+      {o_txdat_stamp_valid, o_txdat_stamp}
+  ));
 
   a_txrsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -327,6 +327,10 @@ module rpf_top
   fence_stamp_t                                               trk_fence_perf;
   logic                                                       snp_fence_perf_valid;
   fence_stamp_t                                               snp_fence_perf;
+  logic                                                       snp_txdat_stamp_valid;
+  fence_stamp_t                                               snp_txdat_stamp;
+  logic                                                       fab_fence_perf_valid;
+  fence_stamp_t                                               fab_fence_perf;
 
   // SLICE CROSSBAR
   rpf_slice_xbar u_slice_xbar (
@@ -476,7 +480,11 @@ module rpf_top
       .o_lb_free_line     (lb_free_line[LB_FREE_FABRIC]),
       .o_err              (fab_err),
       .o_evt_parity       (fab_evt_parity),
-      .o_evt_poison       (fab_evt_poison)
+      .o_evt_poison       (fab_evt_poison),
+      .i_snp_dat_stamp_valid(snp_txdat_stamp_valid),
+      .i_snp_dat_stamp      (snp_txdat_stamp),
+      .o_fence_perf_valid   (fab_fence_perf_valid),
+      .o_fence_perf         (fab_fence_perf)
   );
 
   // LINE BUFFER
@@ -614,13 +622,17 @@ module rpf_top
       .i_fence_take_valid(fence_take_valid),
       .i_fence_take_stamp(fence_take_stamp),
       .o_fence_perf_valid(snp_fence_perf_valid),
-      .o_fence_perf      (snp_fence_perf)
+      .o_fence_perf      (snp_fence_perf),
+      .o_txdat_stamp_valid(snp_txdat_stamp_valid),
+      .o_txdat_stamp      (snp_txdat_stamp)
   );
 
   // FENCE ENGINE
-  // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine and the
-  // atomic unit, which is not built yet.
-  rpf_fence_engine u_fence_engine (
+  // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine, the
+  // atomic unit and the fabric port's TXDAT.
+  rpf_fence_engine #(
+      .PERF_PORTS(5)
+  ) u_fence_engine (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_write_valid(fence_write_valid),
@@ -634,9 +646,13 @@ module rpf_top
       .i_adm_txn(fence_adm.txn),
       .i_adm_stamp(fence_adm.stamp),
       .i_perf_valid({
-        atm_fence_perf_valid, snp_fence_perf_valid, trk_fence_perf_valid, fence_cancel_valid
+        fab_fence_perf_valid,
+        atm_fence_perf_valid,
+        snp_fence_perf_valid,
+        trk_fence_perf_valid,
+        fence_cancel_valid
       }),
-      .i_perf({atm_fence_perf, snp_fence_perf, trk_fence_perf, fence_cancel}),
+      .i_perf({fab_fence_perf, atm_fence_perf, snp_fence_perf, trk_fence_perf, fence_cancel}),
       .o_rsp_valid(fence_rsp_valid),
       .i_rsp_ready(fence_rsp_ready),
       .o_rsp(fence_rsp),
