@@ -397,6 +397,8 @@ module tb_recall_engine;
     // held S with its message out.
     leaving_ok = (rg_rel_cyc[r] < cyc) && claim_open && !g_taken[r][g];
     if (leaving_ok && c.hit && !c.claimed && c.gstate == GS_S && c.msg_sent) begin
+      // The line goes with the view, for the fence stamp of a writeback that finds it.
+      if (c.claim_line != g_line[r][g]) fail("leaving claim shown without its line");
       leaving_views++;
       return;
     end

@@ -89,6 +89,7 @@ module tb_req_tracker;
   fence_stamp_t [NUM_DIR_SLICES-1:0] fence_take_stamp;
   logic                              fence_perf_valid;
   fence_stamp_t                      fence_perf;
+  fence_stamp_t                      adm_stamp;
 
   // A directory slice takes one operation a cycle, completion updates first.
   assign update_ready = update_allow;
@@ -102,7 +103,7 @@ module tb_req_tracker;
       .o_adm_ready_read  (adm_ready_read),
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
-      .i_adm_stamp       ('0),
+      .i_adm_stamp       (adm_stamp),
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
@@ -340,6 +341,7 @@ module tb_req_tracker;
     int       waited;
     int       held;
     int       result_due;
+    int       key;             // fence stamp, -1 when the entry holds none
   } mtxn_t;
 
   mtxn_t  txns                 [     MAX_TXN];
@@ -455,6 +457,7 @@ module tb_req_tracker;
     txns[tid].rs = R_NONE;
     txns[tid].granted = GS_I;
     txns[tid].claim_cycle = -10;
+    txns[tid].key = -1;
     live_tids.push_back(tid);
     return tid;
   endfunction
@@ -604,6 +607,8 @@ module tb_req_tracker;
     dir_opc_e opc;
     dir_res_e res;
     gstate_e  state;
+    bit       inherit;  // a recall claim holds the data and takes the writeback's stamp
+    int       line;
   } dir_ev_t;
 
   dir_ev_t dir_pipe    [D] [$];
@@ -776,11 +781,190 @@ module tb_req_tracker;
            "timeout of entry %0d after %0d cycles of waiting", txns[tid].entry, txns[tid].waited));
     end
     txns[tid].timed_out = 1'b1;
+    fence_due(tid, 1'b1);
     if (!by_report) timeout_reports.push_back('{entry: txns[tid].entry, g: txns[tid].g});
     if (read_kind(txns[tid].kind) && !txns[tid].giveback && (txns[tid].rs == R_NONE)) begin
       txns[tid].rs = R_DUE;
     end
     cov_timeout++;
+  endtask
+
+  // FENCE STAMPS
+  // Every writeback is admitted with a stamp that no other live one has, so each performed
+  // report names exactly one write. A stamp is due when the model sees its write performed: the
+  // Comp of the writeback that carries its data, a check that finds the data gone, or a timeout.
+  // A stamp handed to a snoop must show on the take port of that slice in the next cycle, and one
+  // whose check finds a recall claim follows the claim into its claimed writeback.
+  localparam int STAMP_KEYS = NUM_STREAMS << FENCE_EPOCH_W;
+  localparam int DUE_LIMIT = NUM_TRACKERS + 8;  // reports drain one a cycle
+  localparam int EARLY_SLACK = 16 + REPORT_SLACK;  // a timeout is learned from its report
+
+  typedef enum int {
+    KEY_FREE,
+    KEY_LIVE,
+    KEY_DUE,
+    KEY_EARLY
+  } key_state_t;
+
+  key_state_t key_state    [STAMP_KEYS];
+  int         key_cycle    [STAMP_KEYS];
+  int         next_key;
+  int         adm_key;
+  int         claim_key    [int];  // stamps waiting under the line of a claim not yet taken
+  int         take_key     [D];    // stamp owed on the take port in this cycle
+  int         take_tid     [D];
+  int         cov_fence_perf;
+  int         cov_fence_take;
+  int         cov_fence_inherit;
+
+  function automatic fence_stamp_t stamp_of_key(int key);
+    return '{stream: STREAM_W'(key >> FENCE_EPOCH_W), epoch: FENCE_EPOCH_W'(key)};
+  endfunction
+
+  function automatic int key_of_stamp(fence_stamp_t stamp);
+    return (int'(stamp.stream) << FENCE_EPOCH_W) | int'(stamp.epoch);
+  endfunction
+
+  function automatic int new_key();
+    for (int step = 0; step < STAMP_KEYS; step++) begin
+      int key;
+      key = (next_key + step) % STAMP_KEYS;
+      if (key_state[key] == KEY_FREE) begin
+        next_key = key + 1;
+        key_state[key] = KEY_LIVE;
+        return key;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic fence_due(int tid, bit by_timeout);
+    int key;
+    key = txns[tid].key;
+    if (key < 0) return;
+    txns[tid].key = -1;
+    if (key_state[key] == KEY_EARLY) begin
+      if (!by_timeout || (cycle - key_cycle[key] > EARLY_SLACK)) begin
+        fail($sformatf("stamp of entry %0d performed %0d cycles before its event", txns[tid].entry,
+                       cycle - key_cycle[key]));
+      end
+      key_state[key] = KEY_FREE;
+    end else begin
+      key_state[key] = KEY_DUE;
+      key_cycle[key] = cycle;
+    end
+  endtask
+
+  function automatic int claim_line_of(granule_t g);
+    foreach (claim_queue[index]) begin
+      if (claim_queue[index].g == g) return claim_queue[index].line;
+    end
+    if (rcl_drv && (rcl_cur.g == g)) return rcl_cur.line;
+    foreach (live_tids[index]) begin
+      if ((txns[live_tids[index]].g == g) && (txns[live_tids[index]].kind == K_CWB)) begin
+        return txns[live_tids[index]].line;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic fence_inherit(int tid, int line);
+    int key;
+    key = txns[tid].key;
+    if (key < 0) return;
+    cov_fence_inherit++;
+    foreach (claim_queue[index]) begin
+      if (claim_queue[index].line == line) begin
+        txns[tid].key = -1;
+        if (claim_key.exists(line)) fail("two stamps waiting under one claim");
+        claim_key[line] = key;
+        return;
+      end
+    end
+    if (rcl_drv && (rcl_cur.line == line)) begin
+      txns[tid].key = -1;
+      if (claim_key.exists(line)) fail("two stamps waiting under one claim");
+      claim_key[line] = key;
+      return;
+    end
+    foreach (live_tids[index]) begin
+      int other;
+      other = live_tids[index];
+      if ((txns[other].kind == K_CWB) && (txns[other].line == line) && (txns[other].st != M_FIN))
+      begin
+        txns[tid].key = -1;
+        if (txns[other].key >= 0) fail("two stamps handed to one claimed writeback");
+        txns[other].key = key;
+        return;
+      end
+    end
+    // The claimed writeback has completed, so its data is at the home already.
+    fence_due(tid, 1'b0);
+  endtask
+
+  task automatic fence_check_outputs();
+    for (int slice = 0; slice < D; slice++) begin
+      if (take_key[slice] >= 0) begin
+        int tid;
+        tid = take_tid[slice];
+        if (fence_take_valid[slice] && (key_of_stamp(fence_take_stamp[slice]) == take_key[slice]))
+        begin
+          key_state[take_key[slice]] = KEY_FREE;
+          cov_fence_take++;
+        end else if ((k.timeout != 0) && (txns[tid].waited >= 16 * k.timeout - 16)) begin
+          // The entry may have timed out before the snoop, which performs the stamp instead.
+          txns[tid].key = take_key[slice];
+          fence_due(tid, 1'b1);
+        end else begin
+          fail($sformatf("stamp of entry %0d not handed to the snoop on slice %0d",
+                         txns[tid].entry, slice));
+          key_state[take_key[slice]] = KEY_FREE;
+        end
+      end else if (fence_take_valid[slice]) begin
+        fail($sformatf("stamp handed to a snoop on slice %0d without a take", slice));
+      end
+      take_key[slice] = -1;
+    end
+    if (fence_perf_valid) begin
+      int key;
+      key = key_of_stamp(fence_perf);
+      case (key_state[key])
+        KEY_DUE: begin
+          key_state[key] = KEY_FREE;
+          cov_fence_perf++;
+        end
+        KEY_LIVE: begin
+          key_state[key] = KEY_EARLY;
+          key_cycle[key] = cycle;
+        end
+        default: fail($sformatf("stamp %0d performed twice or never given", key));
+      endcase
+    end
+    for (int key = 0; key < STAMP_KEYS; key++) begin
+      if ((key_state[key] == KEY_DUE) && (cycle - key_cycle[key] > DUE_LIMIT)) begin
+        fail($sformatf("stamp %0d never reported performed", key));
+        key_state[key] = KEY_FREE;
+      end
+      if ((key_state[key] == KEY_EARLY) && (cycle - key_cycle[key] > EARLY_SLACK)) begin
+        fail($sformatf("stamp %0d performed before its write", key));
+        key_state[key] = KEY_FREE;
+      end
+    end
+  endtask
+
+  task automatic fence_reset();
+    for (int key = 0; key < STAMP_KEYS; key++) key_state[key] = KEY_FREE;
+    next_key = 0;
+    adm_key = -1;
+    claim_key.delete();
+    for (int slice = 0; slice < D; slice++) take_key[slice] = -1;
+  endtask
+
+  task automatic fence_check_drained();
+    for (int key = 0; key < STAMP_KEYS; key++) begin
+      if (key_state[key] != KEY_FREE) fail($sformatf("stamp %0d left %s", key, key_state[key].name()));
+    end
+    if (claim_key.size() != 0) fail("stamps left under claims");
   endtask
 
   // DUT OUTPUT HANDSHAKES
@@ -817,6 +1001,8 @@ module tb_req_tracker;
     event_rec.tid = tid;
     event_rec.opc = DOP_CHECK;
     event_rec.state = GS_I;
+    event_rec.inherit = 1'b0;
+    event_rec.line = 0;
     case (txns[tid].kind)
       K_RS, K_RU: begin
         event_rec.res = (claim_pending.exists(op.granule) || chance(k.p_wait)) ? DRES_WAIT :
@@ -836,6 +1022,8 @@ module tb_req_tracker;
                 k.p_wb_taken
             )) begin
           event_rec.res = DRES_WB_TAKEN;
+          event_rec.line = claim_line_of(op.granule);
+          event_rec.inherit = event_rec.line >= 0;
         end else if (chance(k.p_wait_wb)) event_rec.res = DRES_WAIT;
         else event_rec.res = DRES_DONE;
       end
@@ -1158,6 +1346,10 @@ module tb_req_tracker;
     tid = new_txn(K_CWB, rcl_cur.g);
     txns[tid].line = rcl_cur.line;
     txns[tid].st = M_SEND;
+    if (claim_key.exists(rcl_cur.line)) begin
+      txns[tid].key = claim_key[rcl_cur.line];
+      claim_key.delete(rcl_cur.line);
+    end
     line_owner[rcl_cur.line] = tid;
     if (head >= 0) begin
       txns[tid].seq = txns[head].seq - 1;
@@ -1189,6 +1381,8 @@ module tb_req_tracker;
       default: kind = K_EV;
     endcase
     tid = new_txn(kind, adm_cur.g);
+    txns[tid].key = adm_key;
+    adm_key = -1;
     txns[tid].port = adm_cur.port;
     txns[tid].stxn = adm_cur.stxn;
     txns[tid].seq = next_seq++;
@@ -1248,6 +1442,8 @@ module tb_req_tracker;
           end
         end
         DRES_WB_TAKEN: begin
+          if (event_rec.inherit) fence_inherit(tid, event_rec.line);
+          else fence_due(tid, 1'b0);
           txns[tid].rs = R_DUE;
           owe_line_free(tid);
           txns[tid].st = M_FIN;
@@ -1335,6 +1531,7 @@ module tb_req_tracker;
       default: begin
         txns[tid].reissue_due = 1'b0;
         if (txns[tid].st == M_WCOMP) begin
+          fence_due(tid, 1'b0);
           txns[tid].st = M_FIN;
         end else if (evict_op(tid)) begin
           if (txns[tid].giveback) owe_line_free(tid);
@@ -1428,6 +1625,7 @@ module tb_req_tracker;
     end
     check_cam(rcl_cam, rcl_cam_granule, "recall");
     check_lookup();
+    fence_check_outputs();
 
     // events
     if (evt_read != last_adm_read) fail("read event pulse");
@@ -1492,7 +1690,13 @@ module tb_req_tracker;
       if (cmd_valid[slice]) begin
         if (cmd[slice].cmd == TCMD_MARK_LOST) begin
           on_lost(int'(cmd[slice].entry), 1'b0);
-        end else begin
+        end else if (cmd[slice].cmd != TCMD_WB_INHERITED) begin
+          tid = entry_tid[cmd[slice].entry];
+          if ((tid >= 0) && (txns[tid].key >= 0)) begin
+            take_key[slice] = txns[tid].key;
+            take_tid[slice] = tid;
+            txns[tid].key = -1;
+          end
           tid = entry_tid[cmd[slice].entry];
           if ((tid >= 0) && (cmd[slice].cmd == TCMD_WB_SUPERSEDED)) begin
             txns[tid].wb_taken = 1'b1;
@@ -1685,6 +1889,8 @@ module tb_req_tracker;
     if (!adm_drv && (adm_queue.size() != 0)) begin
       adm_cur = adm_queue.pop_front();
       adm_drv = 1'b1;
+      adm_key = (adm_cur.op == SREQ_WRITEBACK) ? new_key() : -1;
+      if ((adm_cur.op == SREQ_WRITEBACK) && (adm_key < 0)) fail("test bench ran out of stamps");
     end
 
     // fill line offer
@@ -1827,6 +2033,13 @@ module tb_req_tracker;
         res_flit.tag   = 8'(txns[drv_res[slice].tid].entry);
         res_flit.res   = drv_res[slice].res;
         res_flit.state = drv_res[slice].state;
+        // A snoop command of the same slice and cycle leaves the writeback performed at its check.
+        if (drv_res[slice].inherit && cmd_on[slice]) drv_res[slice].inherit = 1'b0;
+        if (drv_res[slice].inherit) begin
+          res_flit.line = line_id_t'(drv_res[slice].line);
+          cmd_on[slice] = 1'b1;
+          cmds[slice] = '{cmd: TCMD_WB_INHERITED, entry: trk_id_t'(txns[drv_res[slice].tid].entry)};
+        end
       end
       res_valid[slice] <= (drv_res[slice].tid >= 0);
       res[slice] <= res_flit;
@@ -1835,6 +2048,7 @@ module tb_req_tracker;
     // drive
     cfg <= make_cfg();
     adm_valid <= adm_drv;
+    adm_stamp <= (adm_key >= 0) ? stamp_of_key(adm_key) : '0;
     adm <= '{
         port: slice_id_t'(adm_cur.port),
         op: adm_cur.op,
@@ -1998,6 +2212,7 @@ module tb_req_tracker;
     outstanding.delete();
     for (int port = 0; port < NUM_SLICES; port++) slice_txn[port] = 0;
     adm_queue.delete();
+    fence_reset();
     adm_drv = 1'b0;
     adm_cur = '{op: SREQ_READ_SHARED, port: 0, stxn: 0, g: '0, line: -1};
     done_queue.delete();
@@ -2151,9 +2366,12 @@ module tb_req_tracker;
       fail($sformatf("%0d lines not returned", NUM_LINES - line_pool.size()));
     end
     if (!adm_ready_wb || !rcl_wb_ready) fail("tracker not empty after the drain");
+    fence_check_drained();
     $display(
         "[%s] seed %0d: %0d cycles, reads %0d, retries %0d, timeouts %0d, claims %0d, errors %0d",
         k.name, seed, cycle, cov_reads, cov_retry, cov_timeout, cov_claim, errors);
+    $display("[%s] fence stamps: %0d performed, %0d handed to snoops, %0d passed to claims",
+             k.name, cov_fence_perf, cov_fence_take, cov_fence_inherit);
   endtask
 
   task automatic clear_coverage();

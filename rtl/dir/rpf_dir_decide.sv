@@ -226,6 +226,13 @@ module rpf_dir_decide
               res = DRES_WAIT;
             end else if (!(i_quarantined && !hit_any)) begin
               res = DRES_WB_TAKEN;
+              // The recall's claim, held or on its way to the tracker, carries the data on, so
+              // the writeback's fence stamp goes with it.
+              if (recall && (i_lookup.rcl.claimed || !recall_live)) begin
+                trk_cmd_valid = 1'b1;
+                trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
+                line = i_lookup.rcl.claim_line;
+              end
             end
           end
           DREQ_EVICT: begin

@@ -252,7 +252,8 @@ package rpf_core_pkg;
   typedef enum logic [1:0] {
     TCMD_MARK_LOST = 2'd0,  // CleanUnique lost its shared copy
     TCMD_WB_TAKEN = 2'd1,  // a snoop took the writeback's data and line
-    TCMD_WB_SUPERSEDED = 2'd2  // a snoop sent the same data from the slice, line stays
+    TCMD_WB_SUPERSEDED = 2'd2,  // a snoop sent the same data from the slice, line stays
+    TCMD_WB_INHERITED = 2'd3  // a recall claim holds the writeback's data and takes its stamp
   } trk_cmd_e;
 
   typedef struct packed {

@@ -125,7 +125,9 @@ module rpf_rcl_lines
   end
 
   // CLAIM LOOKUP BY GRANULE
-  // At most one line holds a claim on a granule, so the line number is an OR of the matches.
+  // At most one line holds a claim on a granule, so the line number is an OR of the matches. A
+  // claim on its way to the tracker gives its line too, for the fence stamp of a writeback that
+  // finds it.
   logic [L-1:0] is_claim;
   logic [L-1:0] is_leaving;
   logic [L-1:0] cam_match  [D];
@@ -147,7 +149,7 @@ module rpf_rcl_lines
         cam_match[d][l] = (granule_r[l] == i_cam_granule[d]);
         cam_claim[d][l] = cam_match[d][l] && is_claim[l];
         cam_leave[d][l] = cam_match[d][l] && is_leaving[l];
-        if (cam_claim[d][l]) begin
+        if (cam_claim[d][l] || cam_leave[d][l]) begin
           line = line | LINE_ID_W'(l);
         end
       end

@@ -273,7 +273,7 @@ module rpf_req_tracker
         if (i_dir_cmd_valid[slice] && (i_dir_cmd[slice].entry == trk_id_t'(index))) begin
           if (i_dir_cmd[slice].cmd == TCMD_MARK_LOST) begin
             lost_hit[index] = 1'b1;
-          end else begin
+          end else if (i_dir_cmd[slice].cmd != TCMD_WB_INHERITED) begin
             wb_taken_hit[index] = 1'b1;
             wb_keep_hit[index]  = i_dir_cmd[slice].cmd == TCMD_WB_SUPERSEDED;
           end
@@ -765,7 +765,11 @@ module rpf_req_tracker
       .o_take_valid (o_fence_take_valid),
       .o_take_stamp (o_fence_take_stamp),
       .o_perf_valid (o_fence_perf_valid),
-      .o_perf       (o_fence_perf)
+      .o_perf       (o_fence_perf),
+      .i_alloc_rcl     (alloc_rcl),
+      .i_alloc_rcl_line(rcl_info.line),
+      .i_dir_res_valid (i_dir_res_valid),
+      .i_dir_res       (i_dir_res)
   );
 
   // LOOKUP PORTS

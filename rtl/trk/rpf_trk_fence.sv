@@ -14,7 +14,7 @@ module rpf_trk_fence
     input  logic                 i_alloc_wb,
     input  fence_stamp_t         i_alloc_stamp,
     // entry events
-    // Only the timeout flag of an entry is read here.
+    // Only the busy, kind, line and timeout fields of an entry are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  trk_entry_t           i_entry      [N],
     /* verilator lint_on UNUSEDSIGNAL */
@@ -28,13 +28,24 @@ module rpf_trk_fence
     output fence_stamp_t [D-1:0] o_take_stamp,
     // performed writes
     output logic                 o_perf_valid,
-    output fence_stamp_t         o_perf
+    output fence_stamp_t         o_perf,
+    // claimed writebacks of the recall engine and the results that name their lines
+    input  logic         [N-1:0] i_alloc_rcl,
+    input  line_id_t             i_alloc_rcl_line,
+    input  logic         [D-1:0] i_dir_res_valid,
+    // Only the op, result and line of a directory result are read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dir_res_t     [D-1:0] i_dir_res
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  localparam int unsigned L = NUM_LINES;
 
   // STAMPS
   logic         [        N-1:0] stamp_valid_r;
   logic         [        N-1:0] stamp_valid_nxt;
   fence_stamp_t                 stamp_r         [N];
+  fence_stamp_t                 stamp_nxt       [N];
 
   // PERFORMED EVENTS
   // A writeback is performed at its Comp, at a check that finds its data already gone, or at
@@ -48,10 +59,93 @@ module rpf_trk_fence
   logic         [$clog2(N)-1:0] drain_idx;
   logic                         drain_valid;
 
+  // INHERITED STAMPS
+  // A writeback whose check finds its data in a recall claim hands its stamp to that claim. The
+  // claim is known by its line until the tracker takes it as a claimed writeback, so the stamp
+  // waits under the line and moves into that entry at its allocation. A claim already in an
+  // entry, or allocated in the same cycle, gets the stamp at once. A snoop that takes a claim
+  // carries the stamp waiting under its line to the snoop engine.
+  logic         [        D-1:0] inherit;
+  fence_stamp_t                 inherit_stamp   [D];
+  line_id_t                     inherit_line    [D];
+  logic         [        N-1:0] inherit_entry   [D];
+  logic         [        D-1:0] inherit_to_entry;
+  logic         [        L-1:0] parked_valid_r;
+  logic         [        L-1:0] parked_valid_nxt;
+  fence_stamp_t                 parked_stamp_r  [L];
+  logic         [        L-1:0] park;
+  fence_stamp_t                 park_stamp      [L];
+  logic         [        D-1:0] parked_take;
+  logic                         pickup;
+  logic         [        N-1:0] claimed_wb;
+  logic         [        D-1:0] inherit_done;
+
+  // A claimed writeback that completes in the cycle its stamp arrives has put the data at the
+  // home already, so the write is performed there and then.
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      claimed_wb[index] = i_entry[index].busy && (i_entry[index].kind == KIND_CLAIMED_WB);
+    end
+    for (int unsigned slice = 0; slice < D; slice++) begin
+      inherit_line[slice] = i_dir_res[slice].line;
+      inherit_done[slice] = 1'b0;
+      for (int unsigned index = 0; index < N; index++) begin
+        inherit_done[slice] |= claimed_wb[index] && i_free[index] &&
+            (i_entry[index].line == inherit_line[slice]);
+      end
+      inherit[slice] = i_cmd_valid[slice] && (i_cmd[slice].cmd == TCMD_WB_INHERITED) &&
+          stamp_valid_r[i_cmd[slice].entry] && !inherit_done[slice];
+      inherit_stamp[slice] = stamp_r[i_cmd[slice].entry];
+      for (int unsigned index = 0; index < N; index++) begin
+        inherit_entry[slice][index] = inherit[slice] &&
+            ((claimed_wb[index] && !i_free[index] && (i_entry[index].line == inherit_line[slice]))
+             ||
+             (i_alloc_rcl[index] && (i_alloc_rcl_line == inherit_line[slice])));
+      end
+      inherit_to_entry[slice] = |inherit_entry[slice];
+      parked_take[slice] = i_dir_res_valid[slice] && (i_dir_res[slice].opc == DOP_SNP_LOOKUP) &&
+          (i_dir_res[slice].res == DRES_TAKE_DATA) && parked_valid_r[i_dir_res[slice].line];
+    end
+    pickup = (|i_alloc_rcl) && parked_valid_r[i_alloc_rcl_line];
+  end
+
+  always_comb begin
+    park = '0;
+    for (int unsigned l = 0; l < L; l++) begin
+      park_stamp[l] = inherit_stamp[0];
+      for (int unsigned slice = 0; slice < D; slice++) begin
+        if (inherit[slice] && !inherit_to_entry[slice] && (inherit_line[slice] == LINE_ID_W'(l)))
+        begin
+          park[l] = 1'b1;
+          park_stamp[l] = inherit_stamp[slice];
+        end
+      end
+    end
+    parked_valid_nxt = parked_valid_r | park;
+    for (int unsigned slice = 0; slice < D; slice++) begin
+      if (parked_take[slice]) begin
+        parked_valid_nxt[i_dir_res[slice].line] = 1'b0;
+      end
+    end
+    if (pickup) begin
+      parked_valid_nxt[i_alloc_rcl_line] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned l = 0; l < L; l++) begin
+      if (park[l]) begin
+        parked_stamp_r[l] <= park_stamp[l];
+      end
+    end
+  end
+
+  // ENTRY STAMPS
   always_comb begin
     taken = '0;
     for (int unsigned slice = 0; slice < D; slice++) begin
-      if (i_cmd_valid[slice] && i_cmd[slice].cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}) begin
+      if ((i_cmd_valid[slice] && i_cmd[slice].cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}) ||
+          inherit[slice]) begin
         taken[i_cmd[slice].entry] = 1'b1;
       end
     end
@@ -68,17 +162,27 @@ module rpf_trk_fence
       pend_nxt[drain_idx] = 1'b0;
     end
     for (int unsigned index = 0; index < N; index++) begin
+      stamp_nxt[index] = stamp_r[index];
       if (i_alloc[index]) begin
         stamp_valid_nxt[index] = i_alloc_wb;
+        stamp_nxt[index] = i_alloc_stamp;
+      end
+      if (i_alloc_rcl[index]) begin
+        stamp_valid_nxt[index] = pickup;
+        stamp_nxt[index] = parked_stamp_r[i_alloc_rcl_line];
+      end
+      for (int unsigned slice = 0; slice < D; slice++) begin
+        if (inherit_entry[slice][index]) begin
+          stamp_valid_nxt[index] = 1'b1;
+          stamp_nxt[index] = inherit_stamp[slice];
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int unsigned index = 0; index < N; index++) begin
-      if (i_alloc[index]) begin
-        stamp_r[index] <= i_alloc_stamp;
-      end
+      stamp_r[index] <= stamp_nxt[index];
       if (performed[index]) begin
         pend_stamp_r[index] <= stamp_r[index];
       end
@@ -108,24 +212,27 @@ module rpf_trk_fence
       perf_r <= pend_stamp_r[drain_idx];
     end
     for (int unsigned slice = 0; slice < D; slice++) begin
-      take_stamp_r[slice] <= stamp_r[i_cmd[slice].entry];
+      take_stamp_r[slice] <= parked_take[slice] ? parked_stamp_r[i_dir_res[slice].line] :
+          stamp_r[i_cmd[slice].entry];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stamp_valid_r <= '0;
+      parked_valid_r <= '0;
       pend_r        <= '0;
       perf_valid_r  <= 1'b0;
       take_valid_r  <= '0;
     end else begin
       stamp_valid_r <= stamp_valid_nxt;
+      parked_valid_r <= parked_valid_nxt;
       pend_r        <= pend_nxt;
       perf_valid_r  <= drain_valid;
       for (int unsigned slice = 0; slice < D; slice++) begin
-        take_valid_r[slice] <= i_cmd_valid[slice] &&
+        take_valid_r[slice] <= parked_take[slice] || (i_cmd_valid[slice] &&
             i_cmd[slice].cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED} &&
-            stamp_valid_r[i_cmd[slice].entry];
+            stamp_valid_r[i_cmd[slice].entry]);
       end
     end
   end
@@ -144,6 +251,37 @@ module rpf_trk_fence
 
   alloc_of_free_stamp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (i_alloc & stamp_valid_r & ~performed & ~taken) == '0);
+    ((i_alloc | i_alloc_rcl) & stamp_valid_r & ~performed & ~taken) == '0);
+
+  // A stamp handed on lands in exactly one place, which held none.
+  park_into_free_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (park & parked_valid_r) == '0);
+
+  for (genvar slice = 0; slice < D; slice++) begin : g_inherit_assert
+    inherit_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(inherit_entry[slice]));
+
+    inherit_into_free_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (inherit_entry[slice] & stamp_valid_r) == '0);
+
+    inherit_has_stamp :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid[slice] && i_cmd[slice].cmd == TCMD_WB_INHERITED |->
+          stamp_valid_r[i_cmd[slice].entry]);
+
+    parked_take_not_picked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      parked_take[slice] && pickup |-> i_dir_res[slice].line != i_alloc_rcl_line);
+
+    take_one_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(parked_take[slice] && i_cmd_valid[slice] &&
+        i_cmd[slice].cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}));
+  end
+
+  pickup_not_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pickup |-> !park[i_alloc_rcl_line] && $onehot0(i_alloc_rcl));
 
 endmodule
