@@ -57,34 +57,50 @@ module rpf_xbar_stamp
   end
 
   // FENCE LIMIT
-  // A fence counts every same-stream fence offered on a lower port. Any of them that is refused
-  // has a lower rank than this one, so this one is refused too and the count stays exact.
+  // The readies are decided from registers and each port's own opcode and stream, never from
+  // the flits of other ports. A port may take a fence of a stream while its place in a rotating
+  // order is below the stream's free slots, so the fences taken in one cycle never exceed them.
+  // The order turns every cycle, so every port comes first within eight cycles.
+  localparam int unsigned PLACE_W = $clog2(NUM_SLICES);
+
+  logic [PLACE_W-1:0] first_r;  // port placed first in this cycle
+  logic [NUM_SLICES-1:0] fence_allow_r[NUM_STREAMS];
+  logic [NUM_SLICES-1:0] fence_allow_nxt[NUM_STREAMS];
+
   always_comb begin
-    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
-      fence_rank[port] = '0;
-      close_rank[port] = '0;
-      for (int unsigned lower = 0; lower < port; lower++) begin
-        if (i_offer[lower] && is_fence[lower] && stream[lower] == stream[port]) begin
-          fence_rank[port] += 1'b1;
-          close_rank[port] += RANK_W'(closes[lower]);
-        end
+    for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        logic [PLACE_W-1:0] place;
+        place = PLACE_W'(port) - (first_r + 1'b1);
+        fence_allow_nxt[index][port] = ROOM_W'(outstanding_nxt[index]) + ROOM_W'(place) <
+            ROOM_W'(FENCE_SLOTS);
       end
-      fence_room[port] = ROOM_W'(outstanding_r[stream[port]]) + ROOM_W'(fence_rank[port]) <
-          ROOM_W'(FENCE_SLOTS);
     end
   end
 
   // PORT DECISIONS
   always_comb begin
     for (int unsigned port = 0; port < NUM_SLICES; port++) begin
-      if (is_fence[port]) begin
-        o_allow[port] = fence_room[port];
-        o_epoch[port] = tail_r[stream[port]] + FENCE_EPOCH_W'(fence_rank[port]);
-      end else begin
-        o_allow[port] = !(is_write[port] && i_write_block[stream[port]]);
-        o_epoch[port] = epoch_r[stream[port]];
-      end
+      fence_room[port] = fence_allow_r[stream[port]][port];
+      o_allow[port] = is_fence[port] ? fence_room[port] :
+          !(is_write[port] && i_write_block[stream[port]]);
       take[port] = i_offer[port] && o_allow[port];
+    end
+  end
+
+  // Same-stream fences taken on lower ports order this one's sequence number.
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      fence_rank[port] = '0;
+      close_rank[port] = '0;
+      for (int unsigned lower = 0; lower < port; lower++) begin
+        if (take[lower] && is_fence[lower] && stream[lower] == stream[port]) begin
+          fence_rank[port] += 1'b1;
+          close_rank[port] += RANK_W'(closes[lower]);
+        end
+      end
+      o_epoch[port] = is_fence[port] ? tail_r[stream[port]] + FENCE_EPOCH_W'(fence_rank[port]) :
+          epoch_r[stream[port]];
     end
   end
 
@@ -138,13 +154,17 @@ module rpf_xbar_stamp
         epoch_r[index] <= '0;
         tail_r[index] <= '0;
         outstanding_r[index] <= '0;
+        fence_allow_r[index] <= '0;
       end
+      first_r <= '0;
       write_valid_r <= '0;
       open_valid_r  <= '0;
     end else begin
       epoch_r <= epoch_nxt;
       tail_r <= tail_nxt;
       outstanding_r <= outstanding_nxt;
+      fence_allow_r <= fence_allow_nxt;
+      first_r <= first_r + 1'b1;
       write_valid_r <= take & is_write;
       open_valid_r <= take & is_fence;
     end
@@ -161,5 +181,22 @@ module rpf_xbar_stamp
 
   outstanding_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_bad == '0);
+
+  // The fences taken in a cycle fit the stream's free slots.
+  logic [NUM_STREAMS-1:0] fences_over;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+      logic [ROOM_W-1:0] taken_fences;
+      taken_fences = '0;
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        taken_fences += ROOM_W'(take[port] && is_fence[port] && stream[port] == STREAM_W'(index));
+      end
+      fences_over[index] = ROOM_W'(outstanding_r[index]) + taken_fences > ROOM_W'(FENCE_SLOTS);
+    end
+  end
+
+  fences_within_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fences_over == '0);
 
 endmodule
