@@ -241,17 +241,37 @@ write of a stream whose counter is near full, is refused at the pins. The
 stamp rides in the pin buffer and the request queue and reaches the tracker,
 the atomic unit and the fence engine with the admitted request.
 
+The ready of a port depends on registers and on the opcode and stream of its
+own flit, never on the flits of other ports. A fence is taken only while the
+port's place in an order that turns every cycle is below the free slots of
+its stream, so the fences taken in one cycle on all ports never exceed the
+free slots. A fence can therefore wait up to seven cycles while its stream
+has fewer than four open, which the specification allows. The registered
+table of allowed ports per stream is computed from the next counts.
+
 The fence engine learns of every handshake one cycle later and counts the
 outstanding writes per stream and epoch (16 streams, 8 epoch numbers, 8-bit
-counters). Performed writes come back as stamps from four sources, and each
+counters). Performed writes come back as stamps from five sources, and each
 source sends at most one a cycle:
 
 - the tracker, at a writeback's Comp, at a check that finds its data already
   gone, or at its timeout;
-- the snoop engine, when the SnpRespData that took a writeback's data leaves
-  it (the tracker hands the stamp over with the directory's command);
+- the fabric port, when the last beat of the SnpRespData that took a
+  writeback's data goes to the TXDAT pins. The tracker hands the stamp to the
+  snoop engine with the directory's command, and the stamp travels beside the
+  answer through the snoop engine's TXDAT register and the fabric port's TXDAT
+  queue, so a flit held for a link credit holds the fence too;
+- the snoop engine, at once, for a stamp whose snoop has already timed out;
 - the atomic unit, for atomics it has performed;
 - the crossbar, for a counted write that ended in a slice protocol error.
+
+A writeback whose check finds its data in a recall claim passes its stamp on
+(the directory sends ``TCMD_WB_INHERITED`` with the claim's line in the
+result). The tracker keeps the stamp under that line until the recall engine
+hands the claim over as a claimed writeback, and the stamp then moves into
+that entry, which reports it at its own Comp or timeout. A claim already in
+an entry gets the stamp at once. A snoop that takes the claim carries the
+stamp to the snoop engine as above.
 
 Each stream keeps its open fences in a ring of four indexed by sequence
 number, so fences admitted from different ports in any order still complete

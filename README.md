@@ -109,8 +109,11 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
 
-Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
-(F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
+Of the 137 runs of `make test-top`, 128 passed and nine were the known failures listed below
+(F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note) before
+the fence hand-over changes. With them, every `fence_*` run of the suite and 26 other runs
+(the random, recall, snoop, timeout and model-counterexample tests) were run and pass, except
+`fence_random_recall` seeds 2 and 3 (F10). F11 is fixed. The whole suite was not rerun. The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
@@ -132,9 +135,11 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
 | Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
-| A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
-| A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
-| No unit test drives the tracker's and snoop engine's fence hooks | They are exercised only at the top level, by `fence_release` and the random tests' assertions |
+| A writeback checked after the recall's claim of its data has become a claimed writeback in the tracker counts as performed at its check, not at the Comp of that claimed writeback | The stamp follows a claim still held by the recall engine or on its way to the tracker, but the check of a claim already in the tracker sees no recall claim. A release can complete before the home has the data. `fence_random_recall` seeds 2 and 3 fail on it (known failure F10), seed 1 passes |
+| The fence hooks' unit tests leave two paths of the hand-over to the top level | `test-req-tracker` passes a stamp to a claim in only a few cases per run, and its directory model never takes a recall claim with a snoop, so the stamp parked under a claim's line and carried to the snoop engine is exercised only by the top-level tests. A claimed writeback whose data a snoop takes after it inherited a stamp reports it at its own Comp, which was found by reading the RTL and is not tested |
+| A fence can wait up to seven cycles while its stream has fewer than four open | The crossbar's readies no longer look at other ports' flits, so each port may take a fence only while its place in an order that turns every cycle is below the free slots of the stream. The specification allows the wait. The readies still decode the port's own opcode and stream, because the specification holds back only fifth fences and blocked writes |
+| The crossbar's ready path was not synthesized again | The change above takes the other ports' flits and the rank adders out of `o_sreq_ready`, but `make synth-unit UNIT=rpf_slice_xbar` was not rerun, so the crossbar's row in `syn/README.rst` predates it |
+| `rpf_slice_xbar.sv` is still one module of about 980 lines | A split into admission, line-buffer access and report modules was written but not landed, because the top-level tests could not be run on it in time |
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
