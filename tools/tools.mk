@@ -58,6 +58,18 @@ $(TOP_POPPY_DIR)/Vrpf_top: $(TOP_DV)/waivers.vlt $(TOP_RTL_SOURCES) $(TOP_CPP) $
 test-top-poppy: $(TOP_POPPY_DIR)/Vrpf_top
 	@sh $(TOP_DV)/run_suite.sh $(TOP_POPPY_DIR)/Vrpf_top $(TOP_POPPY_DIR)/logs "$(foreach test,$(TOP_POPPY_TESTS),$(test):1)"
 
+# FORMAL TWINS IN POPPY
+# The concurrent twins of the proof properties under a random driver per set, seed 1. The run
+# counts only when the driver reaches its closing PASS line.
+FORMAL_SIM_DIR := build/formal/sim
+
+formal-sim-%: FORCE
+	@mkdir -p $(FORMAL_SIM_DIR)
+	@echo "formal-sim $*"
+	@poppy sim $(FORMAL_SIM_$*_SRCS) --top tb_formal_$* --seed 1 > $(FORMAL_SIM_DIR)/$*.log 2>&1 \
+	  && grep -q '^PASS tb_formal_$*' $(FORMAL_SIM_DIR)/$*.log \
+	  || { tail -n 20 $(FORMAL_SIM_DIR)/$*.log; echo "formal-sim $*: failed"; exit 1; }
+
 # VERSIONS
 tool-versions:
 	@gatesyn --version
