@@ -30,6 +30,7 @@ help:
 	@echo "make elab    synthesis reads each top and refuses latches, loops, undriven and multiply driven nets"
 	@echo "make model   protocol models (dv/model/model.mk), outside CI"
 	@echo "make mutants planted faults of dv/mutants/mutants.tsv for the units in MUTANT_UNITS"
+	@echo "make formal  proofs of dv/formal at small sizes, and their concurrent twins in simulation"
 	@echo "make clean   remove the folders in CLEAN_DIRS ($(CLEAN_DIRS))"
 	@echo "Tests: $(TESTS)"
 	@echo "More targets, with the tools that run them: tools/README.rst"
@@ -73,6 +74,9 @@ test: $(TEST_STATUS)
 
 # PLANTED FAULTS
 include dv/mutants/mutants.mk
+
+# FORMAL PROOFS
+include dv/formal/formal.mk
 
 # PROTOCOL MODEL
 # The included file defines the model target itself.

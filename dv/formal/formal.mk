@@ -1,0 +1,43 @@
+# Formal proofs: one SymbiYosys task per property set and size, then a summary
+
+FORMAL_DIR := build/formal
+CLEAN_DIRS += $(FORMAL_DIR)
+
+# Tasks as set-task, where dv/formal/<set>.sby holds the task
+FORMAL_TASKS := \
+  fifo-depth3 fifo-depth4 \
+  rr_arb-n3 rr_arb-n4 rr_arb-n5 \
+  secded-data64 secded-data31
+
+# Simulation of the concurrent twins: one random driver per set, run by the recipe in tools/
+FORMAL_SIM_SETS := fifo rr_arb secded
+FORMAL_SIM_fifo_SRCS := rtl/common/rpf_fifo.sv dv/formal/fifo_formal.sv dv/formal/tb_formal_fifo.sv
+FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
+  dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
+FORMAL_SIM_secded_SRCS := $(addprefix rtl/common/,rpf_secded_pkg.sv rpf_secded_enc.sv rpf_secded_dec.sv) \
+  dv/formal/secded_formal.sv dv/formal/tb_formal_secded.sv
+
+.PHONY: formal formal-proofs
+
+formal: formal-proofs $(addprefix formal-sim-,$(FORMAL_SIM_SETS))
+
+formal-proofs: $(addprefix formal-task-,$(FORMAL_TASKS))
+	@python3 dv/formal/summary.py --work $(FORMAL_DIR) $(subst -,:,$(FORMAL_TASKS)) | tee $(FORMAL_DIR)/summary.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# RTL COPIES
+# The proofs read copies without the concurrent assertions that the front end refuses.
+FORMAL_RTL := $(wildcard rtl/*/*.sv)
+
+$(FORMAL_DIR)/rtl.stamp: $(FORMAL_RTL) dv/formal/strip_sva.py
+	@mkdir -p $(@D)
+	@python3 dv/formal/strip_sva.py $(FORMAL_DIR) $(FORMAL_RTL) > $(FORMAL_DIR)/strip.log
+	@touch $@
+
+# PROOF TASKS
+# The verdict is read from the work folder by the summary, so a failing task does not stop make.
+formal-task-%: $(FORMAL_DIR)/rtl.stamp FORCE
+	@echo "formal $*"
+	@rm -rf $(FORMAL_DIR)/$(subst -,_,$*)
+	@cd dv/formal && sby -f -d ../../$(FORMAL_DIR)/$(subst -,_,$*) $(firstword $(subst -, ,$*)).sby \
+	  $(word 2,$(subst -, ,$*)) > /dev/null 2>&1 || true
