@@ -1,18 +1,18 @@
 #!/usr/bin/env python3
-"""Copy RTL files for the proofs without the concurrent assertions the proof front end refuses.
+"""Copy RTL files for the proofs without their concurrent assertions.
 
-The front end takes a clocked assertion of one expression only, so every assert property with an
-implication, a delay or a sampled-value function other than $past is dropped from the copy. The
-dropped assertions still run in simulation. The front end has no $isunknown, $onehot or $onehot0
-either. A proof has two states only, so $isunknown becomes 0, and the other two are spelled out
-with the same meaning. Every other line is copied unchanged.
+The front end takes a clocked assertion of one expression only, and refuses some of those too (an
+array compared inside one), so every assert property is dropped from the copy. The properties of
+dv/formal restate what the proofs need, and the dropped assertions still run in simulation.
+The front end has no $isunknown, $onehot or $onehot0 either. A proof has two states only, so
+$isunknown becomes 0, and the other two are spelled out with the same meaning. Every other line
+is copied unchanged.
 """
 
 import pathlib
 import re
 import sys
 
-REFUSED = re.compile(r"\|->|\|=>|##|\$stable|\$rose|\$fell|\$changed|s_eventually|throughout")
 START = re.compile(r"^\s*(\w+\s*:\s*)?assert\s+property\b")
 LABEL = re.compile(r"^\s*\w+\s*:\s*$")
 ISUNKNOWN = re.compile(r"\$isunknown\([^()]*\)")
@@ -46,12 +46,8 @@ def strip(text):
         first = number + 1 if label_only else number
         if START.match(lines[first]):
             last = statement_end(lines, first)
-            statement = "\n".join(lines[number : last + 1])
-            if REFUSED.search(statement):
-                dropped += 1
-                kept.extend([""] * (last + 1 - number))
-            else:
-                kept.extend(lines[number : last + 1])
+            dropped += 1
+            kept.extend([""] * (last + 1 - number))
             number = last + 1
             continue
         kept.append(line)

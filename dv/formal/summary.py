@@ -32,7 +32,9 @@ def sby_options(sby_file, task):
                 continue
         key, _, value = line.strip().partition(" ")
         options[key] = value.strip()
-    return options.get("mode", "?"), options.get("depth", "20")
+    mode = options.get("mode", "?")
+    depth = options.get("depth", "20")
+    return mode, (f"k={depth}" if mode == "prove" else f"{depth} steps")
 
 
 def verdict(work):
@@ -72,7 +74,7 @@ def main():
                 known[name] = reason
 
     failures = 0
-    print(f"{'task':28} {'mode':6} {'depth':>5}  verdict")
+    print(f"{'task':24} {'mode':6} {'depth':>9}  verdict")
     for name in args.tasks:
         sby_set, _, task = name.partition(":")
         mode, depth = sby_options(HERE / f"{sby_set}.sby", task)
@@ -86,7 +88,7 @@ def main():
                 failures += 1
         elif result != "PASS":
             failures += 1
-        print(f"{name:28} {mode:6} {depth:>5}  {note}")
+        print(f"{name:24} {mode:6} {depth:>9}  {note}")
     print(f"{len(args.tasks) - failures} passed, {failures} failed")
     return 1 if failures else 0
 

@@ -18,6 +18,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+PROVED = ROOT / "dv" / "mutants" / "proved.tsv"
 WORK = ROOT / "build" / "mutants"
 EQUIV = ROOT / "dv" / "mutants" / "equiv"
 COPIED = ["Makefile", "rtl", "dv", "tools", ".rules.verible_lint"]
@@ -40,11 +41,11 @@ def read_rows():
     return rows
 
 
-def read_waivers():
-    if not WAIVERS.exists():
+def read_waivers(table=WAIVERS):
+    if not table.exists():
         return {}
     waivers = {}
-    for line in WAIVERS.read_text().splitlines():
+    for line in table.read_text().splitlines():
         if line and not line.startswith("#"):
             ident, reason = line.split("\t", 1)
             waivers[ident] = reason
@@ -111,24 +112,31 @@ def run_one(row):
 
 
 def prove_one(row):
-    """Equivalence of the original and the faulty copy by the row's eqy script."""
-    script = EQUIV / f"{row['id']}.eqy"
+    """Equivalence of the original and the faulty copy by the row's Yosys script.
+
+    The script reads the original under gold/ and the faulty copy under gate/ of its work folder.
+    Only a script that runs to its end counts: its last command fails on any unproven pair.
+    """
+    script = EQUIV / f"{row['id']}.ys"
     copy = prepare(row)
     if copy is None:
         return row, "line-gone", ""
+    work = copy / "equiv"
+    work.mkdir()
+    (work / "gold").symlink_to(ROOT)
+    (work / "gate").symlink_to(copy)
     try:
         result = subprocess.run(
-            ["eqy", "-f", "-j", "1", "-d", str(copy / "eqy"), str(script)],
-            cwd=ROOT,
+            ["yosys", "-q", "-l", "equiv.log", "-s", str(script)],
+            cwd=work,
             capture_output=True,
             text=True,
             timeout=EQUIV_LIMIT_S,
         )
     except subprocess.TimeoutExpired:
         return row, "proof-timeout", script.name
-    (copy / "eqy.log").write_text(result.stdout + result.stderr)
-    # eqy leaves a file named after its verdict in its work folder.
-    proved = result.returncode == 0 and (copy / "eqy" / "PASS").exists()
+    log = (work / "equiv.log").read_text() if (work / "equiv.log").exists() else ""
+    proved = result.returncode == 0 and "Equivalence successfully proven!" in log
     return row, "proved" if proved else "not-proved", script.name
 
 
@@ -136,7 +144,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=None, help="only rows in these unit folders")
     parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--equiv", action="store_true", help="run the eqy proofs of dv/mutants/equiv")
+    parser.add_argument("--equiv", action="store_true", help="run the equivalence proofs of dv/mutants/equiv")
     args = parser.parse_args()
 
     rows = read_rows()
@@ -146,9 +154,10 @@ def main():
         print("mutants: no rows selected")
         return 1
     waivers = read_waivers()
+    proved = read_waivers(PROVED)
 
     if args.equiv:
-        rows = [row for row in rows if (EQUIV / f"{row['id']}.eqy").exists()]
+        rows = [row for row in rows if (EQUIV / f"{row['id']}.ys").exists()]
         failures = 0
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             for row, outcome, script in pool.map(prove_one, rows):
@@ -163,6 +172,8 @@ def main():
             note = ""
             if outcome == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
+            elif outcome == "survived" and row["id"] in proved:
+                note = f" (proved equivalent: {proved[row['id']]})"
             elif outcome != "killed":
                 failures += 1
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{test}{note}")

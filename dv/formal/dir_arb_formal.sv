@@ -1,0 +1,123 @@
+// Directory slice arbiter: a held non-snoop request is served within a bound once snoops yield
+module rpf_dir_arb_formal
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_dir_pkg::*;
+#(
+    parameter int unsigned LIMIT_MIN = 3,
+    parameter int unsigned LIMIT_MAX = 6,
+    parameter int unsigned SNOOP_RUN = 8,   // snoops taken while a source starves
+    parameter int unsigned BOUND = 32       // cycles a held request may wait
+) (
+    input logic                i_clk,
+    input logic                i_rst_n,
+    input logic [STARVE_W-1:0] i_starve_limit,
+    input logic                i_snp_lookup_valid,
+    input logic [         5:0] i_valid
+);
+
+  localparam int unsigned AGE_W = 8;
+
+  logic    [5:0] ready;
+  logic          snp_lookup_ready;
+  stage_t        issue;
+  logic          starve;
+
+  rpf_dir_arb u_arb (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_enable          (1'b1),
+      .i_starve_limit    (i_starve_limit),
+      .i_snp_lookup_valid(i_snp_lookup_valid),
+      .o_snp_lookup_ready(snp_lookup_ready),
+      .i_snp_lookup      ('0),
+      .i_snp_update_valid(i_valid[WAIT_SNP_UPDATE]),
+      .o_snp_update_ready(ready[WAIT_SNP_UPDATE]),
+      .i_snp_update      ('0),
+      .i_trk_update_valid(i_valid[WAIT_TRK_UPDATE]),
+      .o_trk_update_ready(ready[WAIT_TRK_UPDATE]),
+      .i_trk_update      ('0),
+      .i_rcl_update_valid(i_valid[WAIT_RCL_UPDATE]),
+      .o_rcl_update_ready(ready[WAIT_RCL_UPDATE]),
+      .i_rcl_update      ('0),
+      .i_trk_check_valid (i_valid[WAIT_TRK_CHECK]),
+      .o_trk_check_ready (ready[WAIT_TRK_CHECK]),
+      .i_trk_check       ('0),
+      .i_rcl_op_valid    (i_valid[WAIT_RCL_OP]),
+      .o_rcl_op_ready    (ready[WAIT_RCL_OP]),
+      .i_rcl_op          ('0),
+      .i_scrub_valid     (i_valid[WAIT_SCRUB]),
+      .o_scrub_ready     (ready[WAIT_SCRUB]),
+      .i_scrub_set       ('0),
+      .o_issue           (issue),
+      .o_starve          (starve)
+  );
+
+  // ENVIRONMENT
+  // A source holds its request until served. The starvation limit is held. While a source starves,
+  // the fabric port withholds snoop credits, so at most SNOOP_RUN more snoops arrive.
+  logic started_r = 1'b0;
+  logic [5:0] held_r;
+  logic [STARVE_W-1:0] limit_r;
+  logic [$clog2(SNOOP_RUN+2)-1:0] snoops_r;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    held_r    <= i_valid & ~ready;
+    limit_r   <= i_starve_limit;
+    if (!i_rst_n || !starve) begin
+      snoops_r <= '0;
+    end else if (snp_lookup_ready && snoops_r <= SNOOP_RUN) begin
+      snoops_r <= snoops_r + 1'b1;
+    end
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end else begin
+      assume (i_starve_limit == limit_r);
+      assume (i_rst_n || ((held_r & ~i_valid) == '0));
+    end
+    assume (i_starve_limit >= STARVE_W'(LIMIT_MIN) && i_starve_limit <= STARVE_W'(LIMIT_MAX));
+    assume (!i_snp_lookup_valid || snoops_r < SNOOP_RUN || !starve);
+  end
+`endif
+
+  // WAITING TIME
+  logic [AGE_W-1:0] age_r[6];
+  logic [5:0]       in_bound;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned source = 0; source < 6; source++) begin
+      if (!i_rst_n || !i_valid[source] || ready[source]) begin
+        age_r[source] <= '0;
+      end else if (age_r[source] != '1) begin
+        age_r[source] <= age_r[source] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned source = 0; source < 6; source++) begin
+      in_bound[source] = age_r[source] < AGE_W'(BOUND);
+    end
+  end
+
+  // PROPERTIES
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && started_r) begin
+      f_served : assert (&in_bound);
+    end
+  end
+
+`ifndef FORMAL
+  for (genvar source = 0; source < 6; source++) begin : g_twin
+    a_served :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[source] && !ready[source] |-> age_r[source] < AGE_W'(BOUND - 1));
+  end
+`endif
+
+endmodule

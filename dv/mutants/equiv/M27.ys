@@ -1,0 +1,23 @@
+# Original and faulty copy, flattened, memories as registers
+read_slang --ignore-assertions --top rpf_recall_engine gold/rtl/pkg/rpf_pkg.sv gold/rtl/pkg/rpf_core_pkg.sv gold/rtl/common/rpf_pick_first.sv gold/rtl/common/rpf_rr_arb.sv gold/rtl/common/rpf_fifo.sv gold/rtl/rcl/rpf_rcl_pkg.sv gold/rtl/rcl/rpf_rcl_lines.sv gold/rtl/rcl/rpf_rcl_issue.sv gold/rtl/rcl/rpf_rcl_slots.sv gold/rtl/rcl/rpf_rcl_cam.sv gold/rtl/rcl/rpf_recall_engine.sv
+prep -flatten -top rpf_recall_engine
+memory_map
+opt_clean
+rename rpf_recall_engine gold
+design -save gold
+design -reset
+read_slang --ignore-assertions --top rpf_recall_engine gate/rtl/pkg/rpf_pkg.sv gate/rtl/pkg/rpf_core_pkg.sv gate/rtl/common/rpf_pick_first.sv gate/rtl/common/rpf_rr_arb.sv gate/rtl/common/rpf_fifo.sv gate/rtl/rcl/rpf_rcl_pkg.sv gate/rtl/rcl/rpf_rcl_lines.sv gate/rtl/rcl/rpf_rcl_issue.sv gate/rtl/rcl/rpf_rcl_slots.sv gate/rtl/rcl/rpf_rcl_cam.sv gate/rtl/rcl/rpf_recall_engine.sv
+prep -flatten -top rpf_recall_engine
+memory_map
+opt_clean
+rename rpf_recall_engine gate
+design -copy-from gold -as gold gold
+
+# Signals of equal name are paired, registers included
+equiv_make gold gate equiv
+hierarchy -top equiv
+opt_clean
+equiv_simple -short
+equiv_simple
+equiv_induct
+equiv_status -assert

@@ -59,11 +59,12 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make formal` | SymbiYosys proofs of `dv/formal` at small sizes, a summary that fails on any task not proved, and the properties' concurrent twins in simulation |
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
 
-`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants` and
-`make test`.
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants`,
+`make test` and `make formal`.
 
 ## Features that work
 
@@ -116,7 +117,28 @@ survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
 (`make mutants`), and the snoop engine's and recall engine's rows run with `make mutants-all`.
 
-Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
+Layout (`make pnr`), equivalence and coverage are not set up yet.
+
+## Formal proofs
+
+`make formal` proves each property set of `dv/formal` with SymbiYosys, one task per set and size,
+and prints a summary (`build/formal/summary.txt`) that fails on any task whose verdict is not PASS,
+a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
+assertions, which the proof front end does not take. Each property is written twice, as a
+one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
+that runs both forms in the simulator (commands in `tools/`).
+
+| set | properties | sizes | proof |
+|---|---|---|---|
+| `fifo` | against a queue model: count, ready and valid, pop data in push order (nothing lost, duplicated or reordered) | `rpf_fifo` 4 bits wide, depth 3 and 4 | k-induction, k = 4 |
+| `rr_arb` | a request held is served before the arbiter has granted others N times | `rpf_rr_arb`, N = 3, 4, 5 | k-induction, k = 4 |
+| `secded` | every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected | 64 and 31 data bits, as the directory uses them | exhaustive, combinational |
+| `rcl_slots` | no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot | the recall engine's 16 entries and four slices | bounded, 6 steps from reset (ABC `bmc3`) |
+
+A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16 entries
+in use, but no later state. The induction of `fifo` and `rr_arb` is strengthened with invariants on the units' own registers
+(the FIFO's entries against the model, the arbiter's mask shape), which the summary counts as
+assertions like the others.
 
 ## Known issues
 
@@ -138,7 +160,10 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
-| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
+| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts were replaced by Yosys scripts in `dv/mutants/equiv` (`make mutants-equiv`, outside CI), which flatten both copies, map memories to registers, pair signals of equal name and prove the pairs with `equiv_simple` and `equiv_induct`. They reach no verdict in the time tried: on a loaded machine the M13 run had proved about 7,300 of 10,339 pairs, none failing, when it was stopped after 30 minutes, and a run that first pairs cells by structure (`equiv_struct -icells`) was still pairing after 40 minutes. The elaborated original and M13 have the same count of every cell type. A proved row would go into `dv/mutants/proved.tsv`, which `make mutants` reads beside the waivers. The rows of the snoop engine and the recall engine stay out of CI |
+| The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI, seed 1): with the limit at 3, sources holding their requests and snoops held back as the fabric port withholds them, the scrub waited more than 24 cycles at cycle 26 and up to 255 cycles later in the run, where the specification asks that a starving operation go ahead of every other non-snoop source, oldest first. A bounded model check with the limit at 1 or 2 (`dir_arb.sby`, task `limit1`) reported an assertion violated at step 26, but its trace could not be written, so it is not counted. The arbiter serves starving update sources before a starving check, recall op or scrub, and a source served starves again after the limit, so with a small limit the others can keep the lowest source waiting. Not checked at the reset value 16, and not fixed |
+| Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The fence engine, the line buffer, the recall engine's lookup and claims, the crossbar ingress queues and the tracker chains have no property set yet. The recall slots are proved for 6 steps from reset only, because the k-induction with its invariants ran past ten minutes. The unproved sets of the arbiter (`dv/formal/dir_arb.sby`) reach no verdict in CI time and are not in `make formal` |
+| The proofs read copies of the RTL without its concurrent assertions, with `$onehot` and `$onehot0` spelled out and `$isunknown` as 0 | The proof front end refuses them (`dv/formal/strip_sva.py`). The design's own concurrent assertions run in simulation only |
 | The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
