@@ -115,7 +115,7 @@ def prove_one(row):
     """Equivalence of the original and the faulty copy by the row's Yosys script.
 
     The script reads the original under gold/ and the faulty copy under gate/ of its work folder.
-    Only a script that runs to its end counts: its last command fails on any unproven pair.
+    Only a script that runs to its end counts: its last command fails unless the proof holds.
     """
     script = EQUIV / f"{row['id']}.ys"
     copy = prepare(row)
@@ -136,7 +136,7 @@ def prove_one(row):
     except subprocess.TimeoutExpired:
         return row, "proof-timeout", script.name
     log = (work / "equiv.log").read_text() if (work / "equiv.log").exists() else ""
-    proved = result.returncode == 0 and "Equivalence successfully proven!" in log
+    proved = result.returncode == 0 and "SAT proof finished - no model found: SUCCESS!" in log
     return row, "proved" if proved else "not-proved", script.name
 
 
@@ -145,6 +145,7 @@ def main():
     parser.add_argument("--units", nargs="*", default=None, help="only rows in these unit folders")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--equiv", action="store_true", help="run the equivalence proofs of dv/mutants/equiv")
+    parser.add_argument("--proved", action="store_true", help="with --equiv, only the rows of proved.tsv")
     args = parser.parse_args()
 
     rows = read_rows()
@@ -158,6 +159,8 @@ def main():
 
     if args.equiv:
         rows = [row for row in rows if (EQUIV / f"{row['id']}.ys").exists()]
+        if args.proved:
+            rows = [row for row in rows if row["id"] in proved]
         failures = 0
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             for row, outcome, script in pool.map(prove_one, rows):

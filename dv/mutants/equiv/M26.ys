@@ -13,11 +13,11 @@ opt_clean
 rename rpf_recall_engine gate
 design -copy-from gold -as gold gold
 
-# Signals of equal name are paired, registers included
-equiv_make gold gate equiv
-hierarchy -top equiv
+# Registers become inputs and outputs of equal name, so the miter compares the next state and
+# the outputs of both copies from any one state. An undefined bit of the original matches anything.
+expose -evert-dff gold gate
 opt_clean
-equiv_simple -short
-equiv_simple
-equiv_induct
-equiv_status -assert
+miter -equiv -flatten -ignore_gold_x gold gate miter
+hierarchy -top miter
+opt -fast
+sat -verify -enable_undef -set-def-inputs -prove trigger 0 miter
