@@ -20,6 +20,6 @@ mutants-all:
 mutants-equiv:
 	python3 dv/mutants/run.py --jobs 1 --equiv
 
-# The proofs behind the rows of proved.tsv, run again by make formal
+# The proofs behind the rows of proved.tsv in the units CI runs, run again by make formal
 mutants-proved:
-	python3 dv/mutants/run.py --jobs 2 --equiv --proved
+	python3 dv/mutants/run.py --jobs 2 --equiv --proved --units $(MUTANT_UNITS)

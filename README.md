@@ -128,7 +128,9 @@ and prints a summary (`build/formal/summary.txt`) that fails on any task whose v
 a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
 assertions, which the proof front end does not take. Each property is written twice, as a
 one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
-that runs both forms in the simulator (commands in `tools/`).
+that runs both forms in the simulator (commands in `tools/`). `make formal` also runs again the
+equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for the units that
+`make mutants` covers.
 
 | set | properties | sizes | proof |
 |---|---|---|---|
