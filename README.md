@@ -171,7 +171,7 @@ shape), which the summary counts as assertions like the others.
 | The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
 | Slice protocol-error code 6 (second request for one granule) not checked | Not built |
 | Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
-| Planted faults M26 and M27 (loop bounds one past the end in the recall engine) survive, and are not proved equivalent yet | The extra pass of each loop only writes past the end of its arrays, so no test can catch them. The scripts in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) turn the registers of both copies into inputs and outputs of equal name and prove by SAT that the faulty copy's outputs and next state equal the original's from every state, wherever the original's value is defined. This proved M13 (listed in `dv/mutants/proved.tsv`), so the snoop engine's rows now run in CI. The runs for M26 and M27 did not finish in the time tried. M24 cannot be proved this way, because it differs on states that are not reachable. The recall engine's rows stay out of CI |
+| Planted faults M26 and M27 (loop bounds one past the end in the recall engine) survive, and are not proved equivalent yet | The extra pass of each loop only writes past the end of its arrays, so no test can catch them. The scripts in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) turn the registers of both copies into inputs and outputs of equal name and prove by SAT that the faulty copy's outputs and next state equal the original's from every state, wherever the original's value is defined. This proved M13 (listed in `dv/mutants/proved.tsv`), so the snoop engine's rows now run in CI. The scripts for M26 and M27 found a state from which the two copies differ (a SAT model, about 25 minutes each on the loaded machine), while an earlier run of the same steps on the designs saved to files between two sessions found none. The difference was not analysed, so neither row is proved. M24 cannot be proved this way, because it differs on states that are not reachable. The recall engine's rows stay out of CI |
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI, seed 1): with the limit at 3, sources holding their requests and snoops held back as the fabric port withholds them, the scrub waited more than 24 cycles at cycle 26 and up to 255 cycles later in the run, where the specification asks that a starving operation go ahead of every other non-snoop source, oldest first. A bounded model check with the limit at 1 or 2 (`dir_arb.sby`, task `limit1`) reported an assertion violated at step 26, but its trace could not be written, so it is not counted. The arbiter serves starving update sources before a starving check, recall op or scrub, and a source served starves again after the limit, so with a small limit the others can keep the lowest source waiting. Not checked at the reset value 16, and not fixed |
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The fence engine, the line buffer, the recall engine's lookup and claims, the crossbar ingress queues and the tracker chains have no property set yet. The recall slots are proved for 6 steps from reset only, because the k-induction with its invariants ran past ten minutes. The unproved sets of the arbiter (`dv/formal/dir_arb.sby`) reach no verdict in CI time and are not in `make formal` |
 | The proofs read copies of the RTL without its concurrent assertions, with `$onehot` and `$onehot0` spelled out and `$isunknown` as 0 | The proof front end refuses them (`dv/formal/strip_sva.py`). The design's own concurrent assertions run in simulation only |
