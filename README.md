@@ -59,12 +59,13 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make formal` | SymbiYosys proofs of `dv/formal` at small sizes, a summary that fails on any task not proved, and the properties' concurrent twins in simulation |
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
 | `make pnr`, `make pnr-unit UNIT=...` | layout of each unit at both corners, equivalence of the routed netlist and a gate-level run, outside CI |
 
-`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants` and
-`make test`.
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants`,
+`make test` and `make formal`.
 
 ## Features that work
 
@@ -119,11 +120,36 @@ the fence hand-over changes. With them, every `fence_*` run of the suite and 26 
 `fence_random_recall` seeds 2 and 3 (F10). F11 is fixed. The whole suite was not rerun. The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
-with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
-(`make mutants`), and the snoop engine's and recall engine's rows run with `make mutants-all`.
+with their reasons (M16, M33). M13 is proved equivalent to the original design
+(`dv/mutants/proved.tsv`, proof run again by `make formal`). CI runs the rows of the folders in
+`MUTANT_UNITS`, which now include the snoop engine (`make mutants`), and the recall engine's
+rows run with `make mutants-all`.
 
 Layout, equivalence of the routed netlists and the gate-level runs (`make pnr`) cover four
-units so far. Coverage and formal proofs are not set up yet.
+units so far. Coverage is not set up yet.
+
+## Formal proofs
+
+`make formal` proves each property set of `dv/formal` with SymbiYosys, one task per set and size,
+and prints a summary (`build/formal/summary.txt`) that fails on any task whose verdict is not PASS,
+a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
+assertions, which the proof front end does not take. Each property is written twice, as a
+one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
+that runs both forms in the simulator (commands in `tools/`). `make formal` also runs again the
+equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for the units that
+`make mutants` covers.
+
+| set | properties | sizes | proof |
+|---|---|---|---|
+| `fifo` | against a queue model: count, ready and valid, pop data in push order (nothing lost, duplicated or reordered) | `rpf_fifo` 4 bits wide, depth 3 and 4 | k-induction, k = 4 |
+| `rr_arb` | a request held is served before the arbiter has granted others N times | `rpf_rr_arb`, N = 3, 4, 5 | k-induction, k = 4 |
+| `secded` | every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected | 64 and 31 data bits, as the directory uses them | exhaustive, combinational |
+| `rcl_slots` | no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot | the recall engine's 16 entries and four slices | bounded, 6 steps from reset (ABC `bmc3`) |
+
+A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16
+entries in use, but no later state. The induction of `fifo` and `rr_arb` is strengthened with
+invariants on the units' own registers (the FIFO's entries against the model, the arbiter's mask
+shape), which the summary counts as assertions like the others.
 
 ## Known issues
 
@@ -150,6 +176,9 @@ units so far. Coverage and formal proofs are not set up yet.
 | `rpf_slice_xbar.sv` is still one module of about 980 lines | A split into admission, line-buffer access and report modules was written but not landed, because the top-level tests could not be run on it in time |
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn. It compared the request's granule with every entry whose response state was not yet done, but that state is set by the crossbar's done report, which follows the slice's acceptance by a few cycles. A slice that sent its next request for the granule (an Evict after a ReadShared, for example) right after accepting the response got `SRSP_ERROR`, which `ras_perf_counters` showed four times. A correct check needs the acceptance itself, or a hold of admission until the done report |
 | Three RAS tests fail in the runs we made on this branch and are listed as known failures: `ras_error_sources` (R10, poison captured ahead of a data parity error of the same flit, which R2 hid until now), `ras_ue_dirty` (the recall message and forwarded snoop below) and `random_inject` (R9 on seed 1, an injection never counted). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. R9 may be the case that the specification's Error injection section now allows, an update that rewrites the way from data read before the corrupting write, but the run was not traced |
-| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
+| Planted faults M26 and M27 (loop bounds one past the end in the recall engine) survive, and are not proved equivalent yet | The extra pass of each loop only writes past the end of its arrays, so no test can catch them. The scripts in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) turn the registers of both copies into inputs and outputs of equal name and prove by SAT that the faulty copy's outputs and next state equal the original's from every state, wherever the original's value is defined. This proved M13 (listed in `dv/mutants/proved.tsv`), so the snoop engine's rows now run in CI. The scripts for M26 and M27 found a state from which the two copies differ (a SAT model, about 25 minutes each on the loaded machine), while an earlier run of the same steps on the designs saved to files between two sessions found none. The difference was not analysed, so neither row is proved. M24 cannot be proved this way, because it differs on states that are not reachable. The recall engine's rows stay out of CI |
+| The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI, seed 1): with the limit at 3, sources holding their requests and snoops held back as the fabric port withholds them, the scrub waited more than 24 cycles at cycle 26 and up to 255 cycles later in the run, where the specification asks that a starving operation go ahead of every other non-snoop source, oldest first. A bounded model check with the limit at 1 or 2 (`dir_arb.sby`, task `limit1`) reported an assertion violated at step 26, but its trace could not be written, so it is not counted. The arbiter serves starving update sources before a starving check, recall op or scrub, and a source served starves again after the limit, so with a small limit the others can keep the lowest source waiting. Not checked at the reset value 16, and not fixed |
+| Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The fence engine, the line buffer, the recall engine's lookup and claims, the crossbar ingress queues and the tracker chains have no property set yet. The recall slots are proved for 6 steps from reset only, because the k-induction with its invariants ran past ten minutes. The unproved sets of the arbiter (`dv/formal/dir_arb.sby`) reach no verdict in CI time and are not in `make formal` |
+| The proofs read copies of the RTL without its concurrent assertions, with `$onehot` and `$onehot0` spelled out and `$isunknown` as 0 | The proof front end refuses them (`dv/formal/strip_sva.py`). The design's own concurrent assertions run in simulation only |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
