@@ -193,6 +193,22 @@ unit reports the first atomic on the line.
 A line that is given up drains its atomics from S1 and S2, and a copy engine
 then reads both rows into a line-buffer line, one line at a time.
 
+When no line is free, the unit writes back the least recently used held line
+with nothing queued. Each line carries a rank from 0 (used last) to 63, the
+ranks stay a permutation, and an executed atomic moves its line to rank 0 a
+cycle later. A tree over the idle held lines keeps the higher rank at each
+node.
+
+A line that a snoop takes twice in a row with atomics queued goes to far
+mode. It then holds no data, and its queue is sent to the home one atomic at
+a time through the tracker, on the same channel and offer register as the
+acquisitions. The tracker keeps no operands and reads them from the unit by
+line after its TXREQ register, so a reissue after Retry sends the same flit.
+The Comp's old value is written over the operand in the head's slot, and the
+head then passes through S1 without touching the RAM, so far results leave
+in order with the near ones. When the queue is empty the line is freed and
+the next atomic for the granule acquires it near.
+
 RAS unit
 --------
 

@@ -336,6 +336,8 @@ The atomic unit executes atomics near, in a line it holds unique, or far, at the
 
 A far atomic carries ``aop``, ``asize`` and the byte address in TXREQ, the operand in ``operand`` and the compare value in ``compare`` (low 32 bits for 32-bit atomics, the rest zero, and ``compare`` zero for operations other than compare-and-swap). The home returns the old value in ``result`` of its Comp, zero extended for 32 bits, with ``result_poison``. TXREQ has no poison field, so an atomic whose operand or compare value is poisoned is never sent far. When such an atomic reaches the head of a far-mode queue it is answered ``SRSP_ATOMIC`` with data zero and ``poison[0]`` set, it changes no memory and the poison event is logged.
 
+A far atomic holds no data in the agent, so a snoop that meets one in flight is answered from the directory, as for an atomic acquisition in flight, and it is no loss. A far atomic refused with RetryAck is sent again after a grant of ``PCRD_ATOMIC`` with the same fields, and the next atomic of its granule waits for its Comp. ``PERF_ATOMIC_FAR`` counts the first TXREQ flit of each far atomic, so neither a reissue nor a poisoned atomic answered at the head of the queue is counted.
+
 Atomic lines are not recorded in the directory and are never recalled. Before an atomic or an acquisition goes to the home, its check looks at the owning slice. If the directory shows the slice holding the granule, the agent recalls that granule from the slice (one ``SSNP_RECALL``), writes back any dirty data that the recall returns, and only then sends the ReadUnique or the far atomic. This holds for far atomics too.
 
 Admission takes one request per cycle from the ports in round-robin order and keeps the order of each port. Atomics from several ports to one address execute in admission order. The interleaving of different ports is free. Every atomic result is consistent with one sequential order of all atomics and home-ordered writes to the address.

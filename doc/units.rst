@@ -370,14 +370,22 @@ every state. On every valid/ready output, valid does not depend on ready.
      - out
      - ``atm_far_t``
      - valid/ready
-     - a far atomic for line ``o_far.line``. At most one per line
-       outstanding. Not built yet
+     - a far atomic for line ``o_far.line``, entering the tracker on the
+       acquisitions' channel. At most one per line outstanding, and never in
+       the same cycle as ``o_acq_valid``
+   * - ``i_far_lookup_line``, ``o_far_lookup``
+     - in, out
+     - ``atm_line_t``, ``atm_far_t``
+     - lookup
+     - combinational from registers. The fields of the far atomic at the
+       head of the line's queue, which the tracker puts in every TXREQ flit
+       it sends for it, reissues included
    * - ``i_far_comp_valid``, ``i_far_comp``
      - in
      - ``atm_far_comp_t``
      - always accepted
      - the home's Comp of the far atomic of ``i_far_comp.line``, with the
-       old value. Not built yet
+       old value. Never sent for a far atomic whose tracker entry timed out
    * - ``i_tmo_valid``, ``i_tmo_line``
      - in
      - ``atm_line_t``
@@ -421,14 +429,15 @@ every state. On every valid/ready output, valid does not depend on ready.
      - out
      - ``fence_stamp_t``
      - always accepted
-     - the stamp of an atomic once it is performed: at execution, at the
-       far Comp (not built yet), or when a timeout answers it
-   * - ``o_evt_near``, ``o_evt_far``
+     - the stamp of an atomic once it is performed: at execution, when the
+       result of its far Comp leaves for the crossbar, or when a timeout or
+       poisoned operand answers it
+   * - ``o_evt_near``
      - out
      - pulse
      -
-     - one cycle per atomic executed in the unit, and per first send of a
-       far atomic (``o_evt_far`` is not built yet)
+     - one cycle per atomic executed in the unit. The tracker reports the
+       first send of each far atomic's TXREQ flit for ``PERF_ATOMIC_FAR``
 
 Giving up a line
 ~~~~~~~~~~~~~~~~
@@ -456,21 +465,45 @@ it.
 Far mode
 ~~~~~~~~
 
-Far mode is not built yet. Lines keep acquiring near, however often they are
-lost. The plan is as follows. Two losses in a row for one line put it in far mode. Its queued atomics and
-new ones for the granule then leave one at a time on ``o_far``, each after
-the ``i_far_comp`` of the one before. An atomic whose operand or compare
-value is poisoned is answered with data zero and ``poison`` set instead of
-being sent. The line leaves far mode, with its loss count at zero, when its
-queue drains. Draining in near mode also clears the count.
+A line keeps one loss flag. A snoop that takes the line while atomics are
+queued sets it, and a second such take with the flag set puts the line in
+far mode instead of acquiring again. The flag clears when the line's queue
+drains in near mode and when the line is freed.
+
+In far mode the line holds no data and shows nothing on ``o_cam``. The head
+of its queue is picked like an acquisition and offered on ``o_far``. An
+atomic admitted for the granule joins the same queue, so far atomics leave in
+admission order, each after the ``i_far_comp`` of the one before. The Comp's
+old value and poison are written over the operand in the head's slot, and
+the head then goes through the execution pipeline without reading or
+writing the RAM, so its ``SRSP_ATOMIC`` leaves in order with the others. A
+head whose operand or compare value is poisoned is answered with data zero
+and ``poison`` set when it is picked, and is never offered. Once the last
+queued atomic has been answered the line is freed, so the next atomic for
+the granule acquires it near again.
+
+The tracker keeps the far atomic on an entry of the read class, with the
+kind ``KIND_ATOMIC_FAR`` and no fill line. Its check is that of an
+acquisition (``DREQ_ATOMIC_FAR``), so a slice that holds the granule has it
+recalled and its dirty data written back before the flit is sent. The flit's
+operands are read from ``o_far_lookup`` after the TXREQ register, because the
+entry does not store them.
 
 Timeouts
 ~~~~~~~~
 
-The tracker does not drive ``i_tmo_valid`` yet, so an acquisition that
-times out leaves its atomics waiting. In the unit, ``i_tmo_valid`` for a
-line being acquired answers every queued atomic of
-the line with data zero and ``poison`` set, and frees the line. Fill beats
-that arrive later for that acquisition are not kept. For a line in far mode
-it answers the far atomic in flight the same way, and a late
-``i_far_comp`` for it is dropped.
+The tracker reports a timed-out acquisition or far atomic on ``i_tmo_valid``
+with the line, one a cycle and one cycle after the entry's timer fires.
+When two such timers reach their threshold in one cycle, the entry with the
+higher number fires a cycle later, which stays inside the timeout's window.
+An acquisition's fill completes in the tracker only after both beats are in
+the line buffer, and the unit needs at least three cycles from a beat to a
+held line, so the report always reaches the unit while the line is still
+being acquired.
+
+``i_tmo_valid`` for a line being acquired answers every atomic queued on the
+line at that time with data zero and ``poison`` set, frees the line or, if
+atomics arrived after the timeout, acquires again for them. Fill beats that
+arrive later for that acquisition are not kept, and the tracker writes the
+late fill back to the home. For a line in far mode it answers the far atomic
+in flight the same way, and the tracker drops the late Comp.

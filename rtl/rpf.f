@@ -52,6 +52,7 @@ xbar/rpf_xbar_snp_port.sv
 xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv
+atm/rpf_atm_lru.sv
 atm/rpf_atomic_unit.sv
 ras/rpf_ras_scrub.sv
 ras/rpf_ras_ue_queue.sv

@@ -53,6 +53,12 @@ module tb_atm_unit;
   logic                            lb_wr_ready;
   lb_wr_t                          lb_wr;
   logic                            evt_near;
+  logic                            far_valid;
+  logic                            far_ready;
+  atm_far_t                        far;
+  logic                            far_comp_valid;
+  atm_far_comp_t                   far_comp;
+  atm_far_t                        far_lookup;
 
   rpf_atomic_unit u_dut (
       .i_clk             (clk),
@@ -77,6 +83,13 @@ module tb_atm_unit;
       .o_wb_valid        (wb_valid),
       .i_wb_ready        (wb_ready),
       .o_wb              (wb),
+      .o_far_valid       (far_valid),
+      .i_far_ready       (far_ready),
+      .o_far             (far),
+      .i_far_comp_valid  (far_comp_valid),
+      .i_far_comp        (far_comp),
+      .i_far_lookup_line (far.line),
+      .o_far_lookup      (far_lookup),
       .i_cam_granule     (cam_granule),
       .o_cam             (cam),
       .i_cmd_valid       (cmd_valid),
@@ -152,6 +165,19 @@ module tb_atm_unit;
 
   fill_t fills[$];
   bit exec_owed[NUM_ATM_LINES];
+
+  // far atomics at the home, answered in order
+  typedef struct {
+    atm_line_t line;
+    logic [63:0] result;
+    bit poison;
+    int due;
+  } far_t;
+
+  far_t fars[$];
+  int far_sent = 0;
+  int far_skipped = 0;
+  int takes_in_row[granule_t];  // snoops that took a line with atomics outstanding
 
   // line-buffer lines written by the unit
   bit lb_used[NUM_LINES];
@@ -259,6 +285,9 @@ module tb_atm_unit;
     fill = '0;
     tmo_valid = 1'b0;
     tmo_line = '0;
+    far_ready = 1'b0;
+    far_comp_valid = 1'b0;
+    far_comp = '0;
     wb_ready = 1'b0;
     cam_granule = '0;
     cmd_valid = '0;
@@ -278,8 +307,8 @@ module tb_atm_unit;
     run_phase(2000, 1, 1'b0, 100, 100);
     drain();
 
-    $display("results %0d, acquisitions %0d, snoops %0d, writebacks %0d", results, acquisitions,
-             snoops_taken, writebacks);
+    $display("results %0d, acquisitions %0d, snoops %0d, writebacks %0d, far %0d, far skipped %0d",
+             results, acquisitions, snoops_taken, writebacks, far_sent, far_skipped);
     $display("line checks skipped after a new fill: %0d", skipped_checks);
     if (results == 0 || acquisitions == 0 || snoops_taken == 0 || writebacks == 0) begin
       fail("a part of the test did not run");
@@ -370,6 +399,16 @@ module tb_atm_unit;
       lb_wb_ready = ($urandom_range(1, 100) <= ready_chance);
       lb_wb_line = free_lb_line(int'(acq_fill_line), int'(lb_snp_line));
       lb_wr_ready = ($urandom_range(1, 100) <= ready_chance);
+      far_ready = ($urandom_range(1, 100) <= ready_chance);
+
+      far_comp_valid = 1'b0;
+      if (fars.size() != 0 && fars[0].due <= cycle) begin
+        far_comp_valid = 1'b1;
+        far_comp.line = fars[0].line;
+        far_comp.result = fars[0].result;
+        far_comp.poison = fars[0].poison;
+        fars.delete(0);
+      end
 
       // one fill beat a cycle, beats of a fill in either order
       fill_valid = 1'b0;
@@ -455,6 +494,32 @@ module tb_atm_unit;
         acquisitions++;
       end
 
+      // The home executes a far atomic on its own copy, which equals the model's memory once
+      // every earlier result is in.
+      if (far_valid && far_ready) begin
+        automatic granule_t granule = granule_of(far.addr);
+        automatic op_t op;
+        automatic far_t entry;
+        automatic logic [63:0] old;
+        automatic bit old_poison;
+        op.word = int'(far.addr[5:3]);
+        op.high = far.addr[2];
+        op.aop = far.aop;
+        op.asize = far.asize;
+        op.operand = far.operand;
+        op.compare = far.compare;
+        op.operand_poison = 1'b0;
+        op.compare_poison = 1'b0;
+        if (!home.exists(granule)) fail("far atomic to a granule no atomic named");
+        home[granule] = apply(home[granule], op, old, old_poison);
+        entry.line = far.line;
+        entry.result = old;
+        entry.poison = old_poison;
+        entry.due = cycle + $urandom_range(2, 30);
+        fars.push_back(entry);
+        far_sent++;
+      end
+
       if (exec_valid) begin
         if (!exec_owed[exec_line])
           fail($sformatf("CompAck release for line %0d not owed", exec_line));
@@ -504,6 +569,16 @@ module tb_atm_unit;
     op = queue[granule].pop_front();
     outstanding[op.port]--;
     results++;
+    if (queue[granule].size() == 0) takes_in_row[granule] = 0;
+    // A poisoned atomic at the head of a far queue is answered zero and poisoned, unexecuted.
+    if ((op.operand_poison || op.compare_poison) && rsp.data == '0 && rsp.poison
+        && takes_in_row.exists(granule) && takes_in_row[granule] >= 2) begin
+      void'(apply(memory[granule], op, old, old_poison));
+      if (old != '0 || !old_poison) begin
+        far_skipped++;
+        return;
+      end
+    end
     memory[granule] = apply(memory[granule], op, old, old_poison);
     if (rsp.op != SRSP_ATOMIC) fail("result opcode is not SRSP_ATOMIC");
     if (rsp.data != old || rsp.poison != old_poison) begin
@@ -579,6 +654,10 @@ module tb_atm_unit;
       end
       default: begin
         take_line(snoop_granule, cam[0].data_line, "snoop");
+        if (queue.exists(snoop_granule) && queue[snoop_granule].size() != 0) begin
+          takes_in_row[snoop_granule] = takes_in_row.exists(snoop_granule)
+              ? takes_in_row[snoop_granule] + 1 : 1;
+        end
         cmd_valid[0] = 1'b1;
         cmd[0] = '{cmd: ACMD_TAKEN, granule: snoop_granule};
         snoops_taken++;

@@ -58,6 +58,12 @@ module tb_atomic_unit;
   logic                                         i_lb_wr_ready;
   lb_wr_t                                       o_lb_wr;
   logic                                         o_evt_near;
+  logic                                         o_far_valid;
+  logic                                         i_far_ready;
+  atm_far_t                                     o_far;
+  logic                                         i_far_comp_valid;
+  atm_far_comp_t                                i_far_comp;
+  atm_far_t                                     o_far_lookup;
 
   rpf_atomic_unit u_dut (
       .i_clk             (clk),
@@ -82,6 +88,13 @@ module tb_atomic_unit;
       .o_wb_valid        (o_wb_valid),
       .i_wb_ready        (i_wb_ready),
       .o_wb              (o_wb),
+      .o_far_valid       (o_far_valid),
+      .i_far_ready       (i_far_ready),
+      .o_far             (o_far),
+      .i_far_comp_valid  (i_far_comp_valid),
+      .i_far_comp        (i_far_comp),
+      .i_far_lookup_line (o_far.line),
+      .o_far_lookup      (o_far_lookup),
       .i_cam_granule     (i_cam_granule),
       .o_cam             (o_cam),
       .i_cmd_valid       (i_cmd_valid),
@@ -169,6 +182,7 @@ module tb_atomic_unit;
     logic [63:0] compare;
     logic        operand_poison;
     logic        compare_poison;
+    int unsigned admitted;  // cycle of the admission handshake
   } op_t;
 
   typedef struct {
@@ -184,9 +198,15 @@ module tb_atomic_unit;
   bit held[NUM_GRANULES];  // fill delivered, line not given up
   op_t pending[NUM_GRANULES][$];  // admitted, not yet placed in the order
   result_t expected[NUM_GRANULES][$];  // placed, result not yet seen
+  // Losses in a row, counted from what the ports show. An atomic admitted in the last few
+  // cycles may or may not be queued yet, so the count has a low and a high bound.
   int unsigned losses_in_row[NUM_GRANULES];
+  int unsigned losses_possible[NUM_GRANULES];
   bit acked[NUM_GRANULES];  // o_exec seen for the line, so the home may snoop it
   bit far_reported[NUM_GRANULES];
+  bit far_mode[NUM_GRANULES];  // two losses in a row may have happened, queue not yet drained
+  bit far_exit_open[NUM_GRANULES];  // admitted while the far queue may have drained
+  int far_inflight[NUM_GRANULES];
 
   function automatic int granule_index(granule_t granule);
     for (int index = 0; index < NUM_GRANULES; index++) if (granules[index] == granule) return index;
@@ -349,6 +369,18 @@ module tb_atomic_unit;
   } acq_t;
 
   acq_t        acqs                                                             [        $];
+
+  // HOME: FAR ATOMICS
+  typedef struct {
+    int          index;
+    atm_line_t   line;
+    logic [63:0] result;
+    logic        poison;
+    int          due;
+  } far_t;
+
+  far_t        fars[$];
+  int unsigned far_delay_max = 30;
   bit          fill_line_busy                                                   [NUM_LINES];
   int unsigned next_fill_line;
   int unsigned fill_delay_max;
@@ -416,6 +448,8 @@ module tb_atomic_unit;
   int unsigned count_timeouts;
   int unsigned count_cpu_writes;
   int unsigned count_timeout_answers;
+  int unsigned count_far_sent;
+  int unsigned count_far_answers;
   bit tmo_due;
 
   // TRANSFERS OF THE CYCLE
@@ -424,10 +458,46 @@ module tb_atomic_unit;
     if (i_adm_valid && o_adm_ready) begin
       op_t op;
       op = adm_queue.pop_front();
+      op.admitted = cycle;
+      if (far_mode[op.granule] && pending[op.granule].size() == 0 && far_inflight[op.granule] == 0)
+        far_exit_open[op.granule] = 1'b1;
       pending[op.granule].push_back(op);
       note($sformatf(
            "admit port %0d txn %0d granule %0d aop %0d", op.port, op.txn, op.granule, op.aop));
       count_admitted++;
+    end
+
+    // Near executions, named by their stamps
+    if (o_fence_perf_valid && o_evt_near) begin
+      int port;
+      int txn;
+      int index;
+      port = int'(o_fence_perf[6:4]);
+      txn  = int'(o_fence_perf[3:2]);
+      if (!txn_busy[port][txn])
+        fail($sformatf("execution of port %0d txn %0d, which is not outstanding", port, txn));
+      else begin
+        index = txn_granule[port][txn];
+        if (pending[index].size() == 0 || pending[index][0].port != 3'(port)
+            || pending[index][0].txn != 8'(txn))
+          fail($sformatf("granule %0d: port %0d txn %0d executed out of admission order", index,
+                         port, txn));
+        else if (!held[index])
+          fail($sformatf("granule %0d: port %0d txn %0d executed while the line is not held",
+                         index, port, txn));
+        else begin
+          note($sformatf("execute port %0d txn %0d granule %0d", port, txn, index));
+          place(index);
+          // The queue drained near. Atomics admitted in the last three cycles may not have
+          // joined it yet.
+          if (pending[index].size() == 0) begin
+            losses_in_row[index] = 0;
+            losses_possible[index] = 0;
+          end else if (pending[index][0].admitted + 3 >= cycle) begin
+            losses_in_row[index] = 0;
+          end
+        end
+      end
     end
 
     // Results, in admission order per granule
@@ -446,6 +516,20 @@ module tb_atomic_unit;
       else begin
         index = txn_granule[port][txn];
         if (expected[index].size() == 0 && pending[index].size() > 0 && held[index]) place(index);
+        // A poisoned atomic at the head of a far queue is answered without executing.
+        if (expected[index].size() == 0 && pending[index].size() > 0 && far_mode[index]
+            && pending[index][0].port == 3'(port) && pending[index][0].txn == 8'(txn)
+            && (pending[index][0].operand_poison || pending[index][0].compare_poison)) begin
+          op_t skipped;
+          result_t answer;
+          skipped = pending[index].pop_front();
+          answer.port = skipped.port;
+          answer.txn = skipped.txn;
+          answer.data = '0;
+          answer.poison = 1'b1;
+          expected[index].push_back(answer);
+          count_far_answers++;
+        end
         if (expected[index].size() == 0)
           fail($sformatf(
                "granule %0d: result for port %0d txn %0d while the line is %s, %0d atomics pending",
@@ -477,8 +561,13 @@ module tb_atomic_unit;
                  want.poison
                  ));
         end
-        if (held[index] && pending[index].size() == 0 && expected[index].size() == 0)
+        if (far_mode[index] && pending[index].size() == 0 && expected[index].size() == 0
+            && far_inflight[index] == 0) begin
+          far_mode[index] = 1'b0;
+          far_exit_open[index] = 1'b0;
           losses_in_row[index] = 0;
+          losses_possible[index] = 0;
+        end
         txn_busy[port][txn] = 1'b0;
         outstanding[port]--;
         count_results++;
@@ -496,7 +585,19 @@ module tb_atomic_unit;
       else begin
         if (held[index])
           fail($sformatf("acquisition of granule %0d while its line is held", index));
-        // Two losses in a row switch the granule to far mode, which never acquires.
+        // Two losses in a row switch the granule to far mode, which never acquires. An atomic
+        // admitted while the far queue drained may find the granule near again.
+        if (far_exit_open[index]) begin
+          far_mode[index] = 1'b0;
+          far_exit_open[index] = 1'b0;
+          losses_in_row[index] = 0;
+          losses_possible[index] = 0;
+        end
+        // The unit counted one loss fewer than it might have, so the last one is its first.
+        if (far_mode[index] && losses_in_row[index] < 2) begin
+          far_mode[index] = 1'b0;
+          losses_possible[index] = 1;
+        end
         if (losses_in_row[index] >= 2 && !far_reported[index]) begin
           fail($sformatf(
                "acquisition of granule %0d after %0d losses in a row with atomics queued, far mode expected",
@@ -529,6 +630,60 @@ module tb_atomic_unit;
              acq.timed_out ? " to time out" : ""
              ));
         count_acqs++;
+      end
+    end
+
+    // Far atomics, executed at the home in the order they arrive
+    if (o_far_valid && i_far_ready) begin
+      int index;
+      index = granule_index(granule_of(o_far.addr));
+      if (index < 0) fail($sformatf("far atomic to %h that no atomic named", o_far.addr));
+      else if (!far_mode[index]) begin
+        fail($sformatf("far atomic to granule %0d, which has not lost its line twice in a row",
+                       index));
+      end else if (pending[index].size() == 0) begin
+        fail($sformatf("far atomic to granule %0d with no atomic pending", index));
+      end else begin
+        op_t op;
+        logic [63:0] mask;
+        far_exit_open[index] = 1'b0;
+        // Poisoned atomics ahead of this one were answered without going to the home.
+        while (pending[index].size() > 1
+               && (pending[index][0].operand_poison || pending[index][0].compare_poison)) begin
+          result_t answer;
+          op = pending[index].pop_front();
+          answer.port = op.port;
+          answer.txn = op.txn;
+          answer.data = '0;
+          answer.poison = 1'b1;
+          expected[index].push_back(answer);
+          count_far_answers++;
+        end
+        op = pending[index][0];
+        mask = op.asize ? '1 : 64'hFFFF_FFFF;
+        if (o_far.addr != op.addr || o_far.aop != atomic_op_e'(op.aop)
+            || o_far.asize != atomic_size_e'(op.asize) || o_far.operand != (op.operand & mask)
+            || o_far.compare != (op.aop == 4'd9 ? op.compare & mask : 64'd0))
+          fail($sformatf("far atomic to granule %0d does not carry the oldest atomic's fields",
+                         index));
+        if (op.operand_poison || op.compare_poison)
+          fail($sformatf("far atomic to granule %0d with a poisoned operand", index));
+        if (far_inflight[index] != 0)
+          fail($sformatf("second far atomic to granule %0d before the first one's Comp", index));
+        place(index);
+        home[index] = current[index];
+        far_inflight[index]++;
+        begin
+          far_t far;
+          far.index = index;
+          far.line = o_far.line;
+          far.result = expected[index][$].data;
+          far.poison = expected[index][$].poison;
+          far.due = int'(cycle) + $urandom_range(far_delay_max, 2);
+          fars.push_back(far);
+        end
+        count_far_sent++;
+        note($sformatf("far atomic granule %0d line %0d", index, o_far.line));
       end
     end
 
@@ -665,8 +820,18 @@ module tb_atomic_unit;
           given_up(index, lb_read(line), "snoop");
           if (pending[index].size() > 0) begin
             count_losses++;
-            if (++losses_in_row[index] >= 2) count_loss_in_row_2++;
-          end else losses_in_row[index] = 0;
+            losses_possible[index]++;
+            // Only an atomic admitted before the take's last three cycles is surely queued.
+            if (pending[index][0].admitted + 3 < cycle) losses_in_row[index]++;
+            else losses_in_row[index] = 0;
+            if (losses_in_row[index] >= 2) count_loss_in_row_2++;
+            if (losses_possible[index] >= 2) far_mode[index] = 1'b1;
+            note($sformatf("granule %0d loss, %0d to %0d in a row", index, losses_in_row[index],
+                           losses_possible[index]));
+          end else begin
+            losses_in_row[index] = 0;
+            losses_possible[index] = 0;
+          end
           i_cmd_valid[dslice] <= 1'b1;
           i_cmd[dslice].cmd <= ACMD_TAKEN;
           i_cmd[dslice].granule <= granules[index];
@@ -710,6 +875,8 @@ module tb_atomic_unit;
       adm.compare = op.compare;
       adm.operand_poison = op.operand_poison;
       adm.compare_poison = op.compare_poison;
+      // The fence stamp names the atomic, so o_fence_perf shows which one executed.
+      adm.stamp = fence_stamp_t'({op.port, op.txn[1:0], 2'b00});
       i_adm_valid <= 1'b1;
       i_adm <= adm;
     end else begin
@@ -723,6 +890,21 @@ module tb_atomic_unit;
 
     i_rsp_ready <= chance(rsp_ready_pct);
     i_acq_ready <= chance(acq_ready_pct);
+    i_far_ready <= chance(acq_ready_pct);
+
+    // One Comp a cycle, oldest first
+    i_far_comp_valid <= 1'b0;
+    if (fars.size() > 0 && int'(cycle) >= fars[0].due) begin
+      atm_far_comp_t comp;
+      comp.line = fars[0].line;
+      comp.result = fars[0].result;
+      comp.poison = fars[0].poison;
+      i_far_comp_valid <= 1'b1;
+      i_far_comp <= comp;
+      far_inflight[fars[0].index]--;
+      count_far_answers++;
+      fars.delete(0);
+    end
     i_wb_ready <= chance(lb_ready_pct);
     i_lb_wr_ready <= chance(lb_ready_pct);
     begin
@@ -1091,6 +1273,8 @@ module tb_atomic_unit;
     i_cmd_valid   = '0;
     i_fill_valid  = 1'b0;
     i_tmo_valid   = 1'b0;
+    i_far_ready   = 1'b0;
+    i_far_comp_valid = 1'b0;
     i_cam_granule = '0;
 
     repeat (4) @(posedge clk);
@@ -1112,11 +1296,14 @@ module tb_atomic_unit;
     $display(
         "line checks: %0d losses with atomics queued, %0d second losses in a row, %0d writebacks, %0d CPU writes, %0d timeouts",
         count_losses, count_loss_in_row_2, count_writebacks, count_cpu_writes, count_timeouts);
-    if (count_evt_near != count_results - count_timeout_answers)
+    $display("far mode: %0d far atomics sent, %0d answered far", count_far_sent,
+             count_far_answers);
+    if (count_far_sent == 0) fail("no granule went to far mode");
+    if (count_evt_near != count_results - count_timeout_answers - count_far_answers)
       fail($sformatf(
            "%0d near events for %0d atomics executed",
            count_evt_near,
-           count_results - count_timeout_answers
+           count_results - count_timeout_answers - count_far_answers
            ));
     foreach (pending[index])
     if (pending[index].size() != 0 || expected[index].size() != 0)

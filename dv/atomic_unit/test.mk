@@ -1,5 +1,6 @@
-# The unit joins TESTS once it is built and passes this test. Until then
-# ATOMIC_UNIT_RTL names a folder holding an rtl/ tree with the unit.
+TESTS += test-atomic-unit
+
+# ATOMIC_UNIT_RTL names the folder holding the rtl/ tree under test.
 ATOMIC_UNIT_RTL ?= .
 ATOMIC_UNIT_DIR := build/atomic_unit
 ATOMIC_UNIT_SEEDS := 1 2 3
@@ -18,7 +19,7 @@ test-atomic-unit:
 	@for seed in $(ATOMIC_UNIT_SEEDS); do \
 		$(ATOMIC_UNIT_DIR)/obj/atomic_unit_tb +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 			> $(ATOMIC_UNIT_DIR)/seed$$seed.log 2>&1; \
-		grep -E "^(edge cases|back to back|loss in stream|results|line checks|atomic unit test)" $(ATOMIC_UNIT_DIR)/seed$$seed.log; \
+		grep -E "^(edge cases|back to back|loss in stream|results|line checks|far mode|atomic unit test)" $(ATOMIC_UNIT_DIR)/seed$$seed.log; \
 		grep -q "^atomic unit test PASS" $(ATOMIC_UNIT_DIR)/seed$$seed.log \
 			|| { grep -E "^FAIL|Assertion|%Error" $(ATOMIC_UNIT_DIR)/seed$$seed.log | head -20; \
 			     echo "test-atomic-unit: seed $$seed failed"; exit 1; }; \

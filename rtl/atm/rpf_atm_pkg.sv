@@ -13,15 +13,18 @@ package rpf_atm_pkg;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [QCOUNT_W-1:0] qcount_t;
 
-  typedef enum logic [2:0] {
-    LS_FREE = 3'd0,
-    LS_ACQ_WAIT = 3'd1,  // acquisition to send
-    LS_ACQ = 3'd2,  // acquisition sent, fill awaited
-    LS_HELD = 3'd3,
-    LS_DRAIN = 3'd4,  // giving up, atomics still in the pipeline
-    LS_COPY = 3'd5,  // beats going into a line-buffer line
-    LS_SURRENDER = 3'd6,  // data in the line buffer, waiting for the snoop to take it
-    LS_WRITEBACK = 3'd7  // claimed writeback offered to the tracker
+  typedef enum logic [3:0] {
+    LS_FREE = 4'd0,
+    LS_ACQ_WAIT = 4'd1,  // acquisition to send
+    LS_ACQ = 4'd2,  // acquisition sent, fill awaited
+    LS_HELD = 4'd3,
+    LS_DRAIN = 4'd4,  // giving up, atomics still in the pipeline
+    LS_COPY = 4'd5,  // beats going into a line-buffer line
+    LS_SURRENDER = 4'd6,  // data in the line buffer, waiting for the snoop to take it
+    LS_WRITEBACK = 4'd7,  // claimed writeback offered to the tracker
+    LS_FAR_WAIT = 4'd8,  // far mode, queue head to send
+    LS_FAR = 4'd9,  // far mode, queue head at the home
+    LS_FAR_DONE = 4'd10  // far mode, queue head answered, its result in its slot
   } line_state_e;
 
   typedef struct packed {
@@ -39,6 +42,10 @@ package rpf_atm_pkg;
     logic compare_poison;
     fence_stamp_t stamp;
   } atm_op_t;
+
+  localparam int unsigned RANK_W = ATM_LINE_W;
+
+  typedef logic [RANK_W-1:0] rank_t;
 
   function automatic row_t row_of(atm_line_t line, logic beat);
     return {line, beat};

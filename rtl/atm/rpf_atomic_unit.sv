@@ -35,6 +35,13 @@ module rpf_atomic_unit
     output logic      o_wb_valid,
     input  logic      i_wb_ready,
     output rcl_wb_t   o_wb,
+    output logic          o_far_valid,
+    input  logic          i_far_ready,
+    output atm_far_t      o_far,
+    input  logic          i_far_comp_valid,
+    input  atm_far_comp_t i_far_comp,
+    input  atm_line_t     i_far_lookup_line,
+    output atm_far_t      o_far_lookup,
 
     // DIRECTORY SLICES
     input  granule_t [NUM_DIR_SLICES-1:0] i_cam_granule,
@@ -97,6 +104,8 @@ module rpf_atomic_unit
   logic [L-1:0] flush_nxt;
   qcount_t flush_left_r[L];  // atomics queued at the timeout, still to answer
   qcount_t flush_left_nxt[L];
+  logic [L-1:0] lost_once_r;  // taken by a snoop with atomics queued, queue not drained since
+  logic [L-1:0] lost_once_nxt;
   logic [L-1:0] line_free;
   logic [L-1:0] line_held;
 
@@ -218,6 +227,7 @@ module rpf_atomic_unit
   logic                         issue_any;
   logic                         issue;
   logic                         issue_flush;
+  logic                         issue_far;
   atm_slot_t                    issue_slot;
   atm_op_t                      issue_op;
   // The one-hot grant is not needed, the index is.
@@ -232,7 +242,7 @@ module rpf_atomic_unit
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       issue_req[line] = (count_r[line] != '0)
-          && ((state_r[line] == LS_HELD)
+          && ((state_r[line] == LS_HELD) || (state_r[line] == LS_FAR_DONE)
               || ((state_r[line] == LS_ACQ) && flush_r[line] && (flush_left_r[line] != '0)));
     end
   end
@@ -258,12 +268,14 @@ module rpf_atomic_unit
   assign issue_slot = head_r[issue_line];
   assign issue_op = slot_op_r[issue_slot];
   assign issue_flush = flush_r[issue_line];
+  assign issue_far = (state_r[issue_line] == LS_FAR_DONE);
 
   // PIPELINE REGISTERS
   // S1 has the RAM word and runs the ALU, S2 writes the new word, S3 remembers the row written
   // last, which a RAM read in the same cycle did not see.
   atm_op_t                    s1_op;
   logic                       s1_flush;
+  logic                       s1_far;  // far result from the slot, nothing to write
   logic                       s1_fwd2;
   logic                       s1_fwd3;
   logic                       s2_valid;
@@ -289,7 +301,7 @@ module rpf_atomic_unit
       s2_valid <= 1'b0;
     end else begin
       s1_valid <= issue;
-      s2_valid <= s1_valid && !s1_flush;
+      s2_valid <= s1_valid && !s1_flush && !s1_far;
     end
   end
 
@@ -297,7 +309,8 @@ module rpf_atomic_unit
     if (issue) begin
       s1_op <= issue_op;
       s1_flush <= issue_flush;
-      s1_fwd2 <= s1_valid && !s1_flush && (s1_key == issue_key);
+      s1_far <= issue_far;
+      s1_fwd2 <= s1_valid && !s1_flush && !s1_far && (s1_key == issue_key);
       s1_fwd3 <= s2_valid && (s2_key == issue_key);
     end
     s2_line <= s1_op.line;
@@ -386,14 +399,15 @@ module rpf_atomic_unit
   logic        rsp_push_ready;
   logic        executed;
 
-  assign executed = s1_valid && !s1_flush;
+  assign executed = s1_valid && !s1_flush && !s1_far;
 
+  // A far result was written over the operand of its slot.
   always_comb begin
     rsp_push.port = s1_op.port;
     rsp_push.op = SRSP_ATOMIC;
     rsp_push.txn = s1_op.txn;
-    rsp_push.data = s1_flush ? '0 : s1_old;
-    rsp_push.poison = s1_flush || s1_word_poison;
+    rsp_push.data = s1_flush ? '0 : s1_far ? s1_op.operand : s1_old;
+    rsp_push.poison = s1_flush || (s1_far ? s1_op.operand_poison : s1_word_poison);
   end
 
   rpf_fifo #(
@@ -489,17 +503,24 @@ module rpf_atomic_unit
       .o_count     (fill_count)
   );
 
-  // ACQUISITIONS
+  // ACQUISITIONS AND FAR ATOMICS
+  // Both enter the tracker on one admission channel, so they share one offer register. A far
+  // queue head whose operand or compare value is poisoned is answered at the pick instead.
   logic              acq_valid_r;
+  logic              acq_far_r;
   atm_line_t         acq_line_r;
   logic      [L-1:0] acq_wait;
   atm_line_t         acq_pick;
   logic              acq_pick_valid;
+  logic              acq_pick_far;
+  logic              acq_pick_poison;
   logic              acq_load;
+  logic              far_skip;
+  atm_slot_t         pick_head;
 
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
-      acq_wait[line] = (state_r[line] == LS_ACQ_WAIT);
+      acq_wait[line] = (state_r[line] == LS_ACQ_WAIT) || (state_r[line] == LS_FAR_WAIT);
     end
   end
 
@@ -511,8 +532,13 @@ module rpf_atomic_unit
       .o_valid(acq_pick_valid)
   );
 
-  assign acq_fire = acq_valid_r && i_acq_ready;
-  assign acq_load = acq_pick_valid && (!acq_valid_r || acq_fire);
+  assign pick_head = head_r[acq_pick];
+  assign acq_pick_far = (state_r[acq_pick] == LS_FAR_WAIT);
+  assign acq_pick_poison = acq_pick_far
+      && (slot_op_r[pick_head].operand_poison || slot_op_r[pick_head].compare_poison);
+  assign acq_fire = acq_valid_r && (acq_far_r ? i_far_ready : i_acq_ready);
+  assign acq_load = acq_pick_valid && !acq_pick_poison && (!acq_valid_r || acq_fire);
+  assign far_skip = acq_pick_valid && acq_pick_poison && (!acq_valid_r || acq_fire);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -527,15 +553,39 @@ module rpf_atomic_unit
   always_ff @(posedge i_clk) begin
     if (acq_load) begin
       acq_line_r <= acq_pick;
+      acq_far_r  <= acq_pick_far;
     end
   end
 
   // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
   // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
   assign o_acq_pending = adm_r_valid || acq_pick_valid || acq_valid_r;
-  assign o_acq_valid = acq_valid_r;
+  assign o_acq_valid = acq_valid_r && !acq_far_r;
   assign o_acq.line = acq_line_r;
   assign o_acq.granule = granule_r[acq_line_r];
+  assign o_far_valid = acq_valid_r && acq_far_r;
+  assign o_far = far_of(acq_line_r);
+  assign o_far_lookup = far_of(i_far_lookup_line);
+
+  // The head of a far line stays in its slot until its result is returned, so the tracker reads
+  // the fields again for every send of the flit.
+  function automatic atm_far_t far_of(atm_line_t line);
+    // The port, txn, poison and stamp of the slot stay in the unit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    atm_op_t  op;
+    /* verilator lint_on UNUSEDSIGNAL */
+    atm_far_t far;
+    logic [OPERAND_W-1:0] mask;
+    op = slot_op_r[head_r[line]];
+    mask = (op.asize == ASIZE_64) ? '1 : OPERAND_W'({32{1'b1}});
+    far.line = line;
+    far.addr = {granule_r[line], op.beat, op.word, op.high, 2'b00};
+    far.aop = op.aop;
+    far.asize = op.asize;
+    far.operand = op.operand & mask;
+    far.compare = (op.aop == AOP_CAS) ? (op.compare & mask) : '0;
+    return far;
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -547,14 +597,14 @@ module rpf_atomic_unit
       if (i_tmo_valid && (state_r[i_tmo_line] == LS_ACQ)) begin
         map_valid_r[fill_line_r[i_tmo_line]] <= 1'b0;
       end
-      if (acq_fire) begin
+      if (acq_fire && !acq_far_r) begin
         map_valid_r[i_acq_fill_line] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (acq_fire) begin
+    if (acq_fire && !acq_far_r) begin
       map_line_r[i_acq_fill_line] <= acq_line_r;
       fill_line_r[acq_line_r] <= i_acq_fill_line;
     end
@@ -597,7 +647,7 @@ module rpf_atomic_unit
   end
 
   // ROOM
-  // With no free line left, a held line with nothing queued is written back.
+  // With no free line left, the least recently used held line with nothing queued is written back.
   logic      [L-1:0] idle_held;
   atm_line_t         evict_line;
   logic              evict_valid;
@@ -612,12 +662,14 @@ module rpf_atomic_unit
     end
   end
 
-  rpf_pick_first #(
-      .N(L)
-  ) u_pick_evict (
-      .i_vec  (idle_held),
-      .o_idx  (evict_line),
-      .o_valid(evict_valid)
+  rpf_atm_lru u_lru (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_use_valid (executed),
+      .i_use_line  (s1_op.line),
+      .i_candidates(idle_held),
+      .o_pick      (evict_line),
+      .o_pick_valid(evict_valid)
   );
 
   assign evict = (free_lines < $bits(free_lines)'(2)) && !leaving_any && evict_valid;
@@ -817,9 +869,29 @@ module rpf_atomic_unit
         slot_next_r[tail_r[adm_line]] <= adm_slot;
       end
     end
+
+    // far results
+    if (far_comp_here) begin
+      slot_op_r[head_r[i_far_comp.line]].operand <= i_far_comp.result;
+      slot_op_r[head_r[i_far_comp.line]].operand_poison <= i_far_comp.poison;
+    end
+    if (far_tmo_here) begin
+      slot_op_r[head_r[i_tmo_line]].operand <= '0;
+      slot_op_r[head_r[i_tmo_line]].operand_poison <= 1'b1;
+    end
+    if (far_skip) begin
+      slot_op_r[head_r[acq_pick]].operand <= '0;
+      slot_op_r[head_r[acq_pick]].operand_poison <= 1'b1;
+    end
   end
 
   // LINE STATES
+  logic far_comp_here;
+  logic far_tmo_here;
+
+  assign far_comp_here = i_far_comp_valid && (state_r[i_far_comp.line] == LS_FAR);
+  assign far_tmo_here = i_tmo_valid && (state_r[i_tmo_line] == LS_FAR);
+
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       state_nxt[line] = state_r[line];
@@ -831,6 +903,7 @@ module rpf_atomic_unit
       poison_nxt[line] = poison_r[line];
       flush_nxt[line] = flush_r[line];
       flush_left_nxt[line] = flush_left_r[line];
+      lost_once_nxt[line] = lost_once_r[line];
 
       unique case (state_r[line])
         LS_FREE: begin
@@ -848,7 +921,8 @@ module rpf_atomic_unit
         end
         // Atomics admitted after a timeout were not answered by it, so they acquire again.
         LS_ACQ: begin
-          if (!flush_r[line] && (beats_in_r[line] == 2'b11)) begin
+          if (!flush_r[line] && (beats_in_r[line] == 2'b11)
+              && !(i_tmo_valid && (i_tmo_line == atm_line_t'(line)))) begin
             state_nxt[line] = LS_HELD;
             ack_owed_nxt[line] = 1'b1;
           end
@@ -879,10 +953,13 @@ module rpf_atomic_unit
             state_nxt[line] = for_snoop_r[line] ? LS_SURRENDER : LS_WRITEBACK;
           end
         end
+        // A second loss in a row sends the queue to the home.
         LS_SURRENDER: begin
-          if (cmd_taken[line]) begin
-            state_nxt[line] = (count_r[line] != '0) || enq_here(atm_line_t'(line)) ? LS_ACQ_WAIT :
-                LS_FREE;
+          if (cmd_taken[line] && ((count_r[line] != '0) || enq_here(atm_line_t'(line)))) begin
+            state_nxt[line] = lost_once_r[line] ? LS_FAR_WAIT : LS_ACQ_WAIT;
+            lost_once_nxt[line] = 1'b1;
+          end else if (cmd_taken[line]) begin
+            state_nxt[line] = LS_FREE;
           end
         end
         LS_WRITEBACK: begin
@@ -891,9 +968,37 @@ module rpf_atomic_unit
                 LS_FREE;
           end
         end
+        LS_FAR_WAIT: begin
+          if (acq_load && (acq_pick == atm_line_t'(line))) begin
+            state_nxt[line] = LS_FAR;
+          end else if (far_skip && (acq_pick == atm_line_t'(line))) begin
+            state_nxt[line] = LS_FAR_DONE;
+          end
+        end
+        LS_FAR: begin
+          if ((far_comp_here && (i_far_comp.line == atm_line_t'(line)))
+              || (far_tmo_here && (i_tmo_line == atm_line_t'(line)))) begin
+            state_nxt[line] = LS_FAR_DONE;
+          end
+        end
+        // The granule leaves far mode once its queue is empty.
+        LS_FAR_DONE: begin
+          if (issue && (issue_line == atm_line_t'(line))) begin
+            state_nxt[line] = (count_nxt[line] != '0) ? LS_FAR_WAIT : LS_FREE;
+          end
+        end
         default: begin
         end
       endcase
+
+      // losses
+      if (issue && !issue_flush && !issue_far && (issue_line == atm_line_t'(line))
+          && (count_nxt[line] == '0)) begin
+        lost_once_nxt[line] = 1'b0;
+      end
+      if (state_nxt[line] == LS_FREE) begin
+        lost_once_nxt[line] = 1'b0;
+      end
 
       // fill beats
       if (tap && (tap_line == atm_line_t'(line))) begin
@@ -941,12 +1046,14 @@ module rpf_atomic_unit
       for_snoop_r <= '0;
       ack_owed_r <= '0;
       flush_r <= '0;
+      lost_once_r <= '0;
     end else begin
       for (int unsigned line = 0; line < L; line++) begin
         state_r[line] <= state_nxt[line];
         for_snoop_r[line] <= for_snoop_nxt[line];
         ack_owed_r[line] <= ack_owed_nxt[line];
         flush_r[line] <= flush_nxt[line];
+        lost_once_r[line] <= lost_once_nxt[line];
       end
     end
   end
@@ -1004,7 +1111,7 @@ module rpf_atomic_unit
 
   a_issue_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue |-> (state_r[issue_line] == LS_HELD) || flush_r[issue_line]);
+    issue |-> (state_r[issue_line] inside {LS_HELD, LS_FAR_DONE}) || flush_r[issue_line]);
 
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_busy_r) == sum_counts());
@@ -1016,6 +1123,35 @@ module rpf_atomic_unit
     end
     return total;
   endfunction
+
+  a_far_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_far_valid && !i_far_ready |=> o_far_valid && $stable(
+      o_far
+  ));
+
+  a_far_comp_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_far_comp_valid |-> far_comp_here);
+
+  a_far_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(far_comp_here && far_tmo_here && (i_far_comp.line == i_tmo_line)));
+
+  logic [L-1:0] far_empty;
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      far_empty[line] = (state_r[line] inside {LS_FAR_WAIT, LS_FAR, LS_FAR_DONE})
+          && (count_r[line] == '0);
+    end
+  end
+
+  a_far_queue_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) far_empty == '0);
+
+  a_far_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_far_valid |-> !line_held[acq_line_r]);
 
   a_free_line_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

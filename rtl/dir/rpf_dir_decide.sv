@@ -195,7 +195,7 @@ module rpf_dir_decide
         unique case (op.req)
           // The whole region is recalled, as for a victim, so that no second recall entry can
           // ever name it. The acquisition checks again once the recall is over.
-          DREQ_ATOMIC_ACQ: begin
+          DREQ_ATOMIC_ACQ, DREQ_ATOMIC_FAR: begin
             if (recall || unknown) begin
               res = DRES_WAIT;
             end else if (normal_hit && dir_gs != GS_I) begin

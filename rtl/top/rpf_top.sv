@@ -241,6 +241,18 @@ module rpf_top
   logic atm_evt_near;
   logic atm_fence_perf_valid;
   fence_stamp_t atm_fence_perf;
+  logic atm_far_valid;
+  // The tracker reads the far atomic's fields through its own lookup.
+  /* verilator lint_off UNUSEDSIGNAL */
+  atm_far_t atm_far;
+  /* verilator lint_on UNUSEDSIGNAL */
+  atm_line_t atm_far_lookup_line;
+  atm_far_t atm_far_lookup;
+  logic atm_far_comp_valid;
+  atm_far_comp_t atm_far_comp;
+  logic atm_tmo_valid;
+  atm_line_t atm_tmo_line;
+  logic trk_evt_atomic_far;
 
   // SHARED CHANNELS
   // Acquisitions enter the tracker on the crossbar's admission channel and go
@@ -265,15 +277,16 @@ module rpf_top
 
   trk_adm_t acq_adm;
 
+  // A far atomic enters on the same channel as an acquisition, and the unit offers one at a time.
   always_comb begin
     acq_adm = '0;
     acq_adm.op = SREQ_ATOMIC;
-    acq_adm.txn = SLICE_TXN_W'(atm_acq.line);
-    acq_adm.granule = atm_acq.granule;
+    acq_adm.txn = SLICE_TXN_W'(atm_far_valid ? atm_far.line : atm_acq.line);
+    acq_adm.granule = atm_far_valid ? granule_of(atm_far.addr) : atm_acq.granule;
   end
 
-  assign adm_valid = atm_acq_valid || xbar_adm_valid;
-  assign adm = atm_acq_valid ? acq_adm : xbar_adm;
+  assign adm_valid = atm_acq_valid || atm_far_valid || xbar_adm_valid;
+  assign adm = (atm_acq_valid || atm_far_valid) ? acq_adm : xbar_adm;
   assign lb_alloc[LCLASS_WB] = xbar_lb_alloc || atm_lb_wb_alloc;
   assign lb_alloc[LCLASS_SNOOP] = snp_lb_alloc || atm_lb_snp_alloc;
   assign lb_wr_valid[LB_PORT_XBAR] = lb_wr_pick_atm || xbar_lb_wr_valid;
@@ -509,6 +522,7 @@ module rpf_top
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
       .i_adm_stamp       (trk_adm_stamp),
+      .i_adm_far         (atm_far_valid),
       .o_rsp_valid       (trk_rsp_valid),
       .i_rsp_ready       (trk_rsp_ready),
       .o_rsp             (trk_rsp),
@@ -563,9 +577,16 @@ module rpf_top
       .i_rcl_wb          (rcl_wb),
       .i_atm_exec_valid  (atm_exec_valid),
       .i_atm_exec_line   (atm_exec_line),
+      .o_atm_far_lookup_line(atm_far_lookup_line),
+      .i_atm_far_lookup  (atm_far_lookup),
+      .o_atm_far_comp_valid(atm_far_comp_valid),
+      .o_atm_far_comp    (atm_far_comp),
+      .o_atm_tmo_valid   (atm_tmo_valid),
+      .o_atm_tmo_line    (atm_tmo_line),
       .o_err             (trk_err),
       .o_evt_read        (trk_evt_read),
       .o_evt_writeback   (trk_evt_writeback),
+      .o_evt_atomic_far  (trk_evt_atomic_far),
       .o_fence_take_valid(fence_take_valid),
       .o_fence_take_stamp(fence_take_stamp),
       .o_fence_perf_valid(trk_fence_perf_valid),
@@ -619,7 +640,7 @@ module rpf_top
 
   // FENCE ENGINE
   // Performed writes: withdrawn writes from the crossbar, the tracker, the snoop engine and the
-  // atomic unit, which is not built yet.
+  // atomic unit.
   rpf_fence_engine u_fence_engine (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
@@ -769,11 +790,18 @@ module rpf_top
       .i_fill            (lb_wr[LB_PORT_FABRIC]),
       .o_exec_valid      (atm_exec_valid),
       .o_exec_line       (atm_exec_line),
-      .i_tmo_valid       (1'b0),
-      .i_tmo_line        ('0),
+      .i_tmo_valid       (atm_tmo_valid),
+      .i_tmo_line        (atm_tmo_line),
       .o_wb_valid        (atm_wb_valid),
       .i_wb_ready        (atm_wb_ready),
       .o_wb              (atm_wb),
+      .o_far_valid       (atm_far_valid),
+      .i_far_ready       (adm_ready_read),
+      .o_far             (atm_far),
+      .i_far_comp_valid  (atm_far_comp_valid),
+      .i_far_comp        (atm_far_comp),
+      .i_far_lookup_line (atm_far_lookup_line),
+      .o_far_lookup      (atm_far_lookup),
       .i_cam_granule     (atm_cam_granule),
       .o_cam             (atm_cam),
       .i_cmd_valid       (atm_cmd_valid),
@@ -851,7 +879,7 @@ module rpf_top
       .i_evt_read        (trk_evt_read),
       .i_evt_writeback   (trk_evt_writeback),
       .i_evt_atomic_near (atm_evt_near),
-      .i_evt_atomic_far  (1'b0)
+      .i_evt_atomic_far  (trk_evt_atomic_far)
   );
 
 endmodule

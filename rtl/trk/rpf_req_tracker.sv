@@ -17,6 +17,7 @@ module rpf_req_tracker
     output logic         o_adm_ready_wb,
     input  trk_adm_t     i_adm,
     input  fence_stamp_t i_adm_stamp,
+    input  logic         i_adm_far,
 
     // SLICE RESPONSES
     output logic     o_rsp_valid,
@@ -48,7 +49,7 @@ module rpf_req_tracker
     input  logic       i_wdata_ready,
     output fab_wdata_t o_wdata,
     input  logic       i_rxrsp_valid,
-    // Far atomic results and credit types are for other units, and fill poison stays in the line.
+    // Credit types are for the fabric port, and fill poison stays in the line.
     /* verilator lint_off UNUSEDSIGNAL */
     input  trk_rxrsp_t i_rxrsp,
     input  logic       i_rxdat_valid,
@@ -84,13 +85,23 @@ module rpf_req_tracker
     input  rcl_wb_t  i_rcl_wb,
 
     // ATOMIC UNIT
-    input logic      i_atm_exec_valid,
-    input atm_line_t i_atm_exec_line,
+    input  logic          i_atm_exec_valid,
+    input  atm_line_t     i_atm_exec_line,
+    output atm_line_t     o_atm_far_lookup_line,
+    // The lookup's line is the one asked for.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  atm_far_t      i_atm_far_lookup,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          o_atm_far_comp_valid,
+    output atm_far_comp_t o_atm_far_comp,
+    output logic          o_atm_tmo_valid,
+    output atm_line_t     o_atm_tmo_line,
 
     // ERRORS AND EVENTS
     output err_event_t o_err,
     output logic       o_evt_read,
     output logic       o_evt_writeback,
+    output logic       o_evt_atomic_far,
 
     // FENCE ENGINE
     output logic         [NUM_DIR_SLICES-1:0] o_fence_take_valid,
@@ -167,6 +178,7 @@ module rpf_req_tracker
       .o_adm_ready_read(o_adm_ready_read),
       .o_adm_ready_wb  (o_adm_ready_wb),
       .i_adm           (i_adm),
+      .i_adm_far       (i_adm_far),
       .i_lb_alloc_ready(i_lb_alloc_ready),
       .i_lb_alloc_line (i_lb_alloc_line),
       .o_lb_alloc      (o_lb_alloc),
@@ -492,6 +504,8 @@ module rpf_req_tracker
     end
   end
 
+  trk_txreq_t txreq_out;
+
   rpf_trk_issue #(
       .N(N),
       .PAYLOAD_T(trk_txreq_t)
@@ -505,7 +519,7 @@ module rpf_req_tracker
       .i_bypass_payload(tx_payload[send_entry]),
       .i_ready         (i_txreq_ready),
       .o_valid         (o_txreq_valid),
-      .o_payload       (o_txreq),
+      .o_payload       (txreq_out),
       .o_load          (tx_load),
       .o_bypass_taken  (send_direct_taken),
       .o_accept        (tx_accept)
@@ -529,6 +543,99 @@ module rpf_req_tracker
       .o_bypass_taken  (bypass_unused[0]),
       .o_accept        (rsp_accept)
   );
+
+  // FAR ATOMICS
+  // The operands of a far atomic stay in the atomic unit, which keeps the atomic queued until its
+  // result returns. They are read by line after the TXREQ register, so a reissue sends them again.
+  logic          far_comp;
+  logic          far_comp_valid_r;
+  atm_far_comp_t far_comp_r;
+  logic          evt_far_r;
+  logic          tx_far_first;
+
+  assign o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
+
+  always_comb begin
+    o_txreq = txreq_out;
+    if (txreq_out.op == FREQ_ATOMIC) begin
+      o_txreq.addr = i_atm_far_lookup.addr;
+      o_txreq.aop = i_atm_far_lookup.aop;
+      o_txreq.asize = i_atm_far_lookup.asize;
+      o_txreq.operand = i_atm_far_lookup.operand;
+      o_txreq.compare = i_atm_far_lookup.compare;
+    end
+  end
+
+  assign far_comp = rxrsp_take && (i_rxrsp.op == FRXRSP_COMP)
+      && (entry[rxrsp_entry].kind == KIND_ATOMIC_FAR) && !entry[rxrsp_entry].timed_out;
+  assign tx_far_first = o_txreq_valid && i_txreq_ready && (txreq_out.op == FREQ_ATOMIC)
+      && !entry[txreq_out.entry].sent;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      far_comp_valid_r <= 1'b0;
+      evt_far_r <= 1'b0;
+    end else begin
+      far_comp_valid_r <= far_comp;
+      evt_far_r <= tx_far_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (far_comp) begin
+      far_comp_r.line <= entry[rxrsp_entry].txn[ATM_LINE_W-1:0];
+      far_comp_r.result <= i_rxrsp.result;
+      far_comp_r.poison <= i_rxrsp.result_poison;
+    end
+  end
+
+  assign o_atm_far_comp_valid = far_comp_valid_r;
+  assign o_atm_far_comp = far_comp_r;
+  assign o_evt_atomic_far = evt_far_r;
+
+  // TIMEOUTS OF ACQUISITIONS AND FAR ATOMICS
+  // One such timeout fires a cycle and the others wait, which the timeout's window allows. The
+  // unit hears of it before any fill beat of the acquisition completes its line.
+  logic [N-1:0] fire_req;
+  logic [N-1:0] atm_fire_req;
+  logic [N-1:0] fire_hold;
+  trk_id_t      atm_fire_idx;
+  logic         atm_fire;
+  logic         atm_tmo_valid_r;
+  atm_line_t    atm_tmo_line_r;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      atm_fire_req[index] = fire_req[index]
+          && (entry[index].kind inside {KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR});
+      fire_hold[index] = atm_fire_req[index] && (atm_fire_idx != trk_id_t'(index));
+    end
+  end
+
+  rpf_pick_first #(
+      .N(N)
+  ) u_atm_fire_pick (
+      .i_vec  (atm_fire_req),
+      .o_idx  (atm_fire_idx),
+      .o_valid(atm_fire)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      atm_tmo_valid_r <= 1'b0;
+    end else begin
+      atm_tmo_valid_r <= atm_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (atm_fire) begin
+      atm_tmo_line_r <= entry[atm_fire_idx].txn[ATM_LINE_W-1:0];
+    end
+  end
+
+  assign o_atm_tmo_valid = atm_tmo_valid_r;
+  assign o_atm_tmo_line  = atm_tmo_line_r;
 
   // An acquisition's CompAck waits for the first atomic on its line, which the unit names by line.
   logic [N-1:0] atm_done;
@@ -739,6 +846,8 @@ module rpf_req_tracker
         .i_rxdat_dbid    (i_rxdat.dbid),
         .i_rxdat_state   (i_rxdat.state),
         .i_reissue       (i_reissue_valid && (i_reissue_entry == trk_id_t'(index))),
+        .i_fire_hold     (fire_hold[index]),
+        .o_fire_req      (fire_req[index]),
         .o_entry         (entry[index]),
         .o_want          (want[index]),
         .o_view          (view[index]),
@@ -838,6 +947,10 @@ module rpf_req_tracker
   a_atm_not_slice_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_rsp_done_valid |-> entry[i_rsp_done_entry].kind != KIND_ATOMIC_ACQ);
+
+  a_far_comp_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    far_comp |-> entry[rxrsp_entry].phase == PH_HOME);
 
   a_line_free_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_free_accept));

@@ -15,6 +15,7 @@ module rpf_trk_admit
     output logic     o_adm_ready_read,
     output logic     o_adm_ready_wb,
     input  trk_adm_t i_adm,
+    input  logic     i_adm_far,
     input  logic     i_lb_alloc_ready,
     input  line_id_t i_lb_alloc_line,
     output logic     o_lb_alloc,
@@ -95,7 +96,7 @@ module rpf_trk_admit
   assign adm_read   = sreq_is_read_class(i_adm.op);
   assign adm_fire   = i_adm_valid && (adm_read ? o_adm_ready_read : o_adm_ready_wb);
   assign rcl_fire   = i_rcl_wb_valid && o_rcl_wb_ready;
-  assign o_lb_alloc = adm_fire && adm_read;
+  assign o_lb_alloc = adm_fire && adm_read && !i_adm_far;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -188,7 +189,7 @@ module rpf_trk_admit
   assign adm_dslice = dslice_of_granule(i_adm.granule);
 
   always_comb begin
-    adm_info.kind = kind_of_sreq(i_adm.op);
+    adm_info.kind = i_adm_far ? KIND_ATOMIC_FAR : kind_of_sreq(i_adm.op);
     adm_info.port = i_adm.port;
     adm_info.txn = i_adm.txn;
     adm_info.granule = i_adm.granule;
@@ -223,7 +224,7 @@ module rpf_trk_admit
         opc: DOP_CHECK,
         granule: i_adm.granule,
         tag: tag_of_entry(adm_slot),
-        req: dreq_of_sreq(i_adm.op),
+        req: i_adm_far ? DREQ_ATOMIC_FAR : dreq_of_sreq(i_adm.op),
         snp_op: FSNP_SHARED,
         state: GS_I,
         dirty: 1'b0,
@@ -299,6 +300,10 @@ module rpf_trk_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_valid |-> i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE, SREQ_CLEAN_UNIQUE,
                                      SREQ_WRITEBACK, SREQ_EVICT, SREQ_ATOMIC});
+
+  a_far_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_adm_valid && i_adm_far |-> i_adm.op == SREQ_ATOMIC);
 
   a_direct_check_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_check_taken));

@@ -57,6 +57,10 @@ module rpf_trk_entry
     input gstate_e    i_rxdat_state,
     input logic       i_reissue,
 
+    // TIMEOUTS OF ATOMIC-UNIT ENTRIES
+    input  logic i_fire_hold,
+    output logic o_fire_req,
+
     output trk_entry_t o_entry,
     output trk_want_t  o_want,
     output trk_view_t  o_view,
@@ -74,6 +78,7 @@ module rpf_trk_entry
   logic evict_op;
   logic read_op;
   logic acquire;
+  logic far;
   logic head;
   logic lost_now;
   logic bumped_now;
@@ -84,8 +89,9 @@ module rpf_trk_entry
                                      : (entry_r.kind == KIND_WRITEBACK)
                                      || (entry_r.kind == KIND_CLAIMED_WB);
   assign evict_op = entry_r.giveback ? entry_r.gb_evict : (entry_r.kind == KIND_EVICT);
-  assign read_op = !entry_r.giveback && read_kind && !upgrade;
+  assign read_op = !entry_r.giveback && read_kind && !upgrade && !far;
   assign acquire = (entry_r.kind == KIND_ATOMIC_ACQ);
+  assign far = (entry_r.kind == KIND_ATOMIC_FAR);
   assign head = !entry_r.has_prev;
   assign lost_now = entry_r.lost || i_lost;
   assign bumped_now = entry_r.bumped || i_insert_ahead;
@@ -99,7 +105,8 @@ module rpf_trk_entry
       && ((entry_r.phase == PH_HOME) || (entry_r.phase == PH_WCOMP)
           || (((entry_r.phase == PH_WDATA) || (entry_r.phase == PH_WDATA_Q)) && !entry_r.comp_in));
   assign answered = i_rxrsp_valid || i_rxdat_valid;
-  assign fire = waiting && !answered && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
+  assign o_fire_req = waiting && !answered && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
+  assign fire = o_fire_req && !i_fire_hold;
 
   // NEXT STATE
   always_comb begin
@@ -111,7 +118,7 @@ module rpf_trk_entry
     if (fire) begin
       entry_upd.timed_out = 1'b1;
       entry_upd.err_pend  = 1'b1;
-      if (read_kind && !acquire && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
+      if (read_kind && !acquire && !far && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
         entry_upd.rsp = RSP_WANT;
       end
     end
@@ -254,7 +261,9 @@ module rpf_trk_entry
               end
             end
             FRXRSP_COMP: begin
-              if (evict_op) begin
+              if (far) begin
+                entry_upd.phase = PH_DONE;
+              end else if (evict_op) begin
                 entry_upd.line_free = entry_r.giveback;
                 entry_upd.phase = PH_DONE;
               end else begin
@@ -445,6 +454,7 @@ module rpf_trk_entry
         end
         KIND_EVICT: o_view.tx_op = FREQ_EVICT;
         KIND_ATOMIC_ACQ: o_view.tx_op = FREQ_READ_UNIQUE;
+        KIND_ATOMIC_FAR: o_view.tx_op = FREQ_ATOMIC;
         default: o_view.tx_op = FREQ_WRITEBACK;
       endcase
     end
@@ -455,6 +465,7 @@ module rpf_trk_entry
       KIND_CLEAN_UNIQUE: o_view.dir_req = entry_r.as_ru ? DREQ_READ_UNIQUE : DREQ_CLEAN_UNIQUE;
       KIND_EVICT: o_view.dir_req = DREQ_EVICT;
       KIND_ATOMIC_ACQ: o_view.dir_req = DREQ_ATOMIC_ACQ;
+      KIND_ATOMIC_FAR: o_view.dir_req = DREQ_ATOMIC_FAR;
       default: o_view.dir_req = DREQ_WRITEBACK;
     endcase
 
@@ -482,7 +493,7 @@ module rpf_trk_entry
     o_view.expect_rxdat = entry_r.busy && read_op
         && ((entry_r.phase == PH_TXQ) || (entry_r.phase == PH_HOME));
     o_view.expect_comp = entry_r.busy
-        && (((entry_r.phase == PH_HOME) && (evict_op || upgrade))
+        && (((entry_r.phase == PH_HOME) && (evict_op || upgrade || far))
             || (write_op && !entry_r.comp_in
                 && (entry_r.phase inside {PH_WDATA, PH_WDATA_Q, PH_WCOMP})));
     o_view.expect_comp_failed = entry_r.busy && (entry_r.phase == PH_HOME) && upgrade;
@@ -548,7 +559,7 @@ module rpf_trk_entry
   a_check_result_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid && (entry_r.phase == PH_CHECK) |->
-      ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_ATOMIC_ACQ})
+      ((entry_r.kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE, KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR})
           && (i_res inside {DRES_DONE, DRES_WAIT}))
       || ((entry_r.kind == KIND_CLEAN_UNIQUE)
           && (i_res inside {DRES_DONE, DRES_CONVERT, DRES_WAIT}))
@@ -558,6 +569,9 @@ module rpf_trk_entry
   a_update_result_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_res_valid && (entry_r.phase == PH_UPDATING) |-> i_res inside {DRES_DONE, DRES_REPLAY});
+
+  a_fire_hold_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fire_hold |-> acquire || far);
 
   a_wb_taken_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_taken |-> o_view.wb_claimed);

@@ -21,7 +21,8 @@ package rpf_trk_pkg;
     KIND_WRITEBACK    = 3'd3,
     KIND_EVICT        = 3'd4,
     KIND_CLAIMED_WB   = 3'd5,
-    KIND_ATOMIC_ACQ   = 3'd6   // atomic unit line: ReadUnique, fill to the unit
+    KIND_ATOMIC_ACQ   = 3'd6,  // atomic unit line: ReadUnique, fill to the unit
+    KIND_ATOMIC_FAR   = 3'd7   // far atomic of an atomic unit line, result to the unit
   } trk_kind_e;
 
   // PHASES
@@ -159,7 +160,7 @@ package rpf_trk_pkg;
 
   function automatic logic kind_is_read_class(trk_kind_e kind);
     return (kind == KIND_READ_SHARED) || (kind == KIND_READ_UNIQUE) || (kind == KIND_CLEAN_UNIQUE)
-        || (kind == KIND_ATOMIC_ACQ);
+        || (kind == KIND_ATOMIC_ACQ) || (kind == KIND_ATOMIC_FAR);
   endfunction
 
   function automatic dir_req_e dreq_of_sreq(sreq_op_e op);

@@ -91,8 +91,15 @@ target on ASAP7) and one synchronous active-low reset drive the block.
   forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
   atomic, a region recall first when the owning slice holds the granule, snoops that take a
   held line with its data, slice requests that wait behind the line's writeback, and
-  writeback of an idle line when all 64 are in use. Results reach the slices as one-flit
-  `SRSP_ATOMIC` responses through the crossbar.
+  writeback of the least recently used idle line when all 64 are in use. Results reach the
+  slices as one-flit `SRSP_ATOMIC` responses through the crossbar.
+- Far mode: a granule whose line two snoops in a row take with atomics queued sends its
+  atomics to the home one at a time as far atomics through the tracker, with the slice's copy
+  recalled and its dirty data written back first, reissue after Retry, poisoned operands
+  answered without a send, and `PERF_ATOMIC_FAR`. The granule returns to near mode once its
+  queue is empty.
+- Tracker timeouts of atomic acquisitions and far atomics, reported to the atomic unit, which
+  answers the atomics concerned with data zero and poison.
 - Fences on 16 streams: writes stamped with their stream's epoch at the slice-port handshake,
   system-scope releases completed once every covered write is performed, fences of a stream
   completed in ingress order, four fences and a bounded count of writes outstanding per stream.
@@ -122,11 +129,10 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 
 | issue | reason |
 |---|---|
-| Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. `atomic_far_dirty` fails on it (known failure F12). The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
-| Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
-| An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
-| Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
-| The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
+| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
+| The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are, except the far-mode part of `test-atomic-unit` (the home's side of far atomics and the counting of losses in a row), which was added together with the far-mode RTL |
+| The smoke testbench accepts a poisoned atomic answered with data zero and poison as a far-mode answer on any granule that two snoops in a row took with atomics outstanding | It cannot see whether the unit is in far mode, so a near-mode fault that answers such an atomic that way would pass it. `test-atomic-unit` tracks the mode from the ports and does not have this gap |
+| Two acquisition or far-atomic timeouts that reach their threshold in the same cycle fire one after the other, one a cycle | The later ones fire up to one cycle per earlier one late, which stays inside the timeout's window of 16 cycles unless more than 16 fire together |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
