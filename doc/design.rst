@@ -209,6 +209,14 @@ head then passes through S1 without touching the RAM, so far results leave
 in order with the near ones. When the queue is empty the line is freed and
 the next atomic for the granule acquires it near.
 
+The unit is split into four modules: ``rpf_atm_queue`` (admission register,
+line tags, slots and per-line queues), ``rpf_atm_pipe`` (issue, the
+pipeline, the RAM, results and the copy engine), ``rpf_atm_acq``
+(acquisition and far offers, fill capture and claimed writebacks) and
+``rpf_atomic_unit`` itself, which keeps the line states, the lookups and
+commands of the directory slices and the choice of a line to write back
+(``rpf_atm_lru``).
+
 RAS unit
 --------
 

@@ -53,6 +53,9 @@ xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv
 atm/rpf_atm_lru.sv
+atm/rpf_atm_queue.sv
+atm/rpf_atm_pipe.sv
+atm/rpf_atm_acq.sv
 atm/rpf_atomic_unit.sv
 ras/rpf_ras_scrub.sv
 ras/rpf_ras_ue_queue.sv

@@ -1,0 +1,188 @@
+// Acquisitions, far atomics, fill capture and claimed writebacks of the atomic unit
+module rpf_atm_acq
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_atm_pkg::*;
+#(
+    parameter int unsigned L = NUM_ATM_LINES
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // LINES
+    input  logic      [L-1:0] i_acq_wait,
+    input  logic      [L-1:0] i_far_wait,
+    input  granule_t          i_granule  [L],
+    input  line_id_t          i_data_line[L],
+    input  logic      [L-1:0] i_wb_wait,
+
+    // PICK
+    output atm_line_t o_pick_line,
+    output logic      o_pick_valid,
+    input  logic      i_pick_poisoned,
+    output logic      o_load,
+    output logic      o_far_skip,
+
+    // TRACKER
+    output logic      o_acq_valid,
+    input  logic      i_acq_ready,
+    output atm_acq_t  o_acq,
+    input  line_id_t  i_acq_fill_line,
+    output logic      o_far_valid,
+    input  logic      i_far_ready,
+    output atm_line_t o_far_line,
+    output logic      o_offer_busy,
+    output logic      o_wb_valid,
+    input  logic      i_wb_ready,
+    output rcl_wb_t   o_wb,
+    output logic      o_wb_fire,
+    output atm_line_t o_wb_line,
+
+    // FILLS
+    input  logic      i_fill_valid,
+    input  line_id_t  i_fill_line,
+    input  logic      i_fill_beat,
+    input  logic      i_tmo_acq,
+    input  atm_line_t i_tmo_line,
+    output logic      o_tap,
+    output atm_line_t o_tap_line
+);
+
+  // ACQUISITIONS AND FAR ATOMICS
+  // Both enter the tracker on one admission channel, so they share one offer register. A far
+  // queue head whose operand or compare value is poisoned is answered at the pick instead.
+  logic      acq_valid_r;
+  logic      acq_far_r;
+  atm_line_t acq_line_r;
+  atm_line_t acq_pick;
+  logic      acq_pick_valid;
+  logic      acq_pick_far;
+  logic      acq_pick_poison;
+  logic      acq_load;
+  logic      acq_fire;
+
+  rpf_pick_first #(
+      .N(L)
+  ) u_pick_acq (
+      .i_vec  (i_acq_wait),
+      .o_idx  (acq_pick),
+      .o_valid(acq_pick_valid)
+  );
+
+  assign acq_pick_far = i_far_wait[acq_pick];
+  assign acq_pick_poison = acq_pick_far && i_pick_poisoned;
+  assign acq_fire = acq_valid_r && (acq_far_r ? i_far_ready : i_acq_ready);
+  assign acq_load = acq_pick_valid && !acq_pick_poison && (!acq_valid_r || acq_fire);
+
+  assign o_pick_line = acq_pick;
+  assign o_pick_valid = acq_pick_valid;
+  assign o_load = acq_load;
+  assign o_far_skip = acq_pick_valid && acq_pick_poison && (!acq_valid_r || acq_fire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_valid_r <= 1'b0;
+    end else if (acq_load) begin
+      acq_valid_r <= 1'b1;
+    end else if (acq_fire) begin
+      acq_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acq_load) begin
+      acq_line_r <= acq_pick;
+      acq_far_r  <= acq_pick_far;
+    end
+  end
+
+  assign o_acq_valid = acq_valid_r && !acq_far_r;
+  assign o_acq.line = acq_line_r;
+  assign o_acq.granule = i_granule[acq_line_r];
+  assign o_far_valid = acq_valid_r && acq_far_r;
+  assign o_far_line = acq_line_r;
+  assign o_offer_busy = acq_valid_r;
+
+  // FILL CAPTURE
+  // Beats are matched by their line-buffer line, which maps back to the acquiring line.
+  logic      [NUM_LINES-1:0] map_valid_r;
+  atm_line_t                 map_line_r  [NUM_LINES];
+  line_id_t                  fill_line_r [L];
+  logic      [        1:0]   tapped_r    [L];
+  logic                      tap;
+  atm_line_t                 tap_line;
+
+  assign tap = i_fill_valid && map_valid_r[i_fill_line];
+  assign tap_line = map_line_r[i_fill_line];
+  assign o_tap = tap;
+  assign o_tap_line = tap_line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      map_valid_r <= '0;
+    end else begin
+      if (tap && (tapped_r[tap_line] != 2'b00)) begin
+        map_valid_r[i_fill_line] <= 1'b0;
+      end
+      if (i_tmo_acq) begin
+        map_valid_r[fill_line_r[i_tmo_line]] <= 1'b0;
+      end
+      if (acq_fire && !acq_far_r) begin
+        map_valid_r[i_acq_fill_line] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (acq_fire && !acq_far_r) begin
+      map_line_r[i_acq_fill_line] <= acq_line_r;
+      fill_line_r[acq_line_r] <= i_acq_fill_line;
+    end
+    if (acq_load) begin
+      tapped_r[acq_pick] <= 2'b00;
+    end
+    if (tap) begin
+      tapped_r[tap_line][i_fill_beat] <= 1'b1;
+    end
+  end
+
+  // CLAIMED WRITEBACKS
+  atm_line_t wb_line;
+  logic      wb_any;
+
+  rpf_pick_first #(
+      .N(L)
+  ) u_pick_wb (
+      .i_vec  (i_wb_wait),
+      .o_idx  (wb_line),
+      .o_valid(wb_any)
+  );
+
+  assign o_wb_valid = wb_any;
+  assign o_wb.granule = i_granule[wb_line];
+  assign o_wb.line = i_data_line[wb_line];
+  assign o_wb_fire = o_wb_valid && i_wb_ready;
+  assign o_wb_line = wb_line;
+
+  // ASSERTIONS
+  a_acq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_acq_valid && !i_acq_ready |=> o_acq_valid && $stable(
+      o_acq
+  ));
+
+  a_far_offer_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_far_valid && !i_far_ready |=> o_far_valid && $stable(
+      o_far_line
+  ));
+
+  a_offer_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_acq_valid && o_far_valid));
+
+  a_tap_unmapped_after_tmo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tmo_acq |=> !(map_valid_r[fill_line_r[$past(i_tmo_line)]]
+                    && (map_line_r[fill_line_r[$past(i_tmo_line)]] == $past(i_tmo_line))));
+
+endmodule

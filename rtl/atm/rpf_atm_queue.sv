@@ -1,0 +1,346 @@
+// Admission register, line tags and per-line queues of the atomic unit
+module rpf_atm_queue
+  import rpf_pkg::*;
+  import rpf_core_pkg::*;
+  import rpf_atm_pkg::*;
+#(
+    parameter int unsigned L = NUM_ATM_LINES,
+    parameter int unsigned S = NUM_ATM_SLOTS
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ADMISSION
+    input  logic                    i_adm_valid,
+    output logic                    o_adm_ready,
+    // Fence fields of the admission are not used by the unit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rpf_xbar_pkg::xbar_adm_t i_adm,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    o_adm_pending,
+
+    // LINES
+    input  logic      [L-1:0] i_line_free,
+    output logic              o_lines_low,  // fewer than two free lines
+    output logic              o_enq,
+    output logic              o_enq_new,  // the atomic allocates a free line
+    output atm_line_t         o_enq_line,
+    output granule_t          o_granule  [L],
+    output qcount_t           o_count    [L],
+    output qcount_t           o_count_nxt[L],
+
+    // ISSUE
+    input  logic      i_issue,
+    input  atm_line_t i_issue_line,
+    output atm_op_t   o_issue_op,
+
+    // FAR ATOMICS
+    input  atm_line_t     i_pick_line,
+    output logic          o_pick_poisoned,
+    input  atm_line_t     i_far_line,
+    output atm_far_t      o_far,
+    input  atm_line_t     i_lookup_line,
+    output atm_far_t      o_lookup,
+    input  logic          i_comp_valid,
+    input  atm_far_comp_t i_comp,
+    input  logic          i_tmo_valid,
+    input  atm_line_t     i_tmo_line,
+    input  logic          i_skip_valid
+);
+
+  // ADMISSION REGISTER
+  // The atomic is registered before its line search, so ready counts the one in the register.
+  logic                       adm_r_valid;
+  // The line field of the admission register is filled in from the line search.
+  /* verilator lint_off UNUSEDSIGNAL */
+  atm_op_t                    adm_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  granule_t                   adm_r_granule;
+  logic                       adm_fire;
+  logic                       active_r;
+
+  // No atomic is taken in the first cycle after reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  // ROOM
+  // Ready needs one free line and slot, or two while an atomic waits in the register. A vector
+  // has two bits set when clearing its lowest set bit leaves one, which avoids a population count
+  // on the ready path.
+  logic [S-1:0] slot_busy_r;
+  logic [L-1:0] free_lines;
+  logic [S-1:0] free_slots;
+  logic         lines_one;
+  logic         lines_two;
+  logic         slots_one;
+  logic         slots_two;
+
+  assign free_lines = i_line_free;
+  assign free_slots = ~slot_busy_r;
+  assign lines_one = |free_lines;
+  assign lines_two = |(free_lines & (free_lines - 1'b1));
+  assign slots_one = |free_slots;
+  assign slots_two = |(free_slots & (free_slots - 1'b1));
+
+  assign o_lines_low = !lines_two;
+  assign o_adm_ready = active_r && (adm_r_valid ? (lines_two && slots_two)
+                                                : (lines_one && slots_one));
+  assign adm_fire = i_adm_valid && o_adm_ready;
+  assign o_adm_pending = adm_r_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adm_r_valid <= 1'b0;
+    end else begin
+      adm_r_valid <= adm_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (adm_fire) begin
+      adm_r.port <= i_adm.port;
+      adm_r.txn <= i_adm.txn;
+      adm_r.line <= '0;
+      adm_r.beat <= i_adm.addr[5];
+      adm_r.word <= i_adm.addr[4:3];
+      adm_r.high <= i_adm.addr[2];
+      adm_r.aop <= i_adm.aop;
+      adm_r.asize <= i_adm.asize;
+      adm_r.operand <= i_adm.operand;
+      adm_r.compare <= i_adm.compare;
+      adm_r.operand_poison <= i_adm.operand_poison;
+      adm_r.compare_poison <= i_adm.compare_poison;
+      adm_r.stamp <= i_adm.stamp;
+      adm_r_granule <= granule_of(i_adm.addr);
+    end
+  end
+
+  // LINE SEARCH
+  granule_t          granule_r     [L];
+  logic      [L-1:0] adm_hit_vec;
+  atm_line_t         adm_hit_line;
+  logic              adm_hit;
+  atm_line_t         adm_new_line;
+  logic              adm_new_valid;
+  atm_line_t         adm_line;
+  atm_slot_t         adm_slot;
+  logic              adm_slot_valid;
+  logic              enq;
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      adm_hit_vec[line] = !i_line_free[line] && (granule_r[line] == adm_r_granule);
+    end
+  end
+
+  rpf_pick_first #(
+      .N(L)
+  ) u_pick_hit (
+      .i_vec  (adm_hit_vec),
+      .o_idx  (adm_hit_line),
+      .o_valid(adm_hit)
+  );
+
+  rpf_pick_first #(
+      .N(L)
+  ) u_pick_free_line (
+      .i_vec  (i_line_free),
+      .o_idx  (adm_new_line),
+      .o_valid(adm_new_valid)
+  );
+
+  rpf_pick_first #(
+      .N(S)
+  ) u_pick_slot (
+      .i_vec  (~slot_busy_r),
+      .o_idx  (adm_slot),
+      .o_valid(adm_slot_valid)
+  );
+
+  assign enq = adm_r_valid;
+  assign adm_line = adm_hit ? adm_hit_line : adm_new_line;
+
+  always_ff @(posedge i_clk) begin
+    if (enq && !adm_hit) begin
+      granule_r[adm_new_line] <= adm_r_granule;
+    end
+  end
+
+  assign o_enq = enq;
+  assign o_enq_new = enq && !adm_hit;
+  assign o_enq_line = adm_line;
+  assign o_granule = granule_r;
+
+  // QUEUES
+  // A line's queue is a list of slots from head to tail. An atomic joins at the tail in the
+  // cycle after its admission, and the head leaves at issue.
+  qcount_t           count_r       [L];
+  atm_slot_t         head_r        [L];
+  atm_slot_t         tail_r        [L];
+  atm_op_t           slot_op_r     [S];
+  atm_slot_t         slot_next_r   [S];
+  qcount_t           count_nxt     [L];
+  atm_slot_t         head_nxt      [L];
+  atm_slot_t         tail_nxt      [L];
+  logic      [S-1:0] slot_busy_nxt;
+  atm_slot_t         issue_slot;
+
+  assign issue_slot = head_r[i_issue_line];
+  assign o_issue_op = slot_op_r[issue_slot];
+
+  always_comb begin
+    slot_busy_nxt = slot_busy_r;
+    for (int unsigned line = 0; line < L; line++) begin
+      count_nxt[line] = count_r[line];
+      head_nxt[line]  = head_r[line];
+      tail_nxt[line]  = tail_r[line];
+    end
+
+    if (i_issue) begin
+      count_nxt[i_issue_line] = count_r[i_issue_line] - 1'b1;
+      head_nxt[i_issue_line] = slot_next_r[issue_slot];
+      slot_busy_nxt[issue_slot] = 1'b0;
+    end
+
+    if (enq) begin
+      slot_busy_nxt[adm_slot] = 1'b1;
+      count_nxt[adm_line] = count_nxt[adm_line] + 1'b1;
+      tail_nxt[adm_line] = adm_slot;
+      if (count_nxt[adm_line] == QCOUNT_W'(1)) begin
+        head_nxt[adm_line] = adm_slot;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_busy_r <= '0;
+      for (int unsigned line = 0; line < L; line++) begin
+        count_r[line] <= '0;
+      end
+    end else begin
+      slot_busy_r <= slot_busy_nxt;
+      for (int unsigned line = 0; line < L; line++) begin
+        count_r[line] <= count_nxt[line];
+      end
+    end
+  end
+
+  assign o_count = count_r;
+  assign o_count_nxt = count_nxt;
+
+  // A far result is written over the operand of the line's head, which the pipeline then returns.
+  always_ff @(posedge i_clk) begin
+    for (int unsigned line = 0; line < L; line++) begin
+      head_r[line] <= head_nxt[line];
+      tail_r[line] <= tail_nxt[line];
+    end
+    if (enq) begin
+      slot_op_r[adm_slot] <= '{
+          port: adm_r.port,
+          txn: adm_r.txn,
+          line: adm_line,
+          beat: adm_r.beat,
+          word: adm_r.word,
+          high: adm_r.high,
+          aop: adm_r.aop,
+          asize: adm_r.asize,
+          operand: adm_r.operand,
+          compare: adm_r.compare,
+          operand_poison: adm_r.operand_poison,
+          compare_poison: adm_r.compare_poison,
+          stamp: adm_r.stamp
+      };
+      if (count_r[adm_line] != '0) begin
+        slot_next_r[tail_r[adm_line]] <= adm_slot;
+      end
+    end
+
+    if (i_comp_valid) begin
+      slot_op_r[head_r[i_comp.line]].operand <= i_comp.result;
+      slot_op_r[head_r[i_comp.line]].operand_poison <= i_comp.poison;
+    end
+    if (i_tmo_valid) begin
+      slot_op_r[head_r[i_tmo_line]].operand <= '0;
+      slot_op_r[head_r[i_tmo_line]].operand_poison <= 1'b1;
+    end
+    if (i_skip_valid) begin
+      slot_op_r[head_r[i_pick_line]].operand <= '0;
+      slot_op_r[head_r[i_pick_line]].operand_poison <= 1'b1;
+    end
+  end
+
+  // FAR FIELDS
+  atm_slot_t pick_head;
+
+  assign pick_head = head_r[i_pick_line];
+  assign o_pick_poisoned = slot_op_r[pick_head].operand_poison
+      || slot_op_r[pick_head].compare_poison;
+  assign o_far = far_of(i_far_line);
+  assign o_lookup = far_of(i_lookup_line);
+
+  // The head of a far line stays in its slot until its result is returned, so the tracker reads
+  // the fields again for every send of the flit.
+  function automatic atm_far_t far_of(atm_line_t line);
+    // The port, txn, poison and stamp of the slot stay in the unit.
+    /* verilator lint_off UNUSEDSIGNAL */
+    atm_op_t  op;
+    /* verilator lint_on UNUSEDSIGNAL */
+    atm_far_t far;
+    logic [OPERAND_W-1:0] mask;
+    op = slot_op_r[head_r[line]];
+    mask = (op.asize == ASIZE_64) ? '1 : OPERAND_W'({32{1'b1}});
+    far.line = line;
+    far.addr = {granule_r[line], op.beat, op.word, op.high, 2'b00};
+    far.aop = op.aop;
+    far.asize = op.asize;
+    far.operand = op.operand & mask;
+    far.compare = (op.aop == AOP_CAS) ? (op.compare & mask) : '0;
+    return far;
+  endfunction
+
+  // ASSERTIONS
+  a_adm_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enq |-> adm_slot_valid && (adm_hit || adm_new_valid));
+
+  a_one_line_per_granule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(adm_hit_vec));
+
+  a_adm_atomic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm.op == SREQ_ATOMIC);
+
+  a_issue_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue |-> (count_r[i_issue_line] != '0) && slot_busy_r[issue_slot]);
+
+  a_free_line_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enq && !adm_hit |-> count_r[adm_new_line] == '0);
+
+  a_far_writes_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(i_comp_valid && i_tmo_valid && (i_comp.line == i_tmo_line))
+    && !(i_skip_valid && i_comp_valid && (i_comp.line == i_pick_line))
+    && !(i_skip_valid && i_tmo_valid && (i_tmo_line == i_pick_line)));
+
+`ifndef SYNTHESIS
+  int unsigned queued_total;
+
+  always_comb begin
+    queued_total = 0;
+    for (int unsigned line = 0; line < L; line++) begin
+      queued_total += 32'(count_r[line]);
+    end
+  end
+
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(slot_busy_r) == queued_total);
+`endif
+
+endmodule
