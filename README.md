@@ -118,8 +118,9 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the memory limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr` |
 
-Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
-(F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
+Of the 137 runs of `make test-top`, 127 pass and ten are the known failures listed below
+(F5, F10 on three seeds, F11, F13 on two runs, R2, R7 and R8 of the top-level known-failures
+note), on the far-mode commit before the atomic unit was split. The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
@@ -136,6 +137,11 @@ units so far. Coverage and formal proofs are not set up yet.
 | The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are, except the far-mode part of `test-atomic-unit` (the home's side of far atomics and the counting of losses in a row), which was added together with the far-mode RTL |
 | The smoke testbench accepts a poisoned atomic answered with data zero and poison as a far-mode answer on any granule that two snoops in a row took with atomics outstanding | It cannot see whether the unit is in far mode, so a near-mode fault that answers such an atomic that way would pass it. `test-atomic-unit` tracks the mode from the ports and does not have this gap |
 | Two acquisition or far-atomic timeouts that reach their threshold in the same cycle fire one after the other, one a cycle | The later ones fire up to one cycle per earlier one late, which stays inside the timeout's window of 16 cycles unless more than 16 fire together |
+| `atomic_far_mode` and `atomic_random_retry_snoop` seed 3 fail on the reference model's order check of far atomics (known failure F13) | The model expects each far atomic to be the oldest pending atomic to the address in ingress order across all ports, while the specification sends far atomics in admission order and leaves the interleaving of ports free. The unit keeps each port's order. The model was not changed, and the case is in the top-level known-failures note |
+| The atomic unit's split into four modules has not been through the top-level suite | `make test-top` ran on the commit before the split. The split was checked by `test-atomic-unit` and `test-atm-unit` (seeds 1 to 3 each), `make lint` and `make elab`. A top-level build took about 85 minutes on the shared machine that day |
+| Planted faults M31 to M33 were not run again after the far-mode change and the split | `make mutants MUTANT_UNITS=atm` builds the smoke testbench once per fault, and those builds did not fit the session. The rows keep their lines, and M31 now names the queue module |
+| `make synth-unit UNIT=rpf_atomic_unit` stops on the flop-array limit | The queue slots hold 5,216 bits against the limit of 4,096. The unit's figure comes from a run with the limit raised, see `syn/README.rst`, which also lists the far-atomic lookup path that misses on the netlist |
+| The atomic unit's acquisition and far offers reach the tracker's admission counts in the cycle they are picked from the line states | The whole-top run names this path as the worst (-617 ps on the netlist). Registering the offer or the pending flag at the unit's output would cut it, and it is not done |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
