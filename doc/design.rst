@@ -200,6 +200,30 @@ unit reports the first atomic on the line.
 A line that is given up drains its atomics from S1 and S2, and a copy engine
 then reads both rows into a line-buffer line, one line at a time.
 
+When no line is free, the unit writes back the least recently used held line
+with nothing queued. Each line carries a rank from 0 (used last) to 63, the
+ranks stay a permutation, and an executed atomic moves its line to rank 0 a
+cycle later. A tree over the idle held lines keeps the higher rank at each
+node.
+
+A line that a snoop takes twice in a row with atomics queued goes to far
+mode. It then holds no data, and its queue is sent to the home one atomic at
+a time through the tracker, on the same channel and offer register as the
+acquisitions. The tracker keeps no operands and reads them from the unit by
+line after its TXREQ register, so a reissue after Retry sends the same flit.
+The Comp's old value is written over the operand in the head's slot, and the
+head then passes through S1 without touching the RAM, so far results leave
+in order with the near ones. When the queue is empty the line is freed and
+the next atomic for the granule acquires it near.
+
+The unit is split into four modules: ``rpf_atm_queue`` (admission register,
+line tags, slots and per-line queues), ``rpf_atm_pipe`` (issue, the
+pipeline, the RAM, results and the copy engine), ``rpf_atm_acq``
+(acquisition and far offers, fill capture and claimed writebacks) and
+``rpf_atomic_unit`` itself, which keeps the line states, the lookups and
+commands of the directory slices and the choice of a line to write back
+(``rpf_atm_lru``).
+
 RAS unit
 --------
 
