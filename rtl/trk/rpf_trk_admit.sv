@@ -68,17 +68,32 @@ module rpf_trk_admit
   end
 
   // OCCUPANCY
-  trk_count_t busy_count_r;
-  trk_count_t read_count_r;
-  trk_count_t freed_count;
-  trk_count_t freed_read_count;
+  // An entry leaves the counts one cycle after its free, so that the counts depend on registers
+  // only. The free decode follows the directory results and commands, which arrive late in the
+  // cycle, and the count add behind it missed the clock.
+  trk_count_t         busy_count_r;
+  trk_count_t         read_count_r;
+  logic       [N-1:0] freed_r;
+  logic       [N-1:0] freed_read_r;
+  trk_count_t         freed_count;
+  trk_count_t         freed_read_count;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      freed_r <= '0;
+      freed_read_r <= '0;
+    end else begin
+      freed_r <= i_free;
+      freed_read_r <= i_free & i_reads;
+    end
+  end
 
   always_comb begin
     freed_count = '0;
     freed_read_count = '0;
     for (int unsigned index = 0; index < N; index++) begin
-      freed_count = freed_count + trk_count_t'(i_free[index]);
-      freed_read_count = freed_read_count + trk_count_t'(i_free[index] && i_reads[index]);
+      freed_count = freed_count + trk_count_t'(freed_r[index]);
+      freed_read_count = freed_read_count + trk_count_t'(freed_read_r[index]);
     end
   end
 
@@ -214,7 +229,9 @@ module rpf_trk_admit
 
   // DIRECT CHECK
   // A request that arrives at an empty chain is checked straight from admission when no entry
-  // waits for its directory slice, which saves a cycle on every read and Evict.
+  // waits for its directory slice, which saves a cycle on every read and Evict. A tail that
+  // leaves in the same cycle still counts here, because its free follows the late fabric and
+  // directory inputs. The request then checks from its entry a cycle later.
   dir_op_t         adm_check;
   logic    [D-1:0] adm_check_offer;
 
@@ -230,7 +247,7 @@ module rpf_trk_admit
         line: i_adm.wb_line
     };
     for (int unsigned slice = 0; slice < D; slice++) begin
-      adm_check_offer[slice] = adm_fire && !adm_info.has_prev
+      adm_check_offer[slice] = adm_fire && !adm_tail_found && !same_granule
           && (adm_dslice == dslice_id_t'(slice));
     end
   end
@@ -280,10 +297,15 @@ module rpf_trk_admit
     && (!(adm_fire && rcl_fire) || (adm_slot != rcl_slot)));
 
   a_busy_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(busy) == busy_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(busy) + $countones(freed_r) == busy_count_r);
 
   a_read_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(i_reads) == read_count_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $countones(i_reads) + $countones(freed_read_r) == read_count_r);
+
+  a_freed_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (freed_r & busy) == '0);
 
   a_read_class_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
