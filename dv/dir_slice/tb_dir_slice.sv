@@ -246,6 +246,7 @@ module tb_dir_slice;
     logic     up_unsent;
     logic     up_home;
     trk_id_t  up_entry;
+    logic     rsp_held;
   } trk_row_t;
 
   trk_row_t          m_trk             [ granule_t];
@@ -594,6 +595,8 @@ module tb_dir_slice;
           e.rcl_cmd = '{cmd: RCMD_TAKEN, entry: rcl_entry, granule: op.granule};
         end else if (rcl_hit && (rcl_ue ? rcl_msg : rcl_gs != GS_I)) begin
           code = DRES_WAIT;
+        end else if ((unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) && trk.rsp_held) begin
+          code = DRES_HOLD_RSP;
         end else if (unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
           code = DRES_FORWARD;
           fwd = (op.snp_op == FSNP_UNIQUE) ? SSNP_UNIQUE
@@ -888,6 +891,13 @@ module tb_dir_slice;
       row.up_entry = op.tag[TRK_ID_W-1:0];
       m_trk[op.granule] = row;
     end
+    // A completion is followed by its slice response, which can stay unaccepted for a while.
+    if (tracker_active && op.opc == DOP_COMPLETE && e.res.res == DRES_DONE && chance(50)) begin
+      trk_row_t row;
+      row = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
+      row.rsp_held = 1;
+      m_trk[op.granule] = row;
+    end
     if (m_trk.exists(op.granule)) begin
       if (op.opc == DOP_COMPLETE && op.req == DREQ_CLEAN_UNIQUE && e.res.res == DRES_DONE) begin
         m_trk[op.granule].up_unsent = 0;
@@ -1175,6 +1185,7 @@ module tb_dir_slice;
     foreach (m_trk[granule]) begin
       if (granule_busy(granule)) continue;
       if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;
+      if (m_trk[granule].rsp_held && chance(10)) m_trk[granule].rsp_held = 0;
       if (m_trk[granule].up_unsent && chance(10)) begin
         m_trk[granule].up_unsent = 0;
         m_trk[granule].up_home   = 1;
@@ -1301,7 +1312,7 @@ module tb_dir_slice;
       trk_cam.upgrade_unsent = row.up_unsent;
       trk_cam.upgrade_at_home = row.up_home;
       trk_cam.upgrade_entry = row.up_entry;
-      trk_cam.rsp_unaccepted = chance(50);
+      trk_cam.rsp_unaccepted = row.rsp_held;
       rcl_cam = '0;
       entry = find_recall(rcl_cam_region);
       if (entry >= 0) begin
@@ -1824,6 +1835,18 @@ module tb_dir_slice;
     push(lookup_op(region, 0, FSNP_SHARED), 0);
     drain(100);
     expect_last(DRES_FORWARD, "lookup of a shared granule");
+    begin
+      granule_t held;
+      trk_row_t row;
+      held = lookup_op(region, 0, FSNP_SHARED).granule;
+      row = m_trk.exists(held) ? m_trk[held] : '0;
+      row.rsp_held = 1;
+      m_trk[held] = row;
+      push(lookup_op(region, 0, FSNP_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_HOLD_RSP, "lookup of a shared granule whose response is unaccepted");
+      m_trk[held].rsp_held = 0;
+    end
     push(lookup_op(region, 1, FSNP_SHARED), 0);
     drain(100);
     expect_last(DRES_ANSWER_DIR, "lookup of an invalid granule");
@@ -2490,7 +2513,8 @@ module tb_dir_slice;
           wb_line: '0,
           up_unsent: 0,
           up_home: 1,
-          up_entry: trk_id_t'(45)
+          up_entry: trk_id_t'(45),
+          rsp_held: 0
       };
       push(outcome_op(old, 19, GS_I), 0);
       drain(100);

@@ -112,6 +112,8 @@ module tb_snoop_engine;
   int unsigned slice_lat_max;
   int unsigned mix_pct[5];  // miss, take, forward S, forward U, forward under UE
   int unsigned wait_pct;
+  int unsigned hold_pct;  // forwards held on an unaccepted slice response before they go
+  int unsigned holds_given;
   int unsigned late_pct;  // forwards whose slice answers after the timeout
   bit check_miss_exact;  // a miss is answered exactly 5 cycles after acceptance
   bit check_miss_bound;  // a miss is answered at most 6 cycles after acceptance
@@ -137,6 +139,9 @@ module tb_snoop_engine;
     fab_txn_t txn;
     int       acc_cyc;
     int       waits_left;
+    int       holds_left;
+    bit       lk_open;  // lookup valid toward its directory slice or in the pipeline
+    int       lk_close_cyc;
     int       tag;
     bit       forwarded;
     int       fwd_cyc;
@@ -264,6 +269,8 @@ module tb_snoop_engine;
     id = next_id++;
     sn[id].acc_cyc = 0;
     sn[id].forwarded = 0;
+    sn[id].lk_open = 0;
+    sn[id].lk_close_cyc = -10;
     sn[id].fwd_cyc = 0;
     sn[id].msg_seen = 0;
     sn[id].answered = 0;
@@ -289,6 +296,9 @@ module tb_snoop_engine;
     sn[id].dirty = (sn[id].scen == SC_FWD_U || sn[id].scen == SC_FWD_UE) && pct(60);
     sn[id].late = (sn[id].scen != SC_MISS) && (sn[id].scen != SC_TAKE) && pct(late_pct);
     sn[id].has_line = (sn[id].scen == SC_FWD_U) || (sn[id].scen == SC_FWD_UE);
+    // Holds last longer than the timeout in all, which the paused timer must not count.
+    sn[id].holds_left = (!sn[id].late && (sn[id].scen != SC_MISS) && (sn[id].scen != SC_TAKE)
+                         && pct(hold_pct)) ? 3 + int'($urandom % 6) : 0;
     sn[id].tag = -1;
     gen_q.push_back(id);
     return 1;
@@ -302,6 +312,12 @@ module tb_snoop_engine;
     if (sn[id].waits_left > 0) begin
       sn[id].waits_left--;
       r.res = DRES_WAIT;
+      return r;
+    end
+    if (sn[id].holds_left > 0) begin
+      sn[id].holds_left--;
+      holds_given++;
+      r.res = DRES_HOLD_RSP;
       return r;
     end
     case (sn[id].scen)
@@ -354,6 +370,9 @@ module tb_snoop_engine;
 
       // Directory: lookups and outcomes, result at P3
       for (int d = 0; d < D; d++) begin
+        if (lookup_valid[d] && gran_owner.exists(lookup[d].granule)) begin
+          sn[gran_owner[lookup[d].granule]].lk_open = 1;
+        end
         if (lookup_valid[d] && lookup_ready[d]) begin
           int id;
           int tag;
@@ -404,6 +423,10 @@ module tb_snoop_engine;
         end
       end
       for (int d = 0; d < D; d++) begin
+        if (res_valid[d] && res[d].opc == DOP_SNP_LOOKUP) begin
+          sn[tag_owner[int'(res[d].tag)]].lk_open = 0;
+          sn[tag_owner[int'(res[d].tag)]].lk_close_cyc = cyc;
+        end
         if (res_valid[d] && res[d].opc == DOP_SNP_LOOKUP && res[d].res == DRES_FORWARD) begin
           int id;
           id = tag_owner[int'(res[d].tag)];
@@ -539,17 +562,22 @@ module tb_snoop_engine;
       txrsp_ready <= pct(txrsp_ready_pct) != 0;
       txdat_ready <= pct(txdat_ready_pct) != 0;
 
-      // Recall engine lookup: a snoop is at its slice from the forward decision to the answer
+      // Recall engine lookup: a snoop is at its slice from the forward decision to the answer,
+      // and a snoop being looked up counts too, give or take a cycle at either end
       begin
         bit expect_hit;
+        bit may_hit;
         expect_hit = 0;
+        may_hit = 0;
         if (gran_owner.exists(cam_granule)) begin
           int k;
           k = gran_owner[cam_granule];
           expect_hit = sn[k].forwarded && (sn[k].fwd_cyc < cyc) &&
               (!sn[k].answered || (sn[k].ans_cyc == cyc));
+          may_hit = sn[k].lk_open || (sn[k].acc_cyc != 0 && cyc <= sn[k].lk_close_cyc + 1)
+              || (sn[k].acc_cyc >= cyc - 1);
         end
-        if (cam_hit != expect_hit)
+        if ((cam_hit != expect_hit) && !(cam_hit && may_hit))
           fail($sformatf(
                "cam hit %0d for granule %h, expected %0d", cam_hit, cam_granule, expect_hit));
         if (next_id > 0 && pct(70) != 0) begin
@@ -720,6 +748,8 @@ module tb_snoop_engine;
     alloc_ready_pct = 100;
     slice_lat_max = 8;
     wait_pct = 0;
+    hold_pct = 0;
+    holds_given = 0;
     late_pct = 0;
     check_miss_exact = 0;
     check_miss_bound = 0;
@@ -782,8 +812,11 @@ module tb_snoop_engine;
     cfg.snp_timeout = 16'd3;
     set_mix(20, 0, 40, 30, 10);
     late_pct = 30;
+    hold_pct = 30;
     update_ready_pct = 80;
-    run_phase("timeouts with late answers", 300, 20000);
+    run_phase("timeouts with late answers and held forwards", 300, 20000);
+    hold_pct = 0;
+    if (holds_given < 100) fail($sformatf("only %0d lookups held on a response", holds_given));
     repeat (16 * 3 + 200) @(posedge clk);
     settle_lines();
     if (exp_timeouts == 0) fail("no timeout was exercised");

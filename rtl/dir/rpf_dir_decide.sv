@@ -158,6 +158,11 @@ module rpf_dir_decide
           rcl_cmd = RCMD_TAKEN;
         end else if (recall && (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I)) begin
           res = DRES_WAIT;
+        end else if ((unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I))
+            && i_lookup.trk.rsp_unaccepted) begin
+          // CompAck leaves at the hand-off of the response, so the home may snoop before the slice
+          // has the response. The snoop waits for it, or the slice would answer from stale state.
+          res = DRES_HOLD_RSP;
         end else if (unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I)) begin
           res = DRES_FORWARD;
           fwd_op = slice_snoop_of(op.snp_op);

@@ -212,7 +212,8 @@ package rpf_core_pkg;
     DRES_WAIT = 4'd5,  // retry later: recall or claim in the way
     DRES_WB_TAKEN = 4'd6,  // writeback: data already taken, complete without sending
     DRES_REPLAY = 4'd7,  // update could not apply, issue again
-    DRES_EVICT_DONE = 4'd8  // clean eviction applied
+    DRES_EVICT_DONE = 4'd8,  // clean eviction applied
+    DRES_HOLD_RSP = 4'd9  // snoop: a response for the granule not yet accepted by its slice
   } dir_res_e;
 
   typedef struct packed {

@@ -39,7 +39,7 @@ module rpf_rcl_issue
   localparam int unsigned G = GRANULES_PER_REGION;
 
   // PIPELINE REGISTERS
-  // S1 asks the tracker and the snoop engine about the granule, S2 decides.
+  // S1 asks the tracker about the granule, and S2 asks the snoop engine and decides.
   logic                    s1_valid_r;
   rcl_id_t                 s1_entry_r;
   gidx_t                   s1_gidx_r;
@@ -52,7 +52,6 @@ module rpf_rcl_issue
   logic                    s2_upgrade_at_home_r;
   logic                    s2_upgrade_unsent_r;
   trk_id_t                 s2_upgrade_entry_r;
-  logic                    s2_snp_hit_r;
   logic                    advance;
 
   // CHOICE
@@ -136,7 +135,7 @@ module rpf_rcl_issue
   // S1
   assign o_trk_cam_valid = s1_valid_r;
   assign o_trk_cam_granule = s1_granule_r;
-  assign o_snp_cam_granule = s1_granule_r;
+  assign o_snp_cam_granule = s2_granule_r;
 
   always_ff @(posedge i_clk) begin
     if (choose) begin
@@ -152,13 +151,14 @@ module rpf_rcl_issue
       s2_upgrade_at_home_r <= i_trk_cam.upgrade_at_home;
       s2_upgrade_unsent_r <= i_trk_cam.upgrade_unsent;
       s2_upgrade_entry_r <= i_trk_cam.upgrade_entry;
-      s2_snp_hit_r <= i_snp_cam_hit;
     end
   end
 
   // S2
-  // The hold conditions cannot newly arise once the recall entry exists, so answers read a
-  // cycle earlier stay good while S2 waits for the message register.
+  // The tracker's hold conditions cannot newly arise once the recall entry exists, so its answers
+  // read a cycle earlier stay good while S2 waits for the message register. A snoop can arise
+  // anew in a region under uncorrectable-error recovery, so the snoop engine is asked in the
+  // cycle of the commit, and a snoop still being looked up counts.
   logic       s2_pend;
   logic       s2_hold;
   logic       s2_need_line;
@@ -172,7 +172,7 @@ module rpf_rcl_issue
   trk_id_t    lost_entry_r;
 
   assign s2_pend = s2_valid_r && i_pend[s2_entry_r][s2_gidx_r];
-  assign s2_hold = s2_rsp_unaccepted_r || s2_upgrade_at_home_r || s2_snp_hit_r;
+  assign s2_hold = s2_rsp_unaccepted_r || s2_upgrade_at_home_r || i_snp_cam_hit;
   assign s2_need_line = i_maybe_dirty[s2_entry_r][s2_gidx_r];
   assign s2_lost = s2_pend && s2_upgrade_unsent_r;
   assign s2_go = s2_pend && !s2_upgrade_unsent_r && !s2_hold && (!s2_need_line || i_lb_alloc_ready);
@@ -243,6 +243,9 @@ module rpf_rcl_issue
 
   a_stall_only_to_send :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !advance |-> s2_go && msg_valid_r);
+
+  a_commit_no_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !i_snp_cam_hit);
 
   a_pipe_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -89,6 +89,8 @@ module rpf_snoop_engine
   logic [T-1:0] sent_nxt;
   logic [T-1:0] answered_r;  // an answer to the home is queued or gone
   logic [T-1:0] answered_nxt;
+  logic [T-1:0] held_r;  // waits for a response to be accepted by its slice, timer paused
+  logic [T-1:0] held_nxt;
   logic [T-1:0] timed_out_r;
   logic [T-1:0] timed_out_nxt;
   logic [T-1:0] rsp_pend_r;
@@ -627,7 +629,8 @@ module rpf_snoop_engine
       answer_now[t] = res_hit[t] && ((state_r[t] == SNP_UPDATE) ||
           (res_of[t].res == DRES_ANSWER_DIR) || (res_of[t].res == DRES_TAKE_DATA));
       fire[t] = tick && (i_cfg.snp_timeout != '0) && (state_r[t] != SNP_FREE) &&
-          !answered_r[t] && !answer_now[t] && ((timer_r[t] + 1'b1) == i_cfg.snp_timeout);
+          !answered_r[t] && !held_r[t] && !answer_now[t] &&
+          ((timer_r[t] + 1'b1) == i_cfg.snp_timeout);
     end
   end
 
@@ -644,6 +647,7 @@ module rpf_snoop_engine
       dirty_nxt[t] = dirty_r[t];
       sent_nxt[t] = sent_r[t];
       answered_nxt[t] = answered_r[t];
+      held_nxt[t] = held_r[t];
       timed_out_nxt[t] = timed_out_r[t];
       rsp_pend_nxt[t] = rsp_pend_r[t];
       rsp_dir_nxt[t] = rsp_dir_r[t];
@@ -658,6 +662,7 @@ module rpf_snoop_engine
         dirty_nxt[t] = 1'b0;
         sent_nxt[t] = 1'b0;
         answered_nxt[t] = 1'b0;
+        held_nxt[t] = 1'b0;
         timed_out_nxt[t] = 1'b0;
         rsp_pend_nxt[t] = 1'b0;
         dat_pend_nxt[t] = 1'b0;
@@ -679,6 +684,7 @@ module rpf_snoop_engine
 
       // Lookup result
       if (res_hit[t] && (state_r[t] == SNP_LOOKUP)) begin
+        held_nxt[t] = (res_of[t].res == DRES_HOLD_RSP) && !timed_out_r[t];
         case (res_of[t].res)
           DRES_ANSWER_DIR: begin
             state_nxt[t] = SNP_DRAIN;
@@ -764,7 +770,8 @@ module rpf_snoop_engine
       end
 
       // Timeout
-      if (tick && (state_r[t] != SNP_FREE) && !answered_r[t] && (timer_r[t] != '1)) begin
+      if (tick && (state_r[t] != SNP_FREE) && !answered_r[t] && !held_r[t] &&
+          (timer_r[t] != '1)) begin
         timer_nxt[t] = timer_r[t] + 1'b1;
       end
       if (fire[t]) begin
@@ -814,6 +821,7 @@ module rpf_snoop_engine
       end
       sent_r <= '0;
       answered_r <= '0;
+      held_r <= '0;
       timed_out_r <= '0;
       rsp_pend_r <= '0;
       dat_pend_r <= '0;
@@ -827,6 +835,7 @@ module rpf_snoop_engine
       end
       sent_r <= sent_nxt;
       answered_r <= answered_nxt;
+      held_r <= held_nxt;
       timed_out_r <= timed_out_nxt;
       rsp_pend_r <= rsp_pend_nxt;
       dat_pend_r <= dat_pend_nxt;
@@ -840,8 +849,9 @@ module rpf_snoop_engine
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      cam_vec[t] = ((state_r[t] == SNP_LINE) || (state_r[t] == SNP_SEND) ||
-                    (state_r[t] == SNP_SLICE)) && (granule_r[t] == i_cam_granule);
+      cam_vec[t] = ((state_r[t] == SNP_LOOKUP) || (state_r[t] == SNP_LINE) ||
+                    (state_r[t] == SNP_SEND) || (state_r[t] == SNP_SLICE)) &&
+          (granule_r[t] == i_cam_granule);
     end
   end
 
@@ -1108,6 +1118,14 @@ module rpf_snoop_engine
     i_req_valid && !o_req_ready |=> i_req_valid && $stable(
       i_req
   ));
+
+  // A snoop held for a response only waits for its next lookup, and never times out meanwhile.
+  for (genvar t = 0; t < T; t++) begin : g_held_assert
+    a_held_waits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r[t] |-> (state_r[t] inside {SNP_RETRY, SNP_QUEUED, SNP_LOOKUP}) && !timed_out_r[t]
+                    && !fire[t]);
+  end
 
   // The home sends one snoop per granule at a time, so at most one tracker is at a slice for it.
   a_cam_single :
