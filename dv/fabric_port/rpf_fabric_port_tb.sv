@@ -63,6 +63,8 @@ module rpf_fabric_port_tb;
   trk_rxrsp_t                      o_trk_rxrsp;
   logic                            o_trk_rxdat_valid;
   trk_rxdat_t                      o_trk_rxdat;
+  logic                            o_trk_first_valid;
+  trk_id_t                         o_trk_first_entry;
   trk_id_t                         o_trk_lookup_entry;
   line_id_t                        i_trk_lookup_line;
   logic                            i_trk_lookup_ok;
@@ -136,6 +138,8 @@ module rpf_fabric_port_tb;
       .i_trk_lookup_line  (i_trk_lookup_line),
       .i_trk_lookup_ok    (i_trk_lookup_ok),
       .i_trk_granule      (i_trk_granule),
+      .o_trk_first_valid  (o_trk_first_valid),
+      .o_trk_first_entry  (o_trk_first_entry),
       .o_snp_req_valid    (o_snp_req_valid),
       .i_snp_req_ready    (i_snp_req_ready),
       .o_snp_req          (o_snp_req),
@@ -223,6 +227,7 @@ module rpf_fabric_port_tb;
   } entry_state_e;
 
   entry_state_e entry_state[NUM_TRACKERS];
+  bit           first_seen [NUM_TRACKERS];  // first beat of the fill reported
   trk_txreq_t entry_req[NUM_TRACKERS];
   trk_txreq_t txreq_queue[$];
   int unsigned ack_queue[$];  // entry, or NUM_TRACKERS + dbid for a standalone CompAck
@@ -784,6 +789,17 @@ module rpf_fabric_port_tb;
       end
     end
 
+    // The first beat of each fill is reported once, before the fill itself.
+    if (o_trk_first_valid) begin
+      int unsigned entry;
+      entry = 32'(o_trk_first_entry);
+      if (entry >= NUM_USED_ENTRIES || entry_state[entry] != ENTRY_SENT
+          || fill[entry].beats_sent == 0 || first_seen[entry]) begin
+        fail($sformatf("first beat reported for entry %0d out of turn", entry));
+      end
+      if (entry < NUM_USED_ENTRIES) first_seen[entry] = 1'b1;
+    end
+
     if (o_trk_rxdat_valid) begin
       int unsigned entry;
       bit poisoned;
@@ -803,6 +819,8 @@ module rpf_fabric_port_tb;
             || o_trk_rxdat.poisoned != poisoned) begin
           fail($sformatf("fill report %p mismatches", o_trk_rxdat));
         end
+        if (!first_seen[entry]) fail($sformatf("fill of entry %0d without its first beat", entry));
+        first_seen[entry] = 1'b0;
         entry_state[entry] = ENTRY_ACK;
         entry_dbid[entry]  = o_trk_rxdat.dbid;
         ack_queue.push_back(entry);
@@ -1324,6 +1342,7 @@ module rpf_fabric_port_tb;
   // MAIN LOOP
   function automatic void reset_models();
     for (int entry = 0; entry < NUM_TRACKERS; entry++) entry_state[entry] = ENTRY_FREE;
+    for (int entry = 0; entry < NUM_TRACKERS; entry++) first_seen[entry] = 1'b0;
     for (int line = 0; line < NUM_LINES; line++) line_xfer[line] = -1;
     pool_free.delete();
     for (int line = POOL_FIRST; line < NUM_LINES; line++) pool_free.push_back(line);

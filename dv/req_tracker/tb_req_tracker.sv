@@ -135,6 +135,9 @@ module tb_req_tracker;
       .o_lookup_line     (lookup_line),
       .o_lookup_ok       (lookup_ok),
       .o_lookup_granule  (lookup_granule),
+      // The fill model reports whole fills only, so the read timer runs to the fill report here.
+      .i_first_beat_valid(1'b0),
+      .i_first_beat_entry('0),
       .o_dir_check_valid (check_valid),
       .i_dir_check_ready (check_ready),
       .o_dir_check       (check_op),
@@ -554,6 +557,15 @@ module tb_req_tracker;
 
   done_ev_t done_queue[$];
 
+  // Responses handed to the crossbar and not yet accepted by their slice, by response slot
+  typedef struct {
+    bit       busy;
+    granule_t g;
+    gstate_e  shadow;
+  } slot_rec_t;
+
+  slot_rec_t slots[rpf_trk_pkg::NUM_RSP_SLOTS];
+
   // FABRIC MODEL
   typedef enum int {
     F_DATA,
@@ -698,6 +710,9 @@ module tb_req_tracker;
           && (txns[tid].waited >= 16 * k.timeout - 16)) begin
         rsp_maybe = 1'b1;
       end
+    end
+    foreach (slots[slot]) begin
+      if (slots[slot].busy && (slots[slot].g == g)) rsp_expected = 1'b1;
     end
     if ((members > 0) && !got.any) fail($sformatf("%s lookup misses granule %h", port, g));
     if ((members == 0) && got.any && !(removed_at.exists(g) && (cycle - removed_at[g] <= 2))) begin
@@ -965,14 +980,30 @@ module tb_req_tracker;
 
   task automatic on_rsp(trk_rsp_t flit);
     int tid;
+    int slot;
     srsp_op_e op;
     gstate_e state;
     bit has_data;
     bit poison_all;
     bit free_line;
-    tid = entry_tid[flit.entry];
+    // The response names its slot, so its request is found by port and slice transaction.
+    tid = -1;
+    foreach (live_tids[index]) begin
+      int other;
+      other = live_tids[index];
+      if ((txns[other].rs inside {R_NONE, R_DUE}) && (txns[other].port == int'(flit.port))
+          && (txns[other].stxn == int'(flit.txn)) && (txns[other].kind != K_CWB)) begin
+        if (tid >= 0) fail($sformatf("two requests match the response in slot %0d", flit.entry));
+        tid = other;
+      end
+    end
     if (tid < 0) begin
-      fail($sformatf("slice response from unknown entry %0d", flit.entry));
+      fail($sformatf("slice response in slot %0d matches no request", flit.entry));
+      return;
+    end
+    slot = int'(flit.entry);
+    if ((slot >= rpf_trk_pkg::NUM_RSP_SLOTS) || slots[slot].busy) begin
+      fail($sformatf("slice response names slot %0d, which is busy or out of range", flit.entry));
       return;
     end
     if (flit.poison_all && read_kind(txns[tid].kind) && !txns[tid].timed_out) learn_timeout(tid, 0);
@@ -1016,7 +1047,18 @@ module tb_req_tracker;
            state.name()
            ));
     end
-    txns[tid].rs = R_OUT;
+    // The entry is done with its response at the hand-off, and the slot holds the granule.
+    txns[tid].rs = R_DONE;
+    if (txns[tid].st == M_RESPOND) txns[tid].st = M_ACK;
+    slots[slot].busy = 1'b1;
+    slots[slot].g = txns[tid].g;
+    if (txns[tid].timed_out || (txns[tid].kind inside {K_WB, K_EV})) begin
+      slots[slot].shadow = GS_I;
+    end else if (upgrade_sent(tid)) begin
+      slots[slot].shadow = GS_U;
+    end else begin
+      slots[slot].shadow = txns[tid].granted;
+    end
     if (flit.free_line) release_line(int'(flit.line), tid, "slice response");
     done_queue.push_back('{due: cycle + rand_range(op == SRSP_DATA ? 2 : 1, k.done_max),
                          entry: int'(flit.entry)});
@@ -1040,7 +1082,7 @@ module tb_req_tracker;
       return;
     end
     if (!txns[found].timed_out && (txns[found].rs != R_DONE)) begin
-      fail("CompAck before the slice accepted its response");
+      fail("CompAck before its response was handed to the crossbar");
     end
     if (int'(entry) != txns[found].entry) begin
       fail($sformatf("CompAck %0d names entry %0d, expected %0d", dbid, entry, txns[found].entry));
@@ -1348,21 +1390,14 @@ module tb_req_tracker;
     endcase
   endtask
 
-  task automatic on_rsp_done(int entry);
-    int tid;
-    tid = entry_tid[entry];
-    if ((tid < 0) || (txns[tid].rs != R_OUT)) begin
-      fail("rsp_done for an entry without a response out");
+  task automatic on_rsp_done(int slot);
+    if (!slots[slot].busy) begin
+      fail($sformatf("rsp_done for slot %0d without a response out", slot));
       return;
     end
-    txns[tid].rs = R_DONE;
-    if (txns[tid].st == M_RESPOND) txns[tid].st = M_ACK;
-    if (txns[tid].kind != K_CWB) begin
-      outstanding.delete(txns[tid].g);
-      if (txns[tid].timed_out || (txns[tid].kind inside {K_WB, K_EV})) shadow[txns[tid].g] = GS_I;
-      else if (upgrade_sent(tid)) shadow[txns[tid].g] = GS_U;
-      else shadow[txns[tid].g] = txns[tid].granted;
-    end
+    slots[slot].busy = 1'b0;
+    outstanding.delete(slots[slot].g);
+    shadow[slots[slot].g] = slots[slot].shadow;
   endtask
 
   // REMOVAL OF FINISHED HEADS
@@ -1984,6 +2019,7 @@ module tb_req_tracker;
       free_tids.push_back(tid);
     end
     for (int entry = 0; entry < NUM_TRACKERS; entry++) entry_tid[entry] = -1;
+    foreach (slots[slot]) slots[slot].busy = 1'b0;
     next_seq = 1000000;
     removed_at.delete();
     claim_pending.delete();

@@ -18,6 +18,8 @@ module rpf_fab_rxdat
     input  granule_t   i_trk_granule,
     output logic       o_trk_rxdat_valid,
     output trk_rxdat_t o_trk_rxdat,
+    output logic       o_trk_first_valid,
+    output trk_id_t    o_trk_first_entry,
     // LINE BUFFER
     output logic       o_lb_wr_valid,
     input  logic       i_lb_wr_ready,
@@ -188,6 +190,28 @@ module rpf_fab_rxdat
 
   assign o_trk_rxdat_valid = rxdat_valid_r;
   assign o_trk_rxdat = rxdat_r;
+
+  // FIRST BEAT
+  // The first beat of a fill in its line stops the tracker's timer of that read.
+  logic    first_valid_r;
+  trk_id_t first_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_valid_r <= 1'b0;
+    end else begin
+      first_valid_r <= write_done && !half_r[write_entry];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_done && !half_r[write_entry]) begin
+      first_entry_r <= write_entry;
+    end
+  end
+
+  assign o_trk_first_valid = first_valid_r;
+  assign o_trk_first_entry = first_entry_r;
 
   // POISON EVENTS
   // One pulse for each flit that brings poison from the home. Words poisoned

@@ -54,6 +54,8 @@ module rpf_fabric_port
     input  line_id_t                        i_trk_lookup_line,
     input  logic                            i_trk_lookup_ok,
     input  granule_t                        i_trk_granule,
+    output logic                            o_trk_first_valid,
+    output trk_id_t                         o_trk_first_entry,
     // SNOOP ENGINE
     output logic                            o_snp_req_valid,
     input  logic                            i_snp_req_ready,
@@ -151,6 +153,8 @@ module rpf_fabric_port
       .i_trk_granule     (i_trk_granule),
       .o_trk_rxdat_valid (o_trk_rxdat_valid),
       .o_trk_rxdat       (o_trk_rxdat),
+      .o_trk_first_valid (o_trk_first_valid),
+      .o_trk_first_entry (o_trk_first_entry),
       .o_lb_wr_valid     (o_lb_wr_valid),
       .i_lb_wr_ready     (i_lb_wr_ready),
       .o_lb_wr           (o_lb_wr),

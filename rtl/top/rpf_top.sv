@@ -156,6 +156,8 @@ module rpf_top
   logic trk_rxdat_valid;
   trk_rxdat_t trk_rxdat;
   trk_id_t fill_lookup_entry;
+  logic fill_first_valid;
+  trk_id_t fill_first_entry;
   line_id_t fill_lookup_line;
   logic fill_lookup_ok;
   granule_t fill_lookup_granule;
@@ -454,6 +456,8 @@ module rpf_top
       .i_trk_lookup_line  (fill_lookup_line),
       .i_trk_lookup_ok    (fill_lookup_ok),
       .i_trk_granule      (fill_lookup_granule),
+      .o_trk_first_valid  (fill_first_valid),
+      .o_trk_first_entry  (fill_first_entry),
       .o_snp_req_valid    (snp_req_valid),
       .i_snp_req_ready    (snp_req_ready),
       .o_snp_req          (snp_req),
@@ -541,6 +545,8 @@ module rpf_top
       .o_lookup_line     (fill_lookup_line),
       .o_lookup_ok       (fill_lookup_ok),
       .o_lookup_granule  (fill_lookup_granule),
+      .i_first_beat_valid(fill_first_valid),
+      .i_first_beat_entry(fill_first_entry),
       .o_dir_check_valid (trk_check_valid),
       .i_dir_check_ready (trk_check_ready),
       .o_dir_check       (trk_check),

@@ -58,6 +58,8 @@ module rpf_req_tracker
     output line_id_t   o_lookup_line,
     output logic       o_lookup_ok,
     output granule_t   o_lookup_granule,
+    input  logic       i_first_beat_valid,
+    input  trk_id_t    i_first_beat_entry,
 
     // DIRECTORY SLICES
     output logic     [NUM_DIR_SLICES-1:0] o_dir_check_valid,
@@ -243,6 +245,20 @@ module rpf_req_tracker
 
   assign rxrsp_take = i_rxrsp_valid && rxrsp_expected
       && !(rxdat_take && (i_rxdat.entry == i_rxrsp.entry));
+
+  // The same decode per entry, with the fill matched by each entry's own index and not by a
+  // selection on the fill's entry field, because the entry's free follows it.
+  logic [N-1:0] rxrsp_hit;
+  logic [N-1:0] rxdat_hit;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      rxdat_hit[index] = i_rxdat_valid && (i_rxdat.entry == trk_id_t'(index))
+          && view[index].expect_rxdat;
+      rxrsp_hit[index] = i_rxrsp_valid && (i_rxrsp.entry == trk_id_t'(index)) && rxrsp_expected
+          && !rxdat_hit[index];
+    end
+  end
   assign unknown_rsp = i_rxrsp_valid && !rxrsp_take;
   assign unknown_dat = i_rxdat_valid && !rxdat_take;
 
@@ -281,6 +297,23 @@ module rpf_req_tracker
       end
     end
   end
+
+  // RESPONSE SLOTS
+  // A slice response takes a slot when it enters the response register and leaves its entry at
+  // the hand-off to the crossbar. The slot keeps the granule until the crossbar reports the last
+  // flit accepted, so snoops and recall messages for it still wait, while the entry goes on to
+  // its CompAck. The done report names the slot.
+  localparam int unsigned S = NUM_RSP_SLOTS;
+
+  logic      [S-1:0] slot_valid_r;
+  granule_t          slot_granule_r[S];
+  rsp_slot_t         slot_pick;
+  logic              slot_avail;
+  logic              rsp_loaded;
+  granule_t          rsp_load_granule;
+  trk_id_t           rsp_load_idx;
+  trk_id_t           rsp_owner_r;
+  logic              rsp_handoff;
 
   // OUTPUT CHANNELS
   logic       [N-1:0] check_load;
@@ -334,7 +367,7 @@ module rpf_req_tracker
 
       rsp_payload[index] = '{
           port: entry[index].port,
-          entry: trk_id_t'(index),
+          entry: trk_id_t'(slot_pick),
           op: view[index].rsp_op,
           txn: entry[index].txn,
           state: view[index].rsp_state,
@@ -354,7 +387,7 @@ module rpf_req_tracker
       free_payload[index] = entry[index].line;
 
       tx_want[index] = want[index].tx;
-      rsp_want[index] = want[index].rsp;
+      rsp_want[index] = want[index].rsp && slot_avail;
       ack_want[index] = want[index].ack;
       wdata_want[index] = want[index].wdata;
       line_free_want[index] = want[index].line_free;
@@ -365,7 +398,9 @@ module rpf_req_tracker
   // DIRECT OFFERS
   // A completed fill goes straight into the update register of its directory slice, and a read
   // checked clean straight into the TXREQ register, when no waiting entry asks for them. Each
-  // saves a cycle of entry occupancy on every read.
+  // saves a cycle of entry occupancy on every read. Any claimed writeback arriving stops the
+  // direct send, because its granule match over the entries does not fit in front of the
+  // TXREQ register. The read then sends from its entry a cycle later.
   trk_id_t         fill_entry;
   logic            fill_offer;
   dir_op_t         fill_update;
@@ -407,7 +442,7 @@ module rpf_req_tracker
           (entry[send_idx[slice]].phase == PH_CHECK) &&
           (entry[send_idx[slice]].kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE}) &&
           !entry[send_idx[slice]].has_prev && !entry[send_idx[slice]].bumped &&
-          !insert_ahead[send_idx[slice]] && !tx_block[send_idx[slice]];
+          !insert_ahead[send_idx[slice]] && !i_rcl_wb_valid;
       if (send_ok[slice]) begin
         send_offer = 1'b1;
         send_entry = send_idx[slice];
@@ -530,6 +565,49 @@ module rpf_req_tracker
       .o_accept        (rsp_accept)
   );
 
+  rpf_pick_first #(
+      .N(S)
+  ) u_slot_pick (
+      .i_vec  (~slot_valid_r),
+      .o_idx  (slot_pick),
+      .o_valid(slot_avail)
+  );
+
+  always_comb begin
+    rsp_load_granule = '0;
+    rsp_load_idx = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      if (rsp_load[index]) begin
+        rsp_load_granule = rsp_load_granule | entry[index].granule;
+        rsp_load_idx = rsp_load_idx | trk_id_t'(index);
+      end
+    end
+  end
+
+  assign rsp_loaded  = |rsp_load;
+  assign rsp_handoff = o_rsp_valid && i_rsp_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < S; slot++) begin
+        if (rsp_loaded && (slot_pick == rsp_slot_t'(slot))) begin
+          slot_valid_r[slot] <= 1'b1;
+        end else if (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(slot))) begin
+          slot_valid_r[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_loaded) begin
+      slot_granule_r[slot_pick] <= rsp_load_granule;
+      rsp_owner_r <= rsp_load_idx;
+    end
+  end
+
   // An acquisition's CompAck waits for the first atomic on its line, which the unit names by line.
   logic [N-1:0] atm_done;
 
@@ -545,17 +623,16 @@ module rpf_req_tracker
 
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
-      rsp_done[index] = (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(index)))
-          || atm_done[index];
+      rsp_done[index] = rsp_accept[index] || atm_done[index];
     end
   end
 
-  // CompAck goes straight out when the slice's acceptance arrives and no other CompAck waits.
+  // CompAck goes straight out at the hand-off of the response when no other CompAck waits.
   logic     ack_offer;
   logic     ack_direct_taken;
   trk_ack_t ack_out;
 
-  assign ack_offer = i_rsp_done_valid && (entry[i_rsp_done_entry].phase == PH_RESPOND);
+  assign ack_offer = rsp_handoff && (entry[rsp_owner_r].phase == PH_RESPOND);
 
   rpf_trk_issue #(
       .N(N),
@@ -566,8 +643,8 @@ module rpf_req_tracker
       .i_want          (ack_want),
       .i_payload       (ack_payload),
       .i_bypass_valid  (ack_offer),
-      .i_bypass_idx    (i_rsp_done_entry),
-      .i_bypass_payload('{dbid: entry[i_rsp_done_entry].dbid, entry: i_rsp_done_entry}),
+      .i_bypass_idx    (rsp_owner_r),
+      .i_bypass_payload('{dbid: entry[rsp_owner_r].dbid, entry: rsp_owner_r}),
       .i_ready         (i_ack_ready),
       .o_valid         (o_ack_valid),
       .o_payload       (ack_out),
@@ -716,7 +793,7 @@ module rpf_req_tracker
         .i_rsp_load      (rsp_load[index]),
         .i_rsp_accept    (rsp_accept[index]),
         .i_rsp_done      (rsp_done[index]),
-        .i_ack_direct    (ack_direct_taken && (i_rsp_done_entry == trk_id_t'(index))),
+        .i_ack_direct    (ack_direct_taken && (rsp_owner_r == trk_id_t'(index))),
         .i_ack_load      (ack_load[index]),
         .i_ack_accept    (ack_accept[index]),
         .i_ack_sent      (i_acked_valid && (i_acked_entry == trk_id_t'(index))),
@@ -732,13 +809,14 @@ module rpf_req_tracker
         .i_wb_keep_line  (wb_keep_hit[index]),
         .i_tx_block      (tx_block[index]),
         .i_upgrade_block (upgrade_block[index]),
-        .i_rxrsp_valid   (rxrsp_take && (i_rxrsp.entry == trk_id_t'(index))),
+        .i_rxrsp_valid   (rxrsp_hit[index]),
         .i_rxrsp_op      (i_rxrsp.op),
         .i_rxrsp_dbid    (i_rxrsp.dbid),
-        .i_rxdat_valid   (rxdat_take && (i_rxdat.entry == trk_id_t'(index))),
+        .i_rxdat_valid   (rxdat_hit[index]),
         .i_rxdat_dbid    (i_rxdat.dbid),
         .i_rxdat_state   (i_rxdat.state),
         .i_reissue       (i_reissue_valid && (i_reissue_entry == trk_id_t'(index))),
+        .i_first_beat    (i_first_beat_valid && (i_first_beat_entry == trk_id_t'(index))),
         .o_entry         (entry[index]),
         .o_want          (want[index]),
         .o_view          (view[index]),
@@ -780,7 +858,8 @@ module rpf_req_tracker
     /* verilator lint_on UNUSEDSIGNAL */
 
     rpf_trk_cam #(
-        .N(N)
+        .N(N),
+        .S(S)
     ) u_cam (
         .i_granule        (i_cam_granule[slice]),
         .i_busy           (busy),
@@ -790,13 +869,16 @@ module rpf_req_tracker
         .i_upgrade_unsent (upgrade_unsent),
         .i_upgrade_at_home(upgrade_at_home),
         .i_rsp_unaccepted (rsp_unaccepted),
+        .i_slot_valid     (slot_valid_r),
+        .i_slot_granule   (slot_granule_r),
         .o_match          (cam_match),
         .o_cam            (o_cam[slice])
     );
   end
 
   rpf_trk_cam #(
-      .N(N)
+      .N(N),
+      .S(S)
   ) u_rcl_cam (
       .i_granule        (i_rcl_cam_granule),
       .i_busy           (busy),
@@ -806,6 +888,8 @@ module rpf_req_tracker
       .i_upgrade_unsent (upgrade_unsent),
       .i_upgrade_at_home(upgrade_at_home),
       .i_rsp_unaccepted (rsp_unaccepted),
+      .i_slot_valid     (slot_valid_r),
+      .i_slot_granule   (slot_granule_r),
       .o_match          (rcl_cam_match),
       .o_cam            (o_rcl_cam)
   );
@@ -835,9 +919,29 @@ module rpf_req_tracker
   a_atm_exec_one_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_atm_exec_valid |-> $onehot(atm_done));
 
-  a_atm_not_slice_done :
+  a_done_names_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_done_valid |-> entry[i_rsp_done_entry].kind != KIND_ATOMIC_ACQ);
+    i_rsp_done_valid |-> (i_rsp_done_entry < trk_id_t'(S))
+                         && slot_valid_r[i_rsp_done_entry[RSP_SLOT_W-1:0]]);
+
+  a_slot_taken_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_loaded |-> slot_avail && !slot_valid_r[slot_pick]);
+
+  a_slot_held_to_handoff :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rsp_valid |-> slot_valid_r[o_rsp.entry[RSP_SLOT_W-1:0]] && (o_rsp.entry < trk_id_t'(S)));
+
+  a_handoff_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rsp_handoff |-> rsp_accept[rsp_owner_r] && entry[rsp_owner_r].busy
+                    && (entry[rsp_owner_r].rsp == RSP_QUEUED)
+                    && (slot_granule_r[o_rsp.entry[RSP_SLOT_W-1:0]] == entry[rsp_owner_r].granule));
+
+  a_rx_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rxrsp_hit == (rxrsp_take ? (N)'(1) << i_rxrsp.entry : '0))
+    && (rxdat_hit == (rxdat_take ? (N)'(1) << i_rxdat.entry : '0)));
 
   a_line_free_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_free_accept));

@@ -3,7 +3,8 @@ module rpf_trk_cam
   import rpf_pkg::*;
   import rpf_core_pkg::*;
 #(
-    parameter int unsigned N = NUM_TRACKERS
+    parameter int unsigned N = NUM_TRACKERS,
+    parameter int unsigned S = 32
 ) (
     input  granule_t         i_granule,
     input  logic     [N-1:0] i_busy,
@@ -13,6 +14,8 @@ module rpf_trk_cam
     input  logic     [N-1:0] i_upgrade_unsent,
     input  logic     [N-1:0] i_upgrade_at_home,
     input  logic     [N-1:0] i_rsp_unaccepted,
+    input  logic     [S-1:0] i_slot_valid,
+    input  granule_t         i_slot_granule   [S],
     output logic     [N-1:0] o_match,
     output trk_cam_t         o_cam
 );
@@ -22,6 +25,12 @@ module rpf_trk_cam
 
   for (genvar entry = 0; entry < N; entry++) begin : g_match
     assign o_match[entry] = i_busy[entry] && (i_entry_granule[entry] == i_granule);
+  end
+
+  logic [S-1:0] slot_match;
+
+  for (genvar slot = 0; slot < S; slot++) begin : g_slot
+    assign slot_match[slot] = i_slot_valid[slot] && (i_slot_granule[slot] == i_granule);
   end
 
   assign wb_hit = o_match & i_wb_claimed;
@@ -34,7 +43,7 @@ module rpf_trk_cam
     o_cam.wb_claimed = |wb_hit;
     o_cam.upgrade_unsent = |(o_match & i_upgrade_unsent);
     o_cam.upgrade_at_home = |(o_match & i_upgrade_at_home);
-    o_cam.rsp_unaccepted = |(o_match & i_rsp_unaccepted);
+    o_cam.rsp_unaccepted = |(o_match & i_rsp_unaccepted) || |slot_match;
     for (int unsigned entry = 0; entry < N; entry++) begin
       if (wb_hit[entry]) begin
         o_cam.wb_entry = o_cam.wb_entry | trk_id_t'(entry);

@@ -56,6 +56,7 @@ module rpf_trk_entry
     input fab_txn_t   i_rxdat_dbid,
     input gstate_e    i_rxdat_state,
     input logic       i_reissue,
+    input logic       i_first_beat,
 
     output trk_entry_t o_entry,
     output trk_want_t  o_want,
@@ -95,8 +96,10 @@ module rpf_trk_entry
   logic answered;
   logic fire;
 
+  // A read's timer stops at its first CompData beat, because the home has answered by then.
   assign waiting = entry_r.busy && !entry_r.timed_out && (i_timeout != '0)
-      && ((entry_r.phase == PH_HOME) || (entry_r.phase == PH_WCOMP)
+      && (((entry_r.phase == PH_HOME) && !(read_op && entry_r.beat_in))
+          || (entry_r.phase == PH_WCOMP)
           || (((entry_r.phase == PH_WDATA) || (entry_r.phase == PH_WDATA_Q)) && !entry_r.comp_in));
   assign answered = i_rxrsp_valid || i_rxdat_valid;
   assign fire = waiting && !answered && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
@@ -114,6 +117,10 @@ module rpf_trk_entry
       if (read_kind && !acquire && !entry_r.giveback && (entry_r.rsp == RSP_NONE)) begin
         entry_upd.rsp = RSP_WANT;
       end
+    end
+
+    if (i_first_beat && (entry_r.phase == PH_HOME)) begin
+      entry_upd.beat_in = 1'b1;
     end
 
     // slice response
@@ -357,8 +364,22 @@ module rpf_trk_entry
   end
 
   // An entry leaves at the edge of its last event once it is the head of its chain.
-  assign o_free = entry_r.busy && head && (entry_upd.phase == PH_DONE) && !entry_upd.line_free
-      && !entry_upd.err_pend && ((entry_upd.rsp == RSP_NONE) || (entry_upd.rsp == RSP_DONE));
+  // The free is decoded from the few events that can end an entry, not from the next phase,
+  // because the free moves the chain links of other entries and the full next-state decode of
+  // the fabric and directory inputs does not fit in front of them. a_free_exact holds the two
+  // forms equal.
+  logic to_done;
+  logic rsp_clear;
+
+  assign to_done = (entry_r.phase == PH_DONE)
+      || ((entry_r.phase == PH_HOME) && i_rxrsp_valid && (i_rxrsp_op == FRXRSP_COMP) && evict_op
+          && !entry_r.giveback)
+      || ((entry_r.phase == PH_WDATA_Q) && i_wdata_accept && (entry_r.comp_in || i_rxrsp_valid))
+      || ((entry_r.phase == PH_WCOMP) && i_rxrsp_valid)
+      || ((entry_r.phase == PH_ACK_OUT) && i_ack_sent && !entry_r.timed_out);
+  assign rsp_clear = i_rsp_done || (entry_r.rsp == RSP_NONE) || (entry_r.rsp == RSP_DONE);
+  assign o_free = entry_r.busy && head && to_done && (!entry_r.line_free || i_line_free_load)
+      && (!entry_r.err_pend || i_err_load) && rsp_clear;
 
   // The chain link is kept out of the block above because the free of one entry moves the link
   // of the next, and a shared block would close a loop through the entries.
@@ -412,10 +433,12 @@ module rpf_trk_entry
   end
 
   // ISSUE REQUESTS
+  // The guard reads the registered lost flag only. A mark arriving in the same cycle keeps the
+  // upgrade blocked one cycle longer, and the directory commands stay off the TXREQ choice.
   logic would_upgrade;
 
   assign would_upgrade = !entry_r.giveback && (entry_r.kind == KIND_CLEAN_UNIQUE)
-      && !entry_r.as_ru && !lost_now;
+      && !entry_r.as_ru && !entry_r.lost;
 
   always_comb begin
     o_want.check = entry_r.busy && (entry_r.phase == PH_CHAIN) && head;
@@ -533,9 +556,13 @@ module rpf_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_ack_sent |-> entry_r.busy && (entry_r.phase == PH_ACK_OUT));
 
+  // A slice response is done at its hand-off to the crossbar, an acquisition's at its first atomic.
   a_rsp_done_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_done |-> entry_r.busy && (entry_r.rsp == RSP_OUT));
+    i_rsp_done |-> entry_r.busy && ((entry_r.rsp == RSP_OUT) || i_rsp_accept));
+
+  a_handoff_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_accept |-> i_rsp_done);
 
   a_reissue_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -569,6 +596,12 @@ module rpf_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_insert_ahead |-> entry_r.busy && head && !i_tx_load && (entry_r.phase != PH_TXQ)
                        && (!entry_r.sent || (entry_r.phase == PH_DONE)));
+
+  a_free_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_free == (entry_r.busy && head && (entry_upd.phase == PH_DONE) && !entry_upd.line_free
+               && !entry_upd.err_pend
+               && ((entry_upd.rsp == RSP_NONE) || (entry_upd.rsp == RSP_DONE))));
 
   a_fabric_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,9 +9,12 @@ package rpf_trk_pkg;
   localparam int unsigned COUNT_W = TRK_ID_W + 1;
   localparam int unsigned TICK_W = 4;  // 16-cycle tick for re-checks, also the timeout unit
   localparam int unsigned TIMER_W = 16;  // width of the timeout threshold, in ticks
+  localparam int unsigned NUM_RSP_SLOTS = 32;  // responses handed to the crossbar, not accepted
+  localparam int unsigned RSP_SLOT_W = 5;
 
   typedef logic [COUNT_W-1:0] trk_count_t;
   typedef logic [TIMER_W+TICK_W-1:0] trk_wait_t;
+  typedef logic [RSP_SLOT_W-1:0] rsp_slot_t;
 
   // ENTRY KINDS
   typedef enum logic [2:0] {
@@ -84,6 +87,7 @@ package rpf_trk_pkg;
     gstate_e granted;
     fab_txn_t dbid;
     trk_wait_t waited;  // cycles spent waiting on the home
+    logic beat_in;  // first CompData beat in the line, timer stopped
   } trk_entry_t;
 
   typedef struct packed {
