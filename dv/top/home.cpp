@@ -454,7 +454,7 @@ void Home::send_compdata(Txn& txn, Line& state, int grant) {
   }
   bool swap = env_.rng.chance(cfg.beat_swap_prob);
   rxdat_q_.push_back({env_.cycle, beats[swap ? 1 : 0]});
-  rxdat_q_.push_back({env_.cycle, beats[swap ? 0 : 1]});
+  rxdat_q_.push_back({env_.cycle + u64(cfg.second_beat_delay), beats[swap ? 0 : 1]});
   state.agent = grant;
   txn.phase = P_ACK;
 }

@@ -32,6 +32,7 @@ class Home {
     double spare_grant_prob = 0;  // per cycle, a grant with nothing held
     double unique_on_shared_prob = 0.3;
     double beat_swap_prob = 0.3;
+    int second_beat_delay = 0;    // cycles the second CompData beat is held back
     double rx_gap_prob = 0;       // a cycle with no RX flit although one is ready
     int cpus = 2;
     double cpu_prob = 0;          // per cycle, a CPU request to a granule of cpu_pool

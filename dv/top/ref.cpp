@@ -49,8 +49,13 @@ void Ref::sreq(int slice, const SReq& flit) {
     return;
   }
   if (slice_reqs_.count(key)) env_.error("ref: slice %d reused txn %d while outstanding", slice, flit.txn);
-  if (slice_req_for(granule, slice) >= 0)
+  if (slice_req_for(granule, slice) >= 0) {
+    if (cfg.repeat_requests) {
+      error_expected_[key] = env_.cycle;
+      return;
+    }
     env_.error("ref: slice %d has two requests for granule %" PRIx64, slice, granule);
+  }
 
   SliceReq req;
   req.op = flit.op;
@@ -153,11 +158,11 @@ void Ref::srsp(int slice, const SRsp& flit) {
   // Fill data against the CompData the agent received
   if (flit.op == SRSP_DATA) {
     if (req.home_txn < 0) bind_acquisition(key);
-    auto home = home_txns_.find(req.home_txn);
-    if (req.home_txn < 0 || home == home_txns_.end() || home->second.compdata_mask != 3) {
+    const HomeTxn* fill = fill_of(key, req);
+    if (!fill || fill->compdata_mask != 3) {
       env_.error("ref: slice %d SRSP_DATA for granule %" PRIx64 " before both CompData beats", slice, req.granule);
     } else {
-      HomeTxn& txn = home->second;
+      const HomeTxn& txn = *fill;
       for (int w = 0; w < BEAT_WORDS; w++) {
         int word = 4 * flit.beat + w;
         bool poisoned = (txn.fill.poison >> word) & 1;
@@ -197,7 +202,17 @@ void Ref::srsp(int slice, const SRsp& flit) {
     if (req.op == SREQ_WRITEBACK) state.wb_pending = false;
     if (req.op == SREQ_EVICT) state.evict_pending = false;
   }
+  acked_fills_.erase(key);
   slice_reqs_.erase(found);
+}
+
+// CompAck may leave before the slice takes its fill, and the tracker entry can
+// then be reused, so the fill is kept apart until the slice has it.
+const Ref::HomeTxn* Ref::fill_of(int req_key, const SliceReq& req) {
+  auto home = home_txns_.find(req.home_txn);
+  if (home != home_txns_.end() && home->second.slice_req == req_key) return &home->second;
+  auto acked = acked_fills_.find(req_key);
+  return acked == acked_fills_.end() ? nullptr : &acked->second;
 }
 
 void Ref::srsp_offered(int slice, const SRsp* flit) {
@@ -206,8 +221,9 @@ void Ref::srsp_offered(int slice, const SRsp* flit) {
   auto fence = fence_open_.find(slice * 256 + flit->txn);
   if (fence != fence_open_.end() && flit->op == SRSP_FENCE && !fences_[fence->second].offered)
     fence_offered(fences_[fence->second]);
+  bool holds = flit->op == SRSP_DATA || flit->op == SRSP_COMP || flit->op == SRSP_WB_COMP;
   auto found = slice_reqs_.find(slice * 256 + flit->txn);
-  if (found != slice_reqs_.end()) offered_granule_[slice] = long(found->second.granule);
+  if (holds && found != slice_reqs_.end()) offered_granule_[slice] = long(found->second.granule);
 }
 
 void Ref::ssnp(int slice, const SSnp& flit) {
@@ -217,9 +233,10 @@ void Ref::ssnp(int slice, const SSnp& flit) {
                owner_slice(flit.granule));
   bool fill_half = srsp_first_beat_.count(slice) && slice_reqs_.count(slice * 256 + srsp_first_beat_[slice].txn) &&
                    slice_reqs_[slice * 256 + srsp_first_beat_[slice].txn].granule == flit.granule;
-  if (flit.op == SSNP_RECALL && (offered_granule_[slice] == long(flit.granule) || fill_half))
-    env_.error("ref: recall for granule %" PRIx64 " sent to slice %d while a response for it waits at the port", flit.granule,
-               slice);
+  bool held = flit.op == SSNP_RECALL || cfg.snoop_hold;
+  if (held && (offered_granule_[slice] == long(flit.granule) || fill_half))
+    env_.error("ref: %s for granule %" PRIx64 " sent to slice %d while a response for it waits at the port",
+               flit.op == SSNP_RECALL ? "recall" : "snoop", flit.granule, slice);
   if (flit.op == SSNP_RECALL) {
     if (flit.id < 512 || (flit.id & 31) != gidx_of(flit.granule))
       env_.error("ref: recall id %d does not name granule index %d", flit.id, gidx_of(flit.granule));
@@ -485,8 +502,8 @@ void Ref::txrsp(const FTxRsp& flit) {
   auto txn = home_txns_.find(id);
   if (txn == home_txns_.end()) return;
   if (txn->second.acquisition || txn->second.maybe_slice_req >= 0) atomic_line_start(id);
-  if (!txn->second.ack_allowed)
-    env_.error("ref: CompAck for txn %d granule %" PRIx64 " before the slice accepted its response", id, txn->second.granule);
+  if (txn->second.slice_req >= 0 && slice_reqs_.count(txn->second.slice_req))
+    acked_fills_[txn->second.slice_req] = txn->second;
   if (g(txn->second.granule).home_active == id) g(txn->second.granule).home_active = -1;
   home_txns_.erase(txn);
 }
@@ -906,7 +923,15 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   atomic.answered = true;
   atomic.result = result;
   atomic.result_poison = flit.poison & 1;
-  if (atomic.far && (!atomic.far_done || atomic.far_result != result || atomic.far_poison != (flit.poison & 1)))
+  // A tracker timeout answers zero and poisoned before the home's Comp, or
+  // before the acquisition's CompData, in which case nothing executed.
+  atomic.timed_out = cfg.timeouts && result == 0 && (flit.poison & 1) && !(atomic.far && atomic.far_done);
+  if (atomic.timed_out && !atomic.far) {
+    atomic_pending_[granule_of(atomic.addr)]--;
+    return true;
+  }
+  if (atomic.far && !atomic.timed_out &&
+      (!atomic.far_done || atomic.far_result != result || atomic.far_poison != (flit.poison & 1)))
     env_.error("ref: far atomic result %016" PRIx64 " differs from the home's Comp", result);
 
   u64 granule = granule_of(atomic.addr);
@@ -915,7 +940,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   // A poisoned operand at the head of a far-mode queue is answered zero and
   // poisoned without executing, which the ports cannot tell from near mode.
   bool skipped = (atomic.poison & 3) && result == 0 && (flit.poison & 1);
-  if (cfg.atomic_exact && !skipped && (old != result || word.poison != (flit.poison & 1)))
+  if (cfg.atomic_exact && !skipped && !atomic.timed_out && (old != result || word.poison != (flit.poison & 1)))
     env_.error("ref: atomic %s result %016" PRIx64 " poison %d, expected %016" PRIx64 " poison %d", "in port order", result,
                flit.poison & 1, old, word.poison);
   // Apply in answer order, which is the order when atomics are serialised or commute.
@@ -1145,7 +1170,7 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
   };
   // A poisoned operand answered zero and poisoned may have been skipped at the head of a far queue.
   auto skippable = [](const Atomic& atomic) {
-    return (atomic.poison & 3) && atomic.result == 0 && atomic.result_poison == 1 && !atomic.far;
+    return ((atomic.poison & 3) || atomic.timed_out) && atomic.result == 0 && atomic.result_poison == 1 && !atomic.far;
   };
   auto head = [&](const State& state, int port) -> const Atomic* {
     if (state.heads[port] >= history.ports[port].size()) return nullptr;
@@ -1333,6 +1358,7 @@ void Ref::reset() {
   slice_reqs_.clear();
   wb_first_beat_.clear();
   home_txns_.clear();
+  acked_fills_.clear();
   dbid_to_txn_.clear();
   wdata_dbid_to_txn_.clear();
   snoops_.clear();

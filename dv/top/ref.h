@@ -27,6 +27,8 @@ class Ref {
     bool atomics = false;       // slices send atomics and fences
     bool atomic_exact = false;  // atomics to a word are serialised, so each result is predicted
     bool timeouts = false;      // tracker and snoop timeouts may fire
+    bool snoop_hold = true;     // snoop messages wait for unaccepted responses, as recall messages do
+    bool repeat_requests = false;  // a slice may repeat a request for a granule, which must get SRSP_ERROR
   } cfg;
   int timeout_fills = 0;      // poisoned SRSP_DATA with state I
   int timeout_snoops = 0;     // poisoned SnpRespData of a snoop timeout
@@ -164,6 +166,7 @@ class Ref {
     int far_poison = 0;
     u64 result = 0;
     int result_poison = 0;
+    bool timed_out = false;  // answered zero and poisoned by a tracker timeout
   };
   struct Fence {
     int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
@@ -263,12 +266,14 @@ class Ref {
   std::set<int> acks_;                            // CompAck dbids
   std::map<u64, int> wb_claims_;                  // granule to claimed writebacks not yet sent
   long offered_granule_[NUM_SLICES];              // granule of the response valid at each port, -1 for none
+  std::map<int, HomeTxn> acked_fills_;            // reads whose CompAck left before the slice took the fill, by slice request
 
   Granule& g(u64 granule) { return granules_[granule]; }
   int slice_req_for(u64 granule, int slice) const;
   void close_epoch(u64 granule, const char* why);
   void data_sent(u64 granule, const Data& data, const char* what);
   void check_snoop_answer(int txn, bool with_data, int state, const Data* data);
+  const HomeTxn* fill_of(int req_key, const SliceReq& req);
 };
 
 }  // namespace tb

@@ -43,7 +43,7 @@ std::vector<u64> conflict_regions(int set, int count) {
 
 // HELPERS
 void start(Bench& b) {
-  b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 520;
+  b.ref.cfg.snoop_bound = 2 * (1 + b.slices[0]->cfg.answer_delay_max) + 1032;
   b.run(INIT_CYCLES + 24);
 }
 
@@ -592,7 +592,7 @@ static void random_test(Bench& b, const RandomMix& mix) {
   b.home.cfg.poison_prob = mix.poison / 4;
   b.home.cfg.rx_gap_prob = mix.backpressure / 2;
   if (mix.backpressure > 0) b.home.cfg.credit_delay_max = 12;
-  // The answer bound 2R + 520 holds only while slices take messages at once and nothing errs.
+  // The answer bound 2R + 1032 holds only while slices take messages at once and nothing errs.
   if (mix.backpressure > 0 || mix.poison > 0) b.ref.cfg.snoop_bound = 0;
 
   int slices = mix.resets + 1;
