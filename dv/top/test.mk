@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_readlife.cpp tests_corner.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -43,11 +43,20 @@ TOP_DIRECTED := \
 	fence_release fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_victim fence_queued_write \
 	fence_recall_atomic \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
-	fence_snoop_credits
+	fence_snoop_credits \
+	model_cex_9 review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall \
+	recall_meets_evictions reset_held_state ras_ue_queue_full
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
-	atomic_random_cpu atomic_random_retry_snoop
-TOP_PENDING := ras_recall_timeout
+	atomic_random_cpu atomic_random_retry_snoop random_all
+# Pending, each until its rule is built: recall timeouts (ras_recall_timeout), the
+# read's tracker timer stopping at the first CompData beat (review_timeout_first_beat),
+# one SSNP_RECALL for an atomic's granule (atomic_granule_recall), far mode
+# (atomic_far_retry_storm, atomic_timeout_far), acquisition timeouts reported to
+# the atomic unit (atomic_timeout_acquisition) and slice protocol error 6
+# (ras_repeat_request).
+TOP_PENDING := ras_recall_timeout review_timeout_first_beat atomic_granule_recall atomic_far_retry_storm \
+	atomic_timeout_far atomic_timeout_acquisition ras_repeat_request
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
@@ -82,9 +91,12 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	ras_tracker_timeout ras_snoop_timeout ras_timeout_disabled ras_scrub_snoop_latency ras_error_priority ras_first_error ras_error_sources ras_perf_counters ras_scrub_ce ras_ue_dirty \
 	ras_ue_upgrade_at_home ras_ue_upgrade_held ras_ue_during_recall ras_recall_timeout ras_reset_mid random_inject ras_ue_atomic_snoop \
 	fence_recall_victim fence_write_timeout \
-	review_recall_then_upgrade review_saturation review_recall_slots
+	review_recall_then_upgrade review_saturation review_recall_slots \
+	review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall review_timeout_first_beat \
+	recall_meets_evictions reset_held_state ras_ue_queue_full random_all atomic_timeout_far atomic_timeout_acquisition \
+	ras_repeat_request
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
-TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:read_flow 4:cleanunique_lost_while_held \
+TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \
 	6:fence_release 7:snoop_miss \
 	6:fence_all_streams 6:fence_retry_writes 6:fence_snoop_taken 6:fence_write_counter 6:fence_reset 6:fence_random_recall \
 	8:fence_recall_atomic 9:fence_queued_write 9:fence_random_basic 10:fence_queued_write 11:fence_epoch_window \

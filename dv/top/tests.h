@@ -58,4 +58,16 @@ void take_victim(Bench& b, const std::vector<u64>& regions);
 int count_for(const Tap& record, int op, u64 granule, u64* first_cycle = nullptr);
 void on_message(Bench& b, u64 granule, int op, std::function<void()> action);
 
+// Registers and injection of the read-lifetime and corner tests
+namespace reg {
+constexpr u32 STATUS = 0x010, CONFIG = 0x020, SCRUB_INTERVAL = 0x024, TRK_TIMEOUT = 0x028, SNP_TIMEOUT = 0x02C;
+constexpr u32 IRQ_RAW = 0x048, ERR_INFO = 0x050, ERR_ADDR_LO = 0x054, ERR_ADDR_HI = 0x058, ERR_SYNDROME = 0x05C;
+constexpr u32 CNT_DIR_CE = 0x080, CNT_DIR_UE = 0x084, CNT_TIMEOUT = 0x090, CNT_PROTOCOL = 0x094;
+constexpr u32 INJ_CTRL = 0x0C0, INJ_MASK0 = 0x0C4, INJ_MASK1 = 0x0C8, INJ_MASK2 = 0x0CC;
+constexpr int DIR_CE = 0, DIR_UE = 1, UE_DONE = 2, TRK_TMO = 6, SNP_TMO = 7, PROTOCOL = 8;  // IRQ_RAW bits
+constexpr u32 STATUS_UE_BUSY = 4;
+}  // namespace reg
+void inject_error(Bench& b, u64 region, int way, int codeword, u64 mask);  // arms one injection, waits for ARM to clear
+bool irq_raw_bit(Bench& b, int bit);
+
 }  // namespace tb

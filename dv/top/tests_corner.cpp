@@ -1,0 +1,569 @@
+#include <algorithm>
+#include <cinttypes>
+#include <memory>
+#include <set>
+
+#include "atomic.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+constexpr int ACQUIRE = 0, RELEASE = 1;
+constexpr int DEVICE = 0, SYSTEM = 1;
+
+// Recall messages, RetryAcks and far atomics seen at the ports
+struct CornerTap {
+  std::map<u64, int> recalls_by_region;
+  std::vector<u64> recalled;
+  std::set<u64> snooped;         // granules of forwarded snoop messages
+  int atomic_retries = 0;
+  int far_atomics = 0;
+  int timed_out_atomics = 0;     // SRSP_ATOMIC zero and poisoned
+  int errors = 0;                // SRSP_ERROR
+  std::vector<int> error_slice;
+  std::vector<int> error_txn;
+};
+
+void watch_corner(Bench& b, CornerTap& seen) {
+  auto previous = b.monitor;
+  b.monitor = [&seen, previous](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (out.ssnp_valid[slice] && in.ssnp_ready[slice]) {
+        if (out.ssnp[slice].op == SSNP_RECALL) {
+          seen.recalls_by_region[region_of(out.ssnp[slice].granule)]++;
+          seen.recalled.push_back(out.ssnp[slice].granule);
+        } else {
+          seen.snooped.insert(out.ssnp[slice].granule);
+        }
+      }
+      if (out.srsp_valid[slice] && in.srsp_ready[slice]) {
+        const SRsp& flit = out.srsp[slice];
+        if (flit.op == SRSP_ATOMIC && flit.data[0] == 0 && (flit.poison & 1)) seen.timed_out_atomics++;
+        if (flit.op == SRSP_ERROR) {
+          seen.errors++;
+          seen.error_slice.push_back(slice);
+          seen.error_txn.push_back(flit.txn);
+        }
+      }
+    }
+    if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_RETRY_ACK && in.rxrsp.pcrd_type == PCRD_ATOMIC) seen.atomic_retries++;
+    if (out.txreq_valid && out.txreq.op == FREQ_ATOMIC) seen.far_atomics++;
+  };
+}
+
+void use_atomics(Bench& b) {
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.allow_far_atomics = true;
+}
+
+bool atomics_answered(Bench& b) {
+  for (auto& slice : b.slices)
+    if (slice->atomics_outstanding()) return false;
+  return true;
+}
+
+// Snoops take the atomic line of the address every 25 cycles while the other
+// slices keep atomics queued, until a far atomic leaves or the limit passes.
+bool drive_far(Bench& b, const CornerTap& seen, u64 addr, int limit, int skip_slice) {
+  u64 granule = granule_of(addr);
+  for (int cycle = 0; cycle < limit && !seen.far_atomics; cycle++) {
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+      if (slice != skip_slice && b.slices[slice]->atomics_outstanding() < 4)
+        b.slices[slice]->atomic(addr, AOP_ADD, 1, b.env.rng.next());
+    if (cycle % 25 == 10) b.home.cpu_request(cycle % 2, Home::CPU_READ, granule, FSNP_UNIQUE);
+    b.run(1);
+  }
+  return seen.far_atomics > 0;
+}
+
+// Gives every atomic line back, so the data that left can be held to the results
+void return_lines(Bench& b, const std::vector<u64>& granules) {
+  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
+  for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+  settle(b, 40000);
+}
+
+// Resets the agent after a timeout and shows that traffic runs again
+void reset_and_read(Bench& b, int slice, u64 granule) {
+  b.reset(2);
+  start(b);
+  b.ref.cfg.timeouts = false;
+  b.home.cfg.latency = 96;
+  issue(b, slice, SREQ_READ_SHARED, granule);
+  settle(b);
+  b.flush_and_check();
+}
+
+}  // namespace
+
+// RECALL AGAINST AN EVICTION AND A WRITEBACK
+// Region 0 of a conflict set holds a dirty granule on slice 2 and a clean one
+// on slice 6, and becomes the victim of a read of region 8. The slices give
+// both granules up (WriteBackFull and Evict) 0 to 14 cycles after the first
+// CompData beat of that read, so they meet the recall at every step.
+static TestRegistration recall_meets_evictions("recall_meets_evictions", [](Bench& b) {
+  start(b);
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  b.home.cfg.beat_swap_prob = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  Tap record;
+  tap(b, record);
+  int met = 0;
+  for (int delay = 0; delay <= 14; delay += 2) {
+    std::vector<u64> regions = conflict_regions(20 + delay, 9);
+    u64 dirty = granule_in(regions[0], 2, 0), clean = granule_in(regions[0], 6, 1);
+    issue(b, 2, SREQ_READ_UNIQUE, dirty);
+    issue(b, 6, SREQ_READ_SHARED, clean);
+    settle(b);
+    b.slices[2]->store(dirty);
+    fill_set(b, regions);
+    u64 target = granule_in(regions[8], 5, 0);
+    int read_txn = -1, countdown = -1;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED && granule_of(out.txreq.addr) == target) read_txn = out.txreq.txn;
+      if (in.rxdat_valid && in.rxdat.txn == read_txn && in.rxdat.beat == 0 && countdown < 0) countdown = delay;
+    };
+    // A recall that has already taken a granule leaves the slice nothing to give up
+    int given_up = 0;
+    b.pre_drive = [&](AgentIn&) {
+      if (countdown < 0 || countdown-- > 0) return;
+      if (b.slices[2]->state(dirty) != GS_I) given_up += b.slices[2]->writeback(dirty);
+      if (b.slices[6]->state(clean) != GS_I) given_up += b.slices[6]->evict(clean);
+    };
+    size_t before = record.txreq.size();
+    take_victim(b, regions);
+    settle(b, 20000);
+    b.monitor = previous;
+    b.pre_drive = nullptr;
+    int writebacks = 0;
+    for (size_t index = before; index < record.txreq.size(); index++)
+      writebacks += record.txreq[index].op == FREQ_WRITEBACK && granule_of(record.txreq[index].addr) == dirty;
+    printf("delay %d: %d of 2 granules given up, %d recall messages for the victim region, %d WriteBackFull of the dirty "
+           "granule\n",
+           delay, given_up, seen.recalls_by_region[regions[0]], writebacks);
+    met += given_up == 2;
+    if (countdown >= 0) b.env.error("test: delay %d, the eviction was never sent", delay);
+    if (writebacks != 1) b.env.error("test: delay %d, %d WriteBackFull of the dirty granule, expected 1", delay, writebacks);
+    expect_state(b, 2, dirty, GS_I);
+    expect_state(b, 6, clean, GS_I);
+  }
+  if (met < 4) b.env.error("test: cover not reached: both granules given up at only %d delays", met);
+  b.flush_and_check();
+}, false, 100000);
+
+// EVERYTHING AT ONCE
+// Slice reads, upgrades, stores, writebacks and evictions, atomics from every
+// slice and CPU reads, writes and atomic adds on shared granules, fences,
+// Retry, backpressure, a conflict set that forces victim recalls, and
+// injected correctable and uncorrectable directory errors. Memory is
+// compared at the end.
+static TestRegistration random_all("random_all", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;  // backpressure and error events void the bound
+  CornerTap seen;
+  watch_corner(b, seen);
+  std::vector<u64> regions = conflict_regions(45, 10);
+  std::vector<u64> atomic_granules;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    Slice& s = *b.slices[slice];
+    for (u64 region : regions)
+      for (int index = 0; index < 3; index++) s.cfg.pool.push_back(granule_in(region, slice, index));
+    s.cfg.request_prob = 0.2;
+    s.cfg.store_prob = 0.15;
+    s.cfg.drop_prob = 0.15;
+    s.cfg.capacity = 6 + slice;
+    s.cfg.sreq_valid_prob = 0.8;
+    s.cfg.srsp_ready_prob = 0.8;
+    s.cfg.ssnp_ready_prob = 0.8;
+    s.cfg.answer_delay_max = 10;
+  }
+  for (int index = 0; index < 4; index++) atomic_granules.push_back(granule_in(regions[index], 2 * index + 1, 0));
+  for (u64 region : regions)
+    for (int index = 0; index < 32; index += 5) b.home.cfg.cpu_pool.push_back((region << 5) | u64(index));
+  for (u64 granule : atomic_granules) b.home.cfg.cpu_pool.push_back(granule);
+  b.home.cfg.cpu_prob = 0.03;
+  b.home.cfg.retry_prob = 0.2;
+  b.home.cfg.spare_grant_prob = 0.001;
+  b.home.cfg.latency = 60;
+  b.home.cfg.latency_jitter = 40;
+  b.home.cfg.rx_gap_prob = 0.1;
+  b.home.cfg.credit_delay_max = 8;
+  b.apb_write(reg::CONFIG, 0x00001002);
+  b.apb_write(reg::SCRUB_INTERVAL, 256);
+
+  int injections = 0, uncorrectable = 0;
+  for (int round = 0; round < 8; round++) {
+    for (int count = 0; count < 2000; count++) {
+      for (int slice = 0; slice < NUM_SLICES; slice++) {
+        Slice& s = *b.slices[slice];
+        s.cfg.write_stream = b.env.rng.range(0, 3);
+        if (b.env.rng.chance(0.01) && s.fences_outstanding() < 6)
+          s.fence(b.env.rng.range(0, 3), b.env.rng.chance(0.6) ? RELEASE : ACQUIRE, b.env.rng.chance(0.7) ? SYSTEM : DEVICE);
+        if (b.env.rng.chance(0.03)) {
+          u64 granule = atomic_granules[b.env.rng.range(0, int(atomic_granules.size()) - 1)];
+          u64 addr = (granule << 6) | u64(8 * b.env.rng.range(0, 1));
+          s.atomic(addr, AOP_ADD, 1, 1ull << b.env.rng.range(0, 40), 0, 0, b.env.rng.range(0, 3));
+        }
+      }
+      b.cycle();
+    }
+    // A second error in a way under recovery has no defined outcome
+    b.run_until([&] { return !(b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY); }, 5000, "end of the recovery");
+    bool two = round % 3 == 1;
+    int way = b.env.rng.range(0, 7);
+    int codeword = two ? 0 : b.env.rng.range(0, 2);
+    int bit = b.env.rng.range(0, codeword ? 37 : 63);
+    u64 mask = (1ull << bit) | (two ? 1ull << ((bit + 9) % 64) : 0);
+    inject_error(b, regions[0], way, codeword, mask);
+    injections++;
+    uncorrectable += two;
+  }
+  b.stop_traffic();
+  b.home.cfg.retry_prob = 0;
+  b.run_until([&] { return !(b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY); }, 8000, "end of the recovery");
+  return_lines(b, atomic_granules);
+  u32 ce = b.apb_read(reg::CNT_DIR_CE), ue = b.apb_read(reg::CNT_DIR_UE);
+  const Ref::FenceStats& fences = b.ref.fence_stats;
+  int results = 0;
+  for (auto& slice : b.slices) results += slice->atomic_results;
+  printf("random_all: %d atomic results, %d far atomics, %d fences completed, %d RetryAcks, %zu recall messages, "
+         "%d injections (%d two-bit state), CNT_DIR_CE %u, CNT_DIR_UE %u\n",
+         results, seen.far_atomics, fences.completed, b.home.retries_sent, seen.recalled.size(), injections, uncorrectable,
+         ce, ue);
+  b.flush_and_check(80000);
+  if (results < 200) b.env.error("test: cover not reached: only %d atomic results", results);
+  if (fences.completed < 100) b.env.error("test: cover not reached: only %d fences completed", fences.completed);
+  if (b.home.retries_sent < 100) b.env.error("test: cover not reached: only %d RetryAcks", b.home.retries_sent);
+  if (seen.recalled.size() < 20) b.env.error("test: cover not reached: only %zu recall messages", seen.recalled.size());
+  if (ce + ue < u32(injections - uncorrectable))
+    b.env.error("test: %d injections counted as %u correctable and %u uncorrectable", injections, ce, ue);
+}, false, 400000);
+
+// ATOMIC RECALLS ONE GRANULE
+// Slice 3 holds G, dirty in the second round, and slices 1, 3 and 5 hold other
+// granules of G's region. An atomic from slice 6 recalls G alone (one
+// SSNP_RECALL), the dirty data goes home before the acquisition, and every
+// other granule of the region stays where it was.
+static TestRegistration atomic_granule_recall("atomic_granule_recall", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  for (int round = 0; round < 2; round++) {
+    u64 region = region_number(130 + round);
+    u64 granule = granule_in(region, 3, 0);
+    std::vector<std::pair<int, u64>> others = {
+        {3, granule_in(region, 3, 1)}, {1, granule_in(region, 1, 0)}, {5, granule_in(region, 5, 2)}};
+    issue(b, 3, round ? SREQ_READ_UNIQUE : SREQ_READ_SHARED, granule);
+    for (auto& [slice, other] : others) issue(b, slice, SREQ_READ_SHARED, other);
+    settle(b);
+    if (round) b.slices[3]->store(granule);
+    size_t before = seen.recalled.size();
+    if (!b.slices[6]->atomic(granule << 6, AOP_ADD, 1, 7)) b.env.error("test: atomic refused");
+    b.run_until([&] { return atomics_answered(b); }, 5000, "atomic result");
+    settle(b, 5000);
+    size_t recalls = seen.recalled.size() - before;
+    if (recalls != 1 || seen.recalled.back() != granule)
+      b.env.error("test: round %d, %zu recall messages for the atomic, expected one for G %" PRIx64, round, recalls, granule);
+    expect_state(b, 3, granule, GS_I);
+    for (auto& [slice, other] : others) expect_state(b, slice, other, GS_S);
+    return_lines(b, {granule});
+  }
+  b.flush_and_check();
+});
+
+// FAR ATOMICS UNDER A RETRY STORM
+// Once the granule is far, the home refuses four requests in five and grants
+// credits 1 to 60 cycles later. Every far atomic is reissued with AllowRetry
+// 0 after a grant and its result is the home's.
+static TestRegistration atomic_far_retry_storm("atomic_far_retry_storm", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.latency = 20;
+  CornerTap seen;
+  watch_corner(b, seen);
+  u64 granule = granule_on(4, 132);
+  u64 addr = (granule << 6) | 0x18;
+  if (!drive_far(b, seen, addr, 6000, -1)) {
+    b.env.error("test: no far atomic after 6,000 cycles of snoops taking the line with atomics queued");
+    return;
+  }
+  b.home.cfg.retry_prob = 0.8;
+  b.home.cfg.grant_delay_min = 1;
+  b.home.cfg.grant_delay_max = 60;
+  for (int cycle = 0; cycle < 3000; cycle++) {
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+      if (b.slices[slice]->atomics_outstanding() < 4) b.slices[slice]->atomic(addr, AOP_ADD, 1, b.env.rng.next());
+    if (cycle % 25 == 10) b.home.cpu_request(cycle % 2, Home::CPU_READ, granule, FSNP_UNIQUE);
+    b.run(1);
+  }
+  b.home.cfg.retry_prob = 0;
+  printf("far atomics %d, RetryAck of type atomic %d\n", seen.far_atomics, seen.atomic_retries);
+  if (seen.far_atomics < 20) b.env.error("test: only %d far atomics", seen.far_atomics);
+  if (seen.atomic_retries < 10) b.env.error("test: only %d far atomics refused", seen.atomic_retries);
+  return_lines(b, {granule});
+  b.flush_and_check(40000);
+}, false, 100000);
+
+// ATOMIC TIMEOUTS
+// TRK_TIMEOUT 8 fires 112 to 144 cycles after TXREQ and the home answers after
+// 600. Every queued atomic of a timed-out acquisition gets zero with poison[0],
+// and the late CompData is acknowledged and written back.
+static TestRegistration atomic_timeout_acquisition("atomic_timeout_acquisition", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.timeouts = true;
+  CornerTap seen;
+  watch_corner(b, seen);
+  Tap record;
+  tap(b, record);
+  b.apb_write(reg::TRK_TIMEOUT, 8);
+  b.home.cfg.latency = 600;
+  u64 granule = granule_on(2, 133);
+  for (int count = 0; count < 3; count++)
+    if (!b.slices[2]->atomic((granule << 6) | u64(8 * count), AOP_ADD, 1, 1)) b.env.error("test: atomic refused");
+  b.run_until([&] { return atomics_answered(b); }, 1000, "atomic results of the timed-out acquisition");
+  u64 sent = 0;
+  count_for(record, FREQ_READ_UNIQUE, granule, &sent);
+  long answered = long(b.env.cycle) - long(sent);
+  printf("acquisition sent in cycle %" PRIu64 ", %d atomics answered zero and poisoned, %ld cycles later\n", sent,
+         seen.timed_out_atomics, answered);
+  if (seen.timed_out_atomics != 3) b.env.error("test: %d of 3 atomics answered zero and poisoned", seen.timed_out_atomics);
+  if (answered < 112 || answered > 144 + 8) b.env.error("test: timeout answers %ld cycles after TXREQ, window 112 to 144", answered);
+  if (!irq_raw_bit(b, reg::TRK_TMO)) b.env.error("test: IRQ_RAW.TRK_TMO not set");
+  b.run_until([&] { return count_for(record, FREQ_WRITEBACK, granule) > 0; }, 2000, "give-back of the late CompData");
+  settle(b, 4000);
+  if (count_for(record, FREQ_WRITEBACK, granule) != 1) b.env.error("test: late CompData not written back once");
+  b.apb_write(reg::TRK_TIMEOUT, 0x100);
+  reset_and_read(b, 2, granule_on(2, 134));
+});
+
+// A far atomic at a home that answers after 600 cycles gets zero with poison[0]
+// and its late Comp is dropped.
+static TestRegistration atomic_timeout_far("atomic_timeout_far", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.latency = 20;
+  CornerTap seen;
+  watch_corner(b, seen);
+  u64 granule = granule_on(5, 135);
+  u64 addr = (granule << 6) | 0x30;
+  if (!drive_far(b, seen, addr, 6000, -1)) {
+    b.env.error("test: no far atomic after 6,000 cycles of snoops taking the line with atomics queued");
+    return;
+  }
+  b.ref.cfg.timeouts = true;
+  b.apb_write(reg::TRK_TIMEOUT, 8);
+  b.home.cfg.latency = 600;
+  for (int slice = 0; slice < NUM_SLICES; slice++) b.slices[slice]->atomic(addr, AOP_ADD, 1, 3);
+  b.run_until([&] { return seen.timed_out_atomics > 0; }, 3000, "far atomic answered zero and poisoned");
+  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
+  settle(b, 8000);
+  printf("far atomics %d, %d answered zero and poisoned\n", seen.far_atomics, seen.timed_out_atomics);
+  if (!irq_raw_bit(b, reg::TRK_TMO)) b.env.error("test: IRQ_RAW.TRK_TMO not set");
+  b.apb_write(reg::TRK_TIMEOUT, 0x100);
+  reset_and_read(b, 5, granule_on(5, 136));
+}, false, 100000);
+
+// SECOND REQUEST FOR ONE GRANULE
+// Slice 3 sends ReadShared for G while its ReadUnique for G waits at a slow
+// home, then WriteBackFull for H while its Evict of H waits behind a held
+// writeback slot. Each repeat is protocol error 6: SRSP_ERROR, no state change,
+// and the event logged with the port and the code.
+static TestRegistration ras_repeat_request("ras_repeat_request", [](Bench& b) {
+  start(b);
+  b.ref.cfg.repeat_requests = true;
+  b.ref.cfg.snoop_bound = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  b.home.cfg.latency = 300;
+  u64 granule = granule_on(3, 137);
+  issue(b, 3, SREQ_READ_UNIQUE, granule);
+  b.run(40);
+  SReq repeat;
+  repeat.op = SREQ_READ_SHARED;
+  repeat.txn = 210;
+  repeat.addr = granule << 6;
+  b.slices[3]->raw_request(repeat, false);
+  b.run_until([&] { return seen.errors > 0; }, 200, "SRSP_ERROR for the repeated request");
+  settle(b);
+  expect_state(b, 3, granule, GS_U);
+  if (seen.errors != 1 || seen.error_slice[0] != 3 || seen.error_txn[0] != 210)
+    b.env.error("test: expected one SRSP_ERROR to slice 3 txn 210, saw %d", seen.errors);
+  if (!irq_raw_bit(b, reg::PROTOCOL)) b.env.error("test: IRQ_RAW.PROTOCOL not set");
+  u32 info = b.apb_read(reg::ERR_INFO), syndrome = b.apb_read(reg::ERR_SYNDROME);
+  u32 count = b.apb_read(reg::CNT_PROTOCOL);
+  u64 addr = u64(b.apb_read(reg::ERR_ADDR_LO)) | u64(b.apb_read(reg::ERR_ADDR_HI)) << 32;
+  u32 expected_info = 1 | 8u << 4 | 1u << 8 | 3u << 12;
+  printf("ERR_INFO %08x, ERR_SYNDROME %08x, ERR_ADDR %" PRIx64 ", CNT_PROTOCOL %u\n", info, syndrome, addr, count);
+  if ((info & 0x7FF1) != expected_info) b.env.error("test: ERR_INFO reads %08x, expected %08x", info, expected_info);
+  if (syndrome != 6) b.env.error("test: ERR_SYNDROME reads %08x, expected 6", syndrome);
+  if (addr != granule << 6) b.env.error("test: ERR_ADDR reads %" PRIx64 ", expected %" PRIx64, addr, granule << 6);
+  if (count != 1) b.env.error("test: CNT_PROTOCOL reads %u, expected 1", count);
+  b.home.cfg.latency = 96;
+  b.flush_and_check();
+});
+
+// UNCORRECTABLE-ERROR QUEUE FULL
+// Nine regions of directory slice 0, each in its own set and held by a slice,
+// get uncorrectable state errors while slow recall answers keep the first
+// eight in recovery. The ninth is neither counted nor queued, its snoops are
+// still forwarded, and a snoop after room is free queues and reports it. That
+// snoop is forwarded, so the recall may leave out its granule.
+static TestRegistration ras_ue_queue_full("ras_ue_queue_full", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  std::vector<u64> regions;
+  std::set<int> sets;
+  for (int number = 140; regions.size() < 9; number++) {
+    u64 region = region_number(number);
+    if (dslice_of_region(region) != 0 || sets.count(set_of_region(region))) continue;
+    sets.insert(set_of_region(region));
+    regions.push_back(region);
+  }
+  for (size_t index = 0; index < regions.size(); index++) {
+    int slice = int(index % NUM_SLICES);
+    issue(b, slice, SREQ_READ_SHARED, granule_in(regions[index], slice, 0));
+  }
+  settle(b);
+  for (auto& slice : b.slices) slice->cfg.answer_delay_min = slice->cfg.answer_delay_max = 400;
+  for (u64 region : regions) inject_error(b, region, 0, 0, 0x11);
+  u32 counted = b.apb_read(reg::CNT_DIR_UE);
+  bool busy = b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY;
+  int ninth_recalls = seen.recalls_by_region[regions[8]];
+  u64 probe = granule_in(regions[8], 6, 3);
+  b.home.raw_snoop(FSNP_SHARED, probe);
+  b.run_until([&] { return seen.snooped.count(probe) != 0; }, 600, "snoop to the unqueued region forwarded");
+  printf("after nine injections: CNT_DIR_UE %u, UE_BUSY %d, recall messages for the ninth region %d\n", counted, busy,
+         ninth_recalls);
+  if (counted != 8) b.env.error("test: CNT_DIR_UE reads %u with eight regions in recovery, expected 8", counted);
+  if (!busy) b.env.error("test: STATUS.UE_BUSY clear during the recoveries");
+  if (ninth_recalls) b.env.error("test: %d recall messages for the ninth region before it was queued", ninth_recalls);
+
+  b.run_until([&] { return seen.recalls_by_region[regions[0]] == 32 && !b.slices[0]->answers_pending(); }, 6000,
+              "answers of the first recoveries");
+  b.run(600);
+  u64 late_probe = granule_in(regions[8], 2, 2);
+  b.home.raw_snoop(FSNP_SHARED, late_probe);
+  if (!b.run_until([&] { return seen.snooped.count(late_probe) != 0; }, 600, "snoop after room was free forwarded"))
+    b.env.error("test: snoop to the unqueued region after room was free not forwarded");
+  b.run(100);
+  b.run_until([&] { return !(b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY); }, 8000, "end of every recovery");
+  for (auto& slice : b.slices) {
+    slice->cfg.answer_delay_min = 0;
+    slice->cfg.answer_delay_max = 4;
+  }
+  settle(b, 8000);
+  counted = b.apb_read(reg::CNT_DIR_UE);
+  printf("at the end: CNT_DIR_UE %u\n", counted);
+  if (counted != 9) b.env.error("test: CNT_DIR_UE reads %u at the end, expected 9", counted);
+  // The probe's forwarded snoop left slice 2 without the granule, so the recall may skip it
+  for (size_t index = 0; index < regions.size(); index++) {
+    int expected = seen.recalls_by_region[regions[index]];
+    bool skipped = index == 8 && expected == 31 &&
+                   std::find(seen.recalled.begin(), seen.recalled.end(), late_probe) == seen.recalled.end();
+    if (expected != 32 && !skipped)
+      b.env.error("test: region %zu got %d recall messages, expected 32", index, expected);
+  }
+  b.flush_and_check();
+}, false, 100000);
+
+// RESET WITH EVERYTHING HELD
+// Reset while an atomic line is held, a victim recall waits for a slow slice,
+// a release waits on a write held at the home, and reads wait under Retry with
+// no grant in sight. The reset comes long before any timeout. A read held
+// valid through initialisation transfers in cycle E and everything works
+// afterwards.
+static TestRegistration reset_held_state("reset_held_state", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  u64 line = granule_on(1, 150), written = granule_on(2, 151);
+  issue(b, 2, SREQ_READ_UNIQUE, written);
+  settle(b);
+  b.slices[2]->store(written);
+
+  // Atomic line held
+  b.slices[1]->atomic(line << 6, AOP_ADD, 1, 9);
+  b.run_until([&] { return atomics_answered(b); }, 2000, "atomic result");
+
+  // Victim recall waiting for slice 0
+  std::vector<u64> regions = conflict_regions(70, 9);
+  u64 victim = granule_in(regions[0], 0, 0);
+  issue(b, 0, SREQ_READ_UNIQUE, victim);
+  settle(b);
+  b.slices[0]->store(victim);
+  fill_set(b, regions);
+  b.slices[0]->cfg.answer_delay_min = b.slices[0]->cfg.answer_delay_max = 3000;
+  take_victim(b, regions);
+  b.run_until([&] { return seen.recalls_by_region[regions[0]] > 0; }, 2000, "victim recall message");
+
+  // Release waiting on a held write
+  b.home.cfg.hold_write = [written](u64 granule) { return granule == written; };
+  b.slices[2]->cfg.write_stream = 5;
+  issue(b, 2, SREQ_WRITEBACK, written);
+  b.run(20);
+  if (!b.slices[4]->fence(5, RELEASE, SYSTEM)) b.env.error("test: release refused");
+
+  // Reads held under Retry
+  b.home.cfg.retry_prob = 1;
+  b.home.cfg.grant_delay_min = b.home.cfg.grant_delay_max = 100000;
+  issue(b, 6, SREQ_READ_SHARED, granule_on(6, 152));
+  issue(b, 7, SREQ_READ_UNIQUE, granule_on(7, 152));
+  b.run(300);
+  if (b.home.retries_sent < 2) b.env.error("test: only %d RetryAcks before the reset", b.home.retries_sent);
+  if (b.ref.fence_stats.completed) b.env.error("test: the release completed while its write was held");
+  if (!b.slices[0]->answers_pending()) b.env.error("test: the recall was answered before the reset");
+
+  b.reset(3);
+  b.home.cfg.retry_prob = 0;
+  b.home.cfg.grant_delay_min = 4;
+  b.home.cfg.grant_delay_max = 40;
+  b.home.cfg.hold_write = nullptr;
+  b.slices[0]->cfg.answer_delay_min = 0;
+  b.slices[0]->cfg.answer_delay_max = 4;
+  long transfer = -1;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (transfer < 0 && in.sreq_valid[1] && out.sreq_ready[1]) transfer = b.current();
+  };
+  issue(b, 1, SREQ_READ_SHARED, line);
+  b.run(INIT_CYCLES + 4);
+  if (b.init_end() < 0 || transfer != b.init_end())
+    b.env.error("test: read waiting through initialisation transferred in cycle %ld, initialisation ended in cycle %ld",
+                transfer, b.init_end());
+  b.monitor = previous;
+  settle(b);
+  issue(b, 2, SREQ_READ_UNIQUE, written);
+  issue(b, 0, SREQ_READ_SHARED, victim);
+  issue(b, 6, SREQ_READ_SHARED, granule_on(6, 152));
+  b.slices[3]->atomic(line << 6, AOP_ADD, 1, 4);
+  settle(b);
+  b.slices[2]->store(written);
+  b.slices[2]->cfg.write_stream = 5;
+  issue(b, 2, SREQ_WRITEBACK, written);
+  if (!b.slices[4]->fence(5, RELEASE, SYSTEM)) b.env.error("test: release after the reset refused");
+  settle(b);
+  return_lines(b, {line});
+  b.flush_and_check();
+}, false, 60000);
+
+}  // namespace tb
