@@ -141,4 +141,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
+| A snoop message can reach a slice in the cycle an Evict's `SRSP_COMP` for its granule is taken | The snoop engine does not hold forwarded snoops on unaccepted responses, a rule that comes with the read-lifetime change. `fence_random_snoop` seed 2 shows it (known failure V1) |
+| `random_all` fails on every seed with known failure F10 | Its other checks, memory compare included, pass on those runs, but a new error after the first one would not change the verdict |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
