@@ -308,238 +308,129 @@ Budgets
 Read lifetime
 -------------
 
-This section is a proposal for the next change of the request tracker. The
-RTL described above does not implement it yet.
-
 A read holds its tracker entry from admission until its CompAck is on the
-TXRSP pins. Reads, upgrades and clean evictions together may hold 63 entries,
-and reads alone 60. At the target of 0.45 granules per cycle the two limits
-allow:
+TXRSP pins, and an Evict until its ``SRSP_COMP`` is handed to the crossbar.
+Reads, upgrades and clean evictions together may hold 63 entries, and reads
+alone 60. At the target of 0.45 granules per cycle, and with an Evict after
+every fill in the streaming case, a read and its Evict together must average
+under 140 cycles.
 
-- 60 / 0.45 = 133 cycles per read,
-- 63 / 0.45 = 140 cycles per read and its clean eviction together, because
-  in the streaming case every fill is followed by an Evict, and the Evict
-  holds a writeback-class entry until its slice accepts ``SRSP_COMP``.
+The lifetime was shortened in three ways. The slice's acceptance of the
+response no longer holds the entry, the Evict frees its entry when its
+response is handed over, and the read's timer stops at the first CompData
+beat.
 
-We propose a lifetime of about 112 cycles for a read and 6 for an Evict,
-which needs 51 and 3 entries.
+Response slots
+~~~~~~~~~~~~~~
 
-Where the cycles go now
-~~~~~~~~~~~~~~~~~~~~~~~
+Every tracker response (``SRSP_DATA``, ``SRSP_COMP``, ``SRSP_WB_COMP``)
+takes one of 32 response slots when it enters the tracker's response
+register, and a response waits in its entry while no slot is free. The slot
+keeps the granule. The response leaves its entry at the hand-off to the
+crossbar, so a read offers CompAck in that cycle and an Evict that does not
+go to the home is freed. The crossbar reports the slice's acceptance of the
+last flit with the slot number in place of the entry number, and the slot is
+freed then. The one-flit responses of the atomic unit and the fence engine
+take no slot.
 
-``perf_read_bw`` (``make test-top``) measures 0.873 of the RX data channel
-and prints the segments of a read that the ports show. The inside of the
-tracker was seen in one extra run of the same test with a bind probe that
-printed every phase change of the tracker entries. The probe is not kept in
-the project and has no make target. Its figures are marked below.
+The granule match that recall messages already used (``rsp_unaccepted`` of
+the tracker lookup) covers the slots as well as the entries. A slot is taken
+while the entry still shows its response, so the granule is covered without
+a gap.
 
-.. list-table:: Read today, admission in cycle 0, means over one run
+Snoop hold
+~~~~~~~~~~
+
+The home may snoop a granule once CompAck has left, which can now be before
+the slice has the response. A snoop lookup that would be forwarded while the
+tracker reports ``rsp_unaccepted`` for its granule gets ``DRES_HOLD_RSP``.
+The snoop engine looks it up again after its retry delay, as for a recall's
+``DRES_WAIT``, and pauses the snoop's timer until the next result. A snoop
+that the directory answers is never held, because a pending Evict or
+writeback completion leaves the granule I.
+
+The recall engine asks the snoop engine about a granule in the cycle it
+commits the recall message, and a snoop that is being looked up counts as
+well as one at the slice. A lookup that starts after the commit reads the
+message as sent. Before this change the snoop engine was asked a cycle or
+more ahead of the commit, and in a region under uncorrectable-error recovery
+a recall message and a forwarded snoop could both reach the slice.
+
+Read timer
+~~~~~~~~~~
+
+The fabric port reports the first beat of each fill as it is written into
+the line, and the entry's timer stops there. The completion update still
+starts from the fill report after the second beat, so a timeout cannot meet
+an update in flight.
+
+Admission counts
+~~~~~~~~~~~~~~~~
+
+The admission counts leave an entry one cycle after its free, so that they
+are built from registers only. The free itself is decoded from the events
+that can end an entry, not from the entry's whole next state. Both changes
+were made for the clock (see the synthesis notes). The direct check from
+admission and the direct TXREQ load from a check result are skipped in the
+rare cycles where a granule's tail leaves or a claimed writeback arrives.
+
+Measured
+~~~~~~~~
+
+``perf_read_bw`` (``make test``) prints the segments of a read that the
+ports show. Before and after the change, over 10,000 cycles:
+
+.. list-table::
    :header-rows: 1
 
-   * - segment
-     - cycles
-     - seen at
-   * - admission to TXREQ flit (check at P0 to P3, TXREQ register, pin
-       register)
-     - 6
-     - probe
-   * - TXREQ flit to first CompData beat (96 at the home, the rest waiting
-       for the RX data channel)
+   * - segment, mean cycles
+     - before
+     - after
+   * - request handshake to TXREQ flit
+     - 59.2
+     - 54.4
+   * - TXREQ flit to first CompData beat
      - 98.6
-     - ports
-   * - first CompData beat to the completion update at P3 (second beat, RX
-       buffer, line write, fill report, P0 to P3)
-     - 8
-     - probe
-   * - P3 to the first ``SRSP_DATA`` beat on the slice port
-     - 6.3
-     - ports and probe
-   * - first ``SRSP_DATA`` beat to the acceptance of the last
+     - 99.1
+   * - first CompData beat to first ``SRSP_DATA`` beat
+     - 14.3
+     - 15.1
+   * - first ``SRSP_DATA`` beat to acceptance of the last
      - 2.5
-     - ports
-   * - acceptance to CompAck on TXRSP (done report, CompAck register, TXRSP
-       register)
+     - 3.4
+   * - acceptance to CompAck on TXRSP
      - 5.0
-     - ports
-   * - admission to CompAck
-     - 126.4
-     -
+     - none, CompAck now leaves first
+   * - TXREQ flit to CompAck
+     - 120.4
+     - 112.4
+   * - fraction of the RX data channel
+     - 0.873
+     - 0.956
 
-The entry is freed at the end of the CompAck cycle, so a read holds it for
-about 127 cycles, and the probe counted 126.6 busy cycles per read. An Evict
-holds its entry for 14.8 cycles, most of them waiting for the slice to accept
-``SRSP_COMP`` and for the done report.
+The test's own line for the last segment prints an overflowed mean, because
+CompAck now comes before the acceptance. The slot occupancy has not been
+recorded.
 
-The probe also showed that the read class is not what stops admission. Reads
-held 55.7 entries on average and reached 60 in under 1% of the cycles. Reads
-and Evicts together held 61.8 on average, against the 63 that admission
-allows them, so admission stalls on the shared limit. At the measured rate of
-0.437 reads per cycle, 127 + 15 = 142 cycles need 62 entries. Dividing 60
-entries by the rate gives about 137 cycles per read and suggests 18 cycles
-from admission to TXREQ, but that assumes a full read class.
+Not built
+~~~~~~~~~
 
-Proposed lifetime
-~~~~~~~~~~~~~~~~~
+Two steps of the reviewed plan are not built:
 
-We make four changes:
+- the load of the fabric port's TXREQ pin register straight from a check
+  result, which would save a cycle per read,
+- the completion update from the first CompData beat, which would save
+  about two.
 
-- The check result of a read loads the fabric port's TXREQ pin register
-  directly, when a TXREQ credit is held and no request waits in the
-  tracker's TXREQ register. AllowRetry and its parity bit are folded in at
-  the load. Otherwise the request takes the tracker's TXREQ register as now
-  and loses the cycle.
-- The completion update starts from the first CompData beat to reach the head
-  of the RX buffer, whichever beat it is. The beat's header gives the granted
-  state and the dbid, and the existing lookup of the fill line by entry
-  already reads the head. The fill report after both beats stays, and the
-  response waits for it.
-- When the update returns done, the response is loaded into the response
-  register and handed to the crossbar as soon as both beats are in the line.
-  At the hand-off the entry gives its response to a table of 16 response
-  slots in the tracker, which keeps the granule until the crossbar reports
-  the slice's acceptance of the last flit. The done report names the slot.
-  If no slot is free the entry keeps the response itself, as now.
-- CompAck is offered to the fabric port in the cycle of the hand-off and no
-  longer waits for the slice's acceptance. The entry is freed at the end of
-  the CompAck cycle, as now.
-
-An Evict, a writeback completion and an upgrade's ``SRSP_COMP`` are handed
-over the same way, so an Evict that does not go to the home frees its entry
-at the hand-off.
-
-.. list-table:: Proposed read, admission in cycle 0
-   :header-rows: 1
-
-   * - event
-     - cycle
-   * - check at P0 to P3
-     - 1 to 4
-   * - TXREQ flit
-     - 5
-   * - first CompData beat, F = 5 + 96 + 2.6 (RX data channel wait as
-       measured at 0.873)
-     - F = 103.6
-   * - beat at the head of the RX buffer, update loaded
-     - F + 1
-   * - update at P0 to P3
-     - F + 2 to F + 5
-   * - response handed to the crossbar (the second beat is in the line by
-       F + 4 when the beats arrive back to back), CompAck offered
-     - F + 6
-   * - CompAck on TXRSP, entry freed at the end of the cycle
-     - F + 7 = 110.6
-
-.. list-table:: Entries at 0.45 granules per cycle
-   :header-rows: 1
-
-   * - class
-     - lifetime now
-     - proposed
-     - entries now
-     - entries proposed
-     - limit
-   * - read
-     - 127
-     - 112
-     - 57.2
-     - 50.4
-     - 60
-   * - read and its Evict
-     - 142
-     - 118
-     - 63.9
-     - 53.1
-     - 63
-   * - response slots
-     - 
-     - about 11 per response
-     - 
-     - about 9
-     - 16
-
-The lifetimes now are measured, the proposed ones are computed from the RTL
-paths and from the measured RX data channel wait, and none of them has been
-run. At 0.9 of the channel the wait for the RX data channel grows. A queue
-estimate for one server at 0.9 load gives about 4.5 cycles instead of 2.6,
-which makes the read 114 cycles and 51 entries. Every cycle added to a read
-costs 0.45 entries.
-
-The fill line is freed when the crossbar reads its second beat for the slice.
-That is about 120 cycles after admission now and about 4 fewer after the
-change, which at 0.45 granules per cycle holds 54 and 52 of the 84 lines that
-fills may use.
-
-The completion update still comes before the fill is sent. A fill accepted
-by the slice before P3 has recorded it could be installed untracked. The
-update of a region under recall replays, and the recall sends no message for
-a granule that the directory shows I, so the region would be released while
-the slice holds the granule. Sending the fill in parallel with CompAck instead
-gives the same saving for the entry, because the entry no longer waits for
-the fill.
-
-Rules at the ports
-~~~~~~~~~~~~~~~~~~
-
-The change needs these rules in the interface specification (Transactions,
-Slice rules, Snoop and slice requests, Free orders, Snoop answer bound,
-Timeouts), where they are written as a proposed change. The RTL of today
-keeps them in ordinary operation, because its CompAck follows the
-acceptance. It breaks the snoop rule in two rare cases, which the change
-removes. A snoop that the home ordered before a timed-out request can meet
-the poisoned response, and a snoop to a region under uncorrectable-error
-recovery can meet an Evict or writeback completion. Both are forwarded at
-once today.
-
-- CompAck of a read or upgrade follows both CompData beats (or the Comp) and
-  the completion update. Its order against the slice's acceptance of the
-  response is free.
-- A snoop message for a granule, like a recall message, is not sent while an
-  ``SRSP_DATA``, ``SRSP_COMP`` or ``SRSP_WB_COMP`` for that granule to the
-  same slice waits to be accepted. One-flit atomic, fence and error
-  responses hold nothing, because they grant no state.
-- The home rule that it sends no snoop for a granule until CompAck no longer
-  covers the slice's acceptance, so the agent holds such a snoop itself. At
-  its lookup, a snoop that would be forwarded while the tracker shows a
-  response for the granule not yet accepted gets ``DRES_WAIT``, and the
-  snoop engine looks it up again after its retry delay. A snoop that the
-  directory answers is never held, because a pending Evict or writeback
-  completion leaves the granule I. The snoop timer is paused while the snoop
-  is held, as the recall timer starts only once its message is valid, so a
-  slice that is slow to accept a fill does not make the snoop time out.
-- The snoop answer bound gains the assumption that every slice holds
-  ``i_srsp_ready`` high, and a term for the wait of a snoop on such a
-  response. CompAck leaves only after the hand-off, so the response is
-  already in its port's egress queue, behind at most three data responses.
-  A beat read from the line buffer waits for up to seven other ports, and
-  the crossbar's read port loses every second bank conflict to the fabric
-  port's TXDAT reads, so each read can take 16 cycles. The second beat of a
-  response can also wait up to 16 cycles for the free of the previous
-  response's line. With a one-flit response of the atomic unit or fence
-  engine before each, the four responses take up to 132 cycles. The last
-  beat reaches the pins in 2 more, and its done report waits up to 17 in the
-  two-deep done queue behind seven other ports. The held snoop's next
-  decision then follows the lookup in flight (3), the retry delay (16), up to
-  62 cycles behind 31 other queued snoops and the new snoops that take turns
-  with them, if each of those is looked up once, and the lookup (5). That
-  is about 240 cycles, and we budget 256. The tracker lifetime ``T``
-  becomes ``512 + R`` and the bound ``2R + 1032``.
-
-The timer of a read stops at its first CompData beat, because the completion
-update starts there. The home has then answered, and the second beat can be
-lost only to a header parity error, which is fatal. A timeout therefore never
-meets an update in flight or a recorded state, and the timeout table keeps
-its wording.
-
-Races through the new lifetime
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Races
+~~~~~
 
 Snoop meeting the fill. Slice 0 owns A and reads it shared.
 
 #. CompData A arrives. The update sets A to S at slice 0 at P3, the response
-   is handed to port 0 and takes a response slot, and CompAck leaves.
+   takes a slot, is handed to port 0, and CompAck leaves.
 #. The home now sends SnpUnique A. Its lookup finds A S at slice 0 and the
-   response for A still in a slot (or in the entry, when no slot was free),
-   so P3 answers ``DRES_WAIT``.
+   response for A in its slot, so P3 answers ``DRES_HOLD_RSP``.
 #. Slice 0 accepts the last beat of ``SRSP_DATA``. The crossbar reports it
    and the slot is freed.
 #. The next lookup forwards the snoop. Slice 0 received the fill before the
@@ -547,124 +438,32 @@ Snoop meeting the fill. Slice 0 owns A and reads it shared.
 
 Without step 2 the snoop reaches slice 0 before the fill, slice 0 answers I,
 A becomes I, and slice 0 then installs the fill untracked. The messages model
-finds this case when the hold is taken out (``model_cex_9``).
+finds this case when the hold is taken out (``model_cex_9``). A snoop that
+the home ordered before the read is answered from the state before the read,
+because the home holds the read's CompData until then.
 
-A snoop that the home ordered before the read is unchanged. The home holds
-the read's CompData until the snoop is answered, so the snoop is answered
-from the state before the read.
+Recall meeting the fill. If the update of A reaches P3 while A's region is
+under recall, it replays, and no response or CompAck is produced until the
+recall ends. If the recall entry is created after the update, the recall
+message for A finds the slot busy and waits, as before the change (design
+review, DR-06). The only update into a region under recall is an upgrade's,
+whose hold passes from the upgrade at the home to its response in the entry
+and then to the slot.
 
-Recall meeting the fill. Region R holding A is chosen as a victim.
+CleanUnique that loses its copy. After the Comp, the update sets A to U,
+``SRSP_COMP`` takes a slot and CompAck leaves. A SnpUnique for A waits for
+the slot as in the first race, and slice 0 then gives up U with any data.
 
-#. If the update of A reaches P3 while R is under recall, it replays, and no
-   response or CompAck is produced until the recall ends. The update's start
-   on the first beat changes nothing here.
-#. If the recall entry is created after the update, it holds A in the
-   granted state. The recall message for A asks the tracker, which reports
-   the busy response slot of A, and the message waits as it does today
-   (design review, DR-06).
-#. Slice 0 accepts the fill and the slot is freed. The message goes, and
-   slice 0 answers from the granted state.
+Reset. The tracker with its slots, the crossbar's egress queues and done
+reports, and the fabric port are reset at the same edge, together with the
+slices and the home, so the first access after reset finds every slot free.
 
-The recall engine relies on its hold conditions not arising anew once the
-recall entry exists. That holds for the response hold. The only update into
-a region under recall is an upgrade's, whose hold passes from the upgrade at
-the home to its response in the entry, and from the entry to a response slot
-at the edge of the hand-off, with no cycle between.
+Open points
+~~~~~~~~~~~
 
-It does not hold for the snoop hold of a region under uncorrectable-error
-recovery, where a snoop is forwarded whenever the recall message for its
-granule has not been sent. The recall engine reads the snoop engine in S1
-and commits in S2, one or more cycles later, and a snoop lookup reads the
-message-sent field at P2 and forwards at P3. A snoop whose P2 falls just
-before the recall's commit, and whose forward comes after the recall's S1,
-is sent together with the recall message, two messages for one granule at
-the slice. The held snoop and the held recall message of the same granule
-wait for the same slot and are released by the same done report, which
-makes that coincidence likely. The recall engine therefore asks the snoop
-engine in the cycle it commits, and counts a snoop of the granule that is
-still being looked up as well as one forwarded. A lookup that starts after
-the commit reads the message as sent.
-
-Reset. The tracker, its response slots, the crossbar's egress queues and
-done reports, and the fabric port's registers are all reset at the same edge,
-and the slices and the home are reset with the agent. No slot outlives the
-response it covers, and the first access after reset finds every slot free.
-
-Timeout. The read's timer runs from its TXREQ flit to its first CompData
-beat.
-
-#. Before the first beat nothing has changed. The slice gets ``SRSP_DATA`` I
-   poisoned, and a late CompData is acknowledged and given back as today.
-#. From the first beat on the timer has stopped, and nothing can fire. A
-   timer that ran on to the second beat could fire while the update is in
-   P0 to P3 or replaying under a recall. The update would then record a read
-   whose slice got I, against the timeout table, and its done result would
-   load a second ``SRSP_DATA`` for a request already answered.
-
-CleanUnique that loses its copy. An upgrade that is marked lost before its
-Comp is unchanged. It goes as ReadUnique and follows the read's lifetime.
-After the Comp, the update sets A to U, ``SRSP_COMP`` is handed over and
-CompAck leaves. A SnpUnique for A now waits for the slot as in the first
-race. Slice 0 accepts ``SRSP_COMP`` and holds U, then receives the snoop and
-gives up U with any data. A CompFailed needs no CompAck, and the ReadUnique
-that follows on the same entry has the read's lifetime. If the Comp arrives
-while R is under recall, the update applies in the recall entry as now, and
-the recall message waits for the slot in the same way.
-
-Retry. A RetryAck comes before any data, so the read is held with its entry
-as now and no update has started. The reissue after the PCrdGrant leaves
-from the TXREQ register with AllowRetry 0. The direct load from a check
-result asks the Retry bank in the same way, so a new request spends a banked
-grant and goes with AllowRetry 0 as now. A check result that finds the
-register busy or no TXREQ credit leaves its entry waiting to send, as a
-check result does today when it cannot take the register.
-
-Changes by unit
-~~~~~~~~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - change
-   * - request tracker
-     - a direct TXREQ offer from the check result, update offered from the
-       first beat,
-       a "filled" flag that gates the response, the response loaded from the
-       update result, 16 response slots with a granule match on every lookup
-       port (``rsp_unaccepted``), CompAck gated by the hand-off, an Evict
-       freed at the hand-off
-   * - fabric port
-     - the TXREQ pin register loaded from the direct offer, with the credit
-       and the Retry bank decided in the same cycle, and a first-beat report
-       from the RX buffer head, which bypasses the other beat of the entry
-       when it is still in the line write stage
-   * - slice crossbar
-     - the done report carries the response slot, one bit wider than an
-       entry number
-   * - directory slice
-     - a snoop lookup that would be forwarded gets ``DRES_WAIT`` while the
-       tracker reports ``rsp_unaccepted`` for its granule, marked apart from a
-       recall's wait
-   * - snoop engine
-     - retries on ``DRES_WAIT`` as it does for recalls, and pauses the timer
-       of a snoop held for a response
-   * - recall engine
-     - asks the snoop engine in the cycle it commits a message, counting
-       snoops still being looked up
-
-Open points for review
-~~~~~~~~~~~~~~~~~~~~~~
-
-- The snoop answer bound grows from ``2R + 520`` to ``2R + 1032`` and needs
-  ``i_srsp_ready`` held high. A wake-up of the held snoop on the done report
-  would save the retry delay and the queued lookup, about 80 cycles of the
-  term.
+- The snoop answer bound is ``2R + 1032`` and needs ``i_srsp_ready`` held
+  high. A wake-up of the held snoop on the done report would save the retry
+  delay and the queued lookup, about 80 cycles of the term.
 - The crossbar's one line-buffer read port serves 0.9 beats per cycle at the
-  target. Its queue now delays only the fill, but a full egress queue delays
-  the hand-off, and so CompAck and the entry.
-- The path from P3 through the tracker's match into the fabric port's TXREQ
-  pin register, with the parity fold, must fit one cycle. The tracker misses the clock on
-  the unbuffered netlist today.
-- The 16 response slots are sized from a mean of about 9. A run of the
-  changed RTL should record their occupancy.
+  target, and a full egress queue delays the hand-off, and so CompAck and the
+  entry.

@@ -5,7 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
 
 The budget review found no fault against the atomic target or against the RAM and macro counts.
 
-The proposed shorter read lifetime (microarchitecture note, Read lifetime, and the changes marked as proposed in the specification) was reviewed before its RTL by a reviewer who had no part in it. We worked the races through the proposal against the RTL it builds on (request tracker, snoop engine, recall engine, directory slice decision and merges, crossbar egress, line-buffer read arbitration and fabric TXRSP path): a snoop meeting the fill at each step, a recall meeting the fill, reset, the tracker timeout, a CleanUnique losing its copy, Retry with a banked grant, writeback and Evict completions, the atomic unit's acquisitions and the snoop answer bound. We recomputed the budget and the entry counts from the proposal's own figures. The entry counts and the reset, Retry and CleanUnique cases held. The acquisition case held as far as the specification describes it, because the atomic unit is not built. The messages model was run again unchanged in its base and Retry configurations (``make model`` with two verifier threads) and found no error, with the state counts that the protocol model notes record. The region configuration and the top-level tests were not run, because neither the model nor the RTL changed. The review found the faults R3-1 to R3-5. Their fixes are written into the note and the specification as part of the proposal, and none is built yet.
+The proposed shorter read lifetime (microarchitecture note, Read lifetime, and the changes marked as proposed in the specification) was reviewed before its RTL by a reviewer who had no part in it. We worked the races through the proposal against the RTL it builds on (request tracker, snoop engine, recall engine, directory slice decision and merges, crossbar egress, line-buffer read arbitration and fabric TXRSP path): a snoop meeting the fill at each step, a recall meeting the fill, reset, the tracker timeout, a CleanUnique losing its copy, Retry with a banked grant, writeback and Evict completions, the atomic unit's acquisitions and the snoop answer bound. We recomputed the budget and the entry counts from the proposal's own figures. The entry counts and the reset, Retry and CleanUnique cases held. The acquisition case held as far as the specification describes it, because the atomic unit is not built. The messages model was run again unchanged in its base and Retry configurations (``make model`` with two verifier threads) and found no error, with the state counts that the protocol model notes record. The region configuration and the top-level tests were not run, because neither the model nor the RTL changed. The review found the faults R3-1 to R3-5. Their fixes are written into the note and the specification. The response slots, CompAck at the hand-off, the snoop hold with its paused timer, the read timer stopping at the first beat and the recall engine's check at commit are now built (microarchitecture note, Read lifetime). The direct TXREQ load and the completion update from the first beat are not.
 
 Severity is high for a loss of coherence, data or progress in ordinary operation, and medium for one that needs a rarer condition (an error, a full resource or an adversarial traffic pattern) or that misses a performance target. Low marks a fault of the documents alone.
 
@@ -119,7 +119,7 @@ The last column names the tests and runs that cover each finding, and says where
      - Slice 0 reads A shared and then holds ``i_srsp_ready`` low for 5,000 cycles, which no slice rule forbids. CompAck has left at the hand-off, so the home sends SnpUnique A for a CPU store, and the agent holds it on the unaccepted fill. The snoop timer runs from the RXSNP flit and fires after about 4,096 cycles at its reset value. The agent answers SnpRespData I with every word poisoned and records A as I, and slice 0 then accepts the fill and holds A in S untracked. With CompAck after the acceptance, the same backpressure only kept the snoop at the home. The proposal also left the specification saying that the two virtual channels never wait on each other and that a snoop waits only on slice answers, atomic lines and arbitration.
      - medium
      - The snoop timer is paused while the snoop is held for an unaccepted response, in the way a recall timer starts only when its message is valid. The statements on the virtual channels and on the resources of the snoop path now name the wait on the slice's acceptance, and the snoop answer table points to the hold. Whether the requirement that every snoop is answered within a stated bound once the slices respond may count their acceptance of responses is for the requirements to settle.
-     - Top-level ``review_held_fill_snoop_timer`` (a fill held 5,000 cycles while the home snoops its granule, no snoop timeout) and ``model_cex_9`` (the same for 300 cycles). Both pass on the design before the change, whose CompAck still waits for the acceptance.
+     - Top-level ``review_held_fill_snoop_timer`` (a fill held 5,000 cycles while the home snoops its granule, no snoop timeout) and ``model_cex_9`` (the same for 300 cycles). Snoop engine unit test (forwards held three to eight times on ``DRES_HOLD_RSP`` under a timeout of three ticks, none timing out) and directory slice unit test (the hold result, directed and random).
    * - R3-2
      - The proposed term for a snoop held on a response is 128 cycles, from eight cycles per beat and one lookup retry. Take four data responses queued at the held snoop's port, every port busy and the fabric port reading the line buffer each cycle for TXDAT. Each of the eight reads up to the fill's last beat waits up to 16 cycles, because the crossbar's read port serves eight ports and loses every second bank conflict to the fabric port. A second beat can also wait for the free of the previous response's line. The four responses take up to 132 cycles, the done report up to 17 more in its two-deep queue, and the held snoop's next decision follows after the lookup in flight, the 16-cycle retry delay, up to 62 cycles in the lookup queue and the lookup. That is about 240 cycles, so the sum exceeds ``T`` = 384 + R and the bound ``2R + 776`` is not shown.
      - medium
@@ -129,14 +129,14 @@ The last column names the tests and runs that cover each finding, and says where
      - Slice 0 owns A, sends an atomic to A and is slow to accept its ``SRSP_ATOMIC``. Meanwhile region R, which holds A, enters uncorrectable-error recovery, and its recall message for A goes to slice 0. The proposed slice rule forbids any snoop or recall message while "a response for that granule" waits at that slice, but the tracker field that holds recall messages, and now snoops, covers only tracker responses. A testbench written from the rule flags this run, and an agent built to the rule would hold snoops on atomic results that the answer bound does not count.
      - low
      - The rule names ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` and states that one-flit atomic, fence and error responses hold no message.
-     - Top-level ``review_atomic_result_recall``: the recall message goes out and ``UE_DONE`` rises while ``SRSP_ATOMIC`` waits at its port. The reference model holds snoop and recall messages on ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` only.
+     - Top-level ``review_atomic_result_recall``: the recall message goes out and ``UE_DONE`` rises while ``SRSP_ATOMIC`` waits at its port. The reference model holds snoop and recall messages on ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` only. In the RTL only tracker responses take a response slot.
    * - R3-4
      - ``TRK_TIMEOUT`` is 7, so the timer fires 96 to 128 cycles after the TXREQ flit. The home answers ReadShared A after 96 cycles with beat 0 and sends beat 1 thirty cycles later, interleaved with other beats as the specification allows. The timer, which the proposal runs to the last beat, fires while the update started on beat 0 is in P1, or while it replays because A's region is under recall. The slice gets ``SRSP_DATA`` I poisoned, P3 then records A in S at slice 0, which the proposed timeout row allows only for a timeout after the update, and the update's done result loads a second ``SRSP_DATA`` for a request the slice has completed.
      - medium
      - The read's timer stops at its first CompData beat, where the completion update starts. The second beat can then be lost only to a fatal header parity error. The timeout row keeps its former wording.
-     - Top-level ``review_timeout_first_beat`` (pending): beat 0 before the firing window and beat 1 after it. It fails on the design before the change, whose timer runs to the last beat.
+     - Top-level ``review_timeout_first_beat`` (pending): beat 0 before the firing window and beat 1 after it. The RTL stops the timer when the fabric port writes the first beat into the fill line, and the completion update still starts after both beats. The fabric port unit test checks that the first-beat report comes once per fill and before the fill report.
    * - R3-5
      - Slice 0 reads A shared, the fill waits at port 0 and CompAck leaves. A scrub finds an uncorrectable state error in region R, which holds A, and the recall of R holds its message for A on the fill. The home sends SnpUnique A, which a region under recovery forwards, and the proposal holds it on the same fill. Slice 0 accepts the fill and both are released by the same done report. The recall engine samples the snoop engine one or more cycles before it commits, while the snoop is still being looked up, and the snoop's lookup reads the recall message as unsent, so ``SSNP_RECALL`` and ``SSNP_UNIQUE`` for A both go to slice 0. Two messages for one granule are then outstanding at the slice, against the agent's slice rule, and the slice's answers are unspecified. The same window exists in the present RTL whenever a snoop to a region under recovery meets the recall's commit of its granule, and it widens while the commit waits for the message register. The proposal makes it likely by parking both on one slot.
      - medium
      - The recall engine asks the snoop engine in the cycle it commits a message and counts a snoop of the granule that is still being looked up as well as one forwarded. A lookup that starts after the commit reads the message as sent. The note's claim that no hold condition of a recall arises anew once its entry exists is corrected for regions under recovery.
-     - Top-level ``review_ue_held_fill_snoop``: an uncorrectable error injected while a fill waits at its slice, and a snoop of the same granule. It passes on the design before the change. The window of the present RTL shows in ``ras_ue_dirty`` (known failure R8).
+     - Top-level ``review_ue_held_fill_snoop``: an uncorrectable error injected while a fill waits at its slice, and a snoop of the same granule. The window of the earlier RTL shows in ``ras_ue_dirty`` (known failure R8). The recall engine unit test passes with the check moved to the commit cycle, but its snoop model does not time the check.

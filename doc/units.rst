@@ -138,7 +138,8 @@ Units
    reads both beats and frees the line when asked), RXRSP (always accepted,
    ``trk_rxrsp_t``, RetryAck included so the tracker marks the entry held),
    fill done (always accepted, ``trk_rxdat_t``, after both beats are in the
-   line), a combinational lookup of the fill line by entry, and the reissue
+   line), the first beat of each fill in its line (always accepted, the
+   entry), a combinational lookup of the fill line by entry, and the reissue
    channel (always accepted: a PCrdGrant named this held entry, which the
    tracker must send again with ``reissue`` set). Toward the snoop engine:
    snoop requests, responses without data (``from_dir`` selects the top
@@ -151,7 +152,9 @@ Units
    data written to writeback-class lines at ingress, admission of one
    request per cycle in round robin with per-port order kept, response
    egress (``trk_rsp_t``, with fill beats read from the line buffer), the
-   ``rsp_done`` report when a slice accepts the last beat, snoop egress for
+   ``rsp_done`` report when a slice accepts the last beat (it returns the
+   ``entry`` field of the response, which the tracker fills with a response
+   slot), snoop egress for
    the snoop and recall engines (snoops first), and snoop-response ingress
    with dirty beats written to the line that the message's owner names
    through a combinational lookup by message id. Admission offers coherent
@@ -165,13 +168,15 @@ Units
    slices and the recall engine. It takes claimed recall writebacks
    (``rcl_wb_t``) into the writeback class and puts each at the head of its
    granule's chain. ``i_rcl_lost`` marks a CleanUnique that a recall is
-   about to take.
+   about to take. Each slice response takes one of 32 response slots until
+   the crossbar reports it accepted, and ``rsp_unaccepted`` covers the
+   slots.
 
 ``rpf_snoop_engine``
    32 trackers. Lookups and outcomes toward the directory slices, messages
    to the owning slice, snoop-class lines, the response to the home, a
-   lookup port telling the recall engine that a snoop is outstanding at the
-   slice for a granule, and the combinational line lookup for the xbar.
+   lookup port telling the recall engine that a snoop for a granule is being
+   looked up or is outstanding at the slice, and the combinational line lookup for the xbar.
 
 ``rpf_recall_engine``
    16 entries with one slot kept free per directory slice. Allocation from

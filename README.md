@@ -104,10 +104,10 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | target (from the requirements) | figure | measured by |
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
-| coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
+| coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss); per unit in `syn/README.rst` | `make synth`, `make synth-units` |
+| 320 MHz on ASAP7 | whole top: +16 ps by the layout estimate, -313 ps on the unbuffered netlist (miss, before the tracker fix); tracker +5 ps and +2 ps; per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=rpf_req_tracker` |
 
 Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
 (F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
@@ -129,8 +129,9 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | Tracker, see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
+| The shorter read lifetime broke three top-level tests that passed before (known failures N1 to N3 of the top-level known-failures note) | N1 is a loss of dirty data: in `random_backpressure` seed 1 a snoop forwarded before a writeback's check reaches the slice after it has taken `SRSP_WB_COMP`, and the agent answers the home without the data. The race is not analysed further. N2 is a disagreement of the reference model with the specification (CompAck before the fill's acceptance, with an acquisition of the same granule chained behind). N3 is a test that needs the slice to keep U for a cycle |
+| Two steps of the reviewed read lifetime are not built | The TXREQ pin register loaded straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime) |
+| Clock missed on the unbuffered netlist | The top, in its last run, which predates the tracker's fix. The tracker now meets the clock with no margin (+5 ps and +2 ps), see `syn/README.rst`. The line-buffer refill searches that were the worst path of the last top run are now split over two stages, which the unit run confirms, but the top has not been synthesized again |
 | Recall timeouts not built | The recall engine keeps no per-message timer yet, and a timed-out dirty granule needs a poisoned claimed writeback carried through the tracker to TXDAT. A slice that never answers a recall message holds its region forever |
 | A writeback whose data a snoop took counts as performed when the snoop engine hands its SnpRespData to the fabric port, not when the flit leaves on TXDAT | A TXDAT flit held for link credits lets the release reach its slice first. `fence_snoop_credits` fails on it (known failure F11) |
 | A writeback whose data a recall claimed from the slice's answer before the writeback's check counts as performed at that check, not at the Comp of the recall's writeback | The stamp is not handed to the recall's claim. A release can complete before the home has the data. `fence_random_recall` fails on it on every seed (known failure F10) |
@@ -140,7 +141,6 @@ Layout (`make pnr`), equivalence, coverage and formal proofs are not set up yet.
 | Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
 | Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
 | The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
-| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
-| A snoop message can reach a slice in the cycle an Evict's `SRSP_COMP` for its granule is taken | The snoop engine does not hold forwarded snoops on unaccepted responses, a rule that comes with the read-lifetime change. `fence_random_snoop` seed 2 shows it (known failure V1) |
+| A snoop decided before a response is queued can still be sent while that response waits | The hold is decided at the snoop's lookup. A response queued between the lookup and the message (an Evict's or writeback's completion whose check came just after the lookup) does not hold the message |
 | `random_all` fails on every seed with known failure F10 | Its other checks, memory compare included, pass on those runs, but a new error after the first one would not change the verdict |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
