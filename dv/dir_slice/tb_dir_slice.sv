@@ -250,6 +250,7 @@ module tb_dir_slice;
   } trk_row_t;
 
   trk_row_t          m_trk             [ granule_t];
+  bit                m_rsp_coming      [ granule_t];
 
   // MODEL: RECALL ENGINE
   bit                m_rcl_used        [NUM_RECALL];
@@ -315,6 +316,7 @@ module tb_dir_slice;
       m_ue_handed[slot] = 0;
     end
     m_trk.delete();
+    m_rsp_coming.delete();
     m_orphan_line.delete();
     m_orphan_handoff.delete();
     m_orphan_taken.delete();
@@ -891,12 +893,10 @@ module tb_dir_slice;
       row.up_entry = op.tag[TRK_ID_W-1:0];
       m_trk[op.granule] = row;
     end
-    // A completion is followed by its slice response, which can stay unaccepted for a while.
+    // A completion is followed by its slice response, which can stay unaccepted for a while. The
+    // tracker shows it later, once no operation on the granule is in the pipeline.
     if (tracker_active && op.opc == DOP_COMPLETE && e.res.res == DRES_DONE && chance(50)) begin
-      trk_row_t row;
-      row = m_trk.exists(op.granule) ? m_trk[op.granule] : '0;
-      row.rsp_held = 1;
-      m_trk[op.granule] = row;
+      m_rsp_coming[op.granule] = 1;
     end
     if (m_trk.exists(op.granule)) begin
       if (op.opc == DOP_COMPLETE && op.req == DREQ_CLEAN_UNIQUE && e.res.res == DRES_DONE) begin
@@ -1182,6 +1182,17 @@ module tb_dir_slice;
 
   // Tracker events that are not decided at P3
   function automatic void tracker_step();
+    granule_t shown[$];
+    foreach (m_rsp_coming[granule]) begin
+      if (!granule_busy(granule)) shown.push_back(granule);
+    end
+    foreach (shown[index]) begin
+      trk_row_t row;
+      row = m_trk.exists(shown[index]) ? m_trk[shown[index]] : '0;
+      row.rsp_held = 1;
+      m_trk[shown[index]] = row;
+      m_rsp_coming.delete(shown[index]);
+    end
     foreach (m_trk[granule]) begin
       if (granule_busy(granule)) continue;
       if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;

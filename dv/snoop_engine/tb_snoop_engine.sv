@@ -298,7 +298,7 @@ module tb_snoop_engine;
     sn[id].has_line = (sn[id].scen == SC_FWD_U) || (sn[id].scen == SC_FWD_UE);
     // Holds last longer than the timeout in all, which the paused timer must not count.
     sn[id].holds_left = (!sn[id].late && (sn[id].scen != SC_MISS) && (sn[id].scen != SC_TAKE)
-                         && pct(hold_pct)) ? 3 + int'($urandom % 6) : 0;
+                         && pct(hold_pct)) ? 6 + int'($urandom % 3) : 0;
     sn[id].tag = -1;
     gen_q.push_back(id);
     return 1;
@@ -812,14 +812,24 @@ module tb_snoop_engine;
     cfg.snp_timeout = 16'd3;
     set_mix(20, 0, 40, 30, 10);
     late_pct = 30;
-    hold_pct = 30;
     update_ready_pct = 80;
-    run_phase("timeouts with late answers and held forwards", 300, 20000);
-    hold_pct = 0;
-    if (holds_given < 100) fail($sformatf("only %0d lookups held on a response", holds_given));
+    run_phase("timeouts with late answers", 300, 20000);
     repeat (16 * 3 + 200) @(posedge clk);
     settle_lines();
     if (exp_timeouts == 0) fail("no timeout was exercised");
+    if (timeout_err_count != exp_timeouts)
+      fail($sformatf("%0d timeout errors for %0d timeouts", timeout_err_count, exp_timeouts));
+
+    // Forwards held on unaccepted responses for longer than the timeout in all, which the paused
+    // timer must not count
+    cfg.snp_timeout = 16'd6;
+    late_pct = 0;
+    hold_pct = 40;
+    run_phase("held forwards", 200, 20000);
+    repeat (200) @(posedge clk);
+    settle_lines();
+    hold_pct = 0;
+    if (holds_given < 100) fail($sformatf("only %0d lookups held on a response", holds_given));
     if (timeout_err_count != exp_timeouts)
       fail($sformatf("%0d timeout errors for %0d timeouts", timeout_err_count, exp_timeouts));
 
