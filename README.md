@@ -132,7 +132,7 @@ units so far. Coverage and formal proofs are not set up yet.
 | The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
-| The shorter read lifetime broke three top-level tests that passed before (known failures N1 to N3 of the top-level known-failures note) | N1 is a loss of dirty data: in `random_backpressure` seed 1 a snoop forwarded before a writeback's check reaches the slice after it has taken `SRSP_WB_COMP`, and the agent answers the home without the data. The race is not analysed further. N2 is a disagreement of the reference model with the specification (CompAck before the fill's acceptance, with an acquisition of the same granule chained behind). N3 is a test that needs the slice to keep U for a cycle |
+| The shorter read lifetime broke top-level runs that passed before (known failures N1 to N4 of the top-level known-failures note) | N1 and N4 lose dirty data: in `random_backpressure` seed 1 and `fence_random_snoop` seed 1 a snoop forwarded before a writeback's check reaches the slice around its `SRSP_WB_COMP`, and the agent answers the home without the data. The snoop hold is decided at the lookup only. N2 (nine runs with atomics) is a disagreement of the reference model with the specification: it takes a CompAck that comes before the fill's acceptance as the start of an atomic line of the same granule. N3 is a test that needs the slice to keep U for a cycle. The data loss makes this design unfit for release |
 | Two steps of the reviewed read lifetime are not built | The TXREQ pin register loaded straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime) |
 | Clock missed on the unbuffered netlist | 895 endpoints in the tracker reached from the atomic unit (-617 ps), 290 inside the atomic unit (-32 ps) and the crossbar's ready path from `i_sreq` (-4 ps), see `syn/README.rst`. That top run predates the tracker's own timing fix, after which the tracker alone meets the clock with no margin (+5 ps and +2 ps), and the top has not been synthesized again |
 | `make synth` of the whole top stops on the atomic unit | Its `slot_op_r` holds 5,216 bits in flops, over the 4,096-bit limit for arrays outside the RAM wrapper. The top figures come from an exploratory run with the limit raised |
