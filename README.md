@@ -111,8 +111,9 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the memory limit raised for the atomic unit, on the design before the tracker's timing fix; request tracker alone +5 ps and +2 ps; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units`, `make synth-unit UNIT=rpf_req_tracker` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr` |
 
-Of the 137 runs of `make test-top`, 128 pass and nine are the known failures listed below
-(F5, F10 on three seeds, F11, F12, R2, R7 and R8 of the top-level known-failures note). The
+Of the 147 runs of `make test-top`, 127 pass and 20 are known failures of the top-level
+known-failures note: F10 on three seeds, F11, F12, R2 and R7, and N1 to N4 on eleven runs,
+which the shorter read lifetime brought (see Known issues). The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
