@@ -115,7 +115,10 @@ Before the fence hand-over changes were merged, 127 of the 147 runs of `make tes
 and 20 were known failures of the top-level known-failures note: F10 on three seeds, F11, F12,
 R2 and R7, and N1 to N4 on eleven runs, which the shorter read lifetime brought (see Known
 issues). With the fence changes, which fix F11 and narrow F10 to `fence_random_recall` seeds 2
-and 3, only the runs named in the known-failures note for this merge were run again. The
+and 3, 56 runs were run again (the read, upgrade, snoop, timeout, random, model-counterexample
+and read-lifetime tests): 50 pass and six are N1, N2 and N3, and `fence_random_snoop` seed 1
+(N4) passes. After that merge `test-dir-slice` fails on writeback checks that now carry
+`TCMD_WB_INHERITED`, which its model does not know. The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
 with their reasons (M16, M33). CI runs the rows of the nine folders without a survivor
