@@ -246,9 +246,11 @@ module tb_dir_slice;
     logic     up_unsent;
     logic     up_home;
     trk_id_t  up_entry;
+    logic     rsp_held;
   } trk_row_t;
 
   trk_row_t          m_trk             [ granule_t];
+  bit                m_rsp_coming      [ granule_t];
 
   // MODEL: RECALL ENGINE
   bit                m_rcl_used        [NUM_RECALL];
@@ -314,6 +316,7 @@ module tb_dir_slice;
       m_ue_handed[slot] = 0;
     end
     m_trk.delete();
+    m_rsp_coming.delete();
     m_orphan_line.delete();
     m_orphan_handoff.delete();
     m_orphan_taken.delete();
@@ -597,6 +600,8 @@ module tb_dir_slice;
           e.rcl_cmd = '{cmd: RCMD_TAKEN, entry: rcl_entry, granule: op.granule};
         end else if (rcl_hit && (rcl_ue ? rcl_msg : rcl_gs != GS_I)) begin
           code = DRES_WAIT;
+        end else if ((unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) && trk.rsp_held) begin
+          code = DRES_HOLD_RSP;
         end else if (unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
           code = DRES_FORWARD;
           fwd = (op.snp_op == FSNP_UNIQUE) ? SSNP_UNIQUE
@@ -891,6 +896,11 @@ module tb_dir_slice;
       row.up_entry = op.tag[TRK_ID_W-1:0];
       m_trk[op.granule] = row;
     end
+    // A completion is followed by its slice response, which can stay unaccepted for a while. The
+    // tracker shows it later, once no operation on the granule is in the pipeline.
+    if (tracker_active && op.opc == DOP_COMPLETE && e.res.res == DRES_DONE && chance(50)) begin
+      m_rsp_coming[op.granule] = 1;
+    end
     if (m_trk.exists(op.granule)) begin
       if (op.opc == DOP_COMPLETE && op.req == DREQ_CLEAN_UNIQUE && e.res.res == DRES_DONE) begin
         m_trk[op.granule].up_unsent = 0;
@@ -1175,9 +1185,21 @@ module tb_dir_slice;
 
   // Tracker events that are not decided at P3
   function automatic void tracker_step();
+    granule_t shown[$];
+    foreach (m_rsp_coming[granule]) begin
+      if (!granule_busy(granule)) shown.push_back(granule);
+    end
+    foreach (shown[index]) begin
+      trk_row_t row;
+      row = m_trk.exists(shown[index]) ? m_trk[shown[index]] : '0;
+      row.rsp_held = 1;
+      m_trk[shown[index]] = row;
+      m_rsp_coming.delete(shown[index]);
+    end
     foreach (m_trk[granule]) begin
       if (granule_busy(granule)) continue;
       if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;
+      if (m_trk[granule].rsp_held && chance(10)) m_trk[granule].rsp_held = 0;
       if (m_trk[granule].up_unsent && chance(10)) begin
         m_trk[granule].up_unsent = 0;
         m_trk[granule].up_home   = 1;
@@ -1304,7 +1326,7 @@ module tb_dir_slice;
       trk_cam.upgrade_unsent = row.up_unsent;
       trk_cam.upgrade_at_home = row.up_home;
       trk_cam.upgrade_entry = row.up_entry;
-      trk_cam.rsp_unaccepted = chance(50);
+      trk_cam.rsp_unaccepted = row.rsp_held;
       rcl_cam = '0;
       entry = find_recall(rcl_cam_region);
       if (entry >= 0) begin
@@ -1828,6 +1850,18 @@ module tb_dir_slice;
     push(lookup_op(region, 0, FSNP_SHARED), 0);
     drain(100);
     expect_last(DRES_FORWARD, "lookup of a shared granule");
+    begin
+      granule_t held;
+      trk_row_t row;
+      held = lookup_op(region, 0, FSNP_SHARED).granule;
+      row = m_trk.exists(held) ? m_trk[held] : '0;
+      row.rsp_held = 1;
+      m_trk[held] = row;
+      push(lookup_op(region, 0, FSNP_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_HOLD_RSP, "lookup of a shared granule whose response is unaccepted");
+      m_trk[held].rsp_held = 0;
+    end
     push(lookup_op(region, 1, FSNP_SHARED), 0);
     drain(100);
     expect_last(DRES_ANSWER_DIR, "lookup of an invalid granule");
@@ -2494,7 +2528,8 @@ module tb_dir_slice;
           wb_line: '0,
           up_unsent: 0,
           up_home: 1,
-          up_entry: trk_id_t'(45)
+          up_entry: trk_id_t'(45),
+          rsp_held: 0
       };
       push(outcome_op(old, 19, GS_I), 0);
       drain(100);

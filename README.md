@@ -114,10 +114,10 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | target (from the requirements) | figure | measured by |
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
-| coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
+| coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the memory limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
+| 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the memory limit raised for the atomic unit, on the design before the tracker's timing fix; request tracker alone +5 ps and +2 ps; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units`, `make synth-unit UNIT=rpf_req_tracker` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr` |
 
 Of the 137 runs of `make test-top`, 128 passed and nine were the known failures listed below
@@ -128,6 +128,14 @@ the fence hand-over changes. With them, every `fence_*` run of the suite and 26 
 fence changes and before the atomic unit was split, 127 of the 137 runs passed and ten were
 known failures (F5, F10 on three seeds, F11, F13 on two runs, R2, R7 and R8), with F12 fixed.
 The whole suite was not rerun on the merge of the two. The
+Before the fence hand-over changes were merged, 127 of the 147 runs of `make test-top` passed
+and 20 were known failures of the top-level known-failures note: F10 on three seeds, F11, F12,
+R2 and R7, and N1 to N4 on eleven runs, which the shorter read lifetime brought (see Known
+issues). With the fence changes, which fix F11 and narrow F10 to `fence_random_recall` seeds 2
+and 3, 56 runs were run again (the read, upgrade, snoop, timeout, random, model-counterexample
+and read-lifetime tests): 50 pass and six are N1, N2 and N3, and `fence_random_snoop` seed 1
+(N4) passes. After that merge `test-dir-slice` fails on writeback checks that now carry
+`TCMD_WB_INHERITED`, which its model does not know. The
 deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven unit folders. Four
 survive (M13 in the snoop engine, M24, M26 and M27 in the recall engine) and two are waived
 with their reasons (M16, M33). M13 is proved equivalent to the original design
@@ -176,8 +184,9 @@ shape), which the summary counts as assertions like the others.
 | The atomic unit's acquisition and far offers reach the tracker's admission counts in the cycle they are picked from the line states | The whole-top run names this path as the worst (-617 ps on the netlist). Registering the offer or the pending flag at the unit's output would cut it, and it is not done |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
-| Clock missed on the unbuffered netlist | 895 endpoints in the tracker reached from the atomic unit (-617 ps), 290 inside the atomic unit (-32 ps) and the crossbar's ready path from `i_sreq` (-4 ps), see `syn/README.rst` |
+| The shorter read lifetime broke top-level runs that passed before (known failures N1 to N4 of the top-level known-failures note) | N1 and N4 lose dirty data: in `random_backpressure` seed 1 and `fence_random_snoop` seed 1 a snoop forwarded before a writeback's check reaches the slice around its `SRSP_WB_COMP`, and the agent answers the home without the data. The snoop hold is decided at the lookup only. N2 (nine runs with atomics) is a disagreement of the reference model with the specification: it takes a CompAck that comes before the fill's acceptance as the start of an atomic line of the same granule. N3 is a test that needs the slice to keep U for a cycle. The data loss makes this design unfit for release |
+| Two steps of the reviewed read lifetime are not built | The TXREQ pin register loaded straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime) |
+| Clock missed on the unbuffered netlist | 895 endpoints in the tracker reached from the atomic unit (-617 ps), 290 inside the atomic unit (-32 ps) and the crossbar's ready path from `i_sreq` (-4 ps), see `syn/README.rst`. That top run predates the tracker's own timing fix, after which the tracker alone meets the clock with no margin (+5 ps and +2 ps), and the top has not been synthesized again |
 | `make synth` of the whole top stops on the atomic unit | Its `slot_op_r` holds 5,216 bits in flops, over the 4,096-bit limit for arrays outside the RAM wrapper. The top figures come from an exploratory run with the limit raised |
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The other units and the top as a whole have not been laid out, and no top-level test has run on the synthesized top |
 | The line buffer's layout leaves 228 router DRC violations | All sit at the pin edge of the one register file macro placed against the core's left edge. Timing, equivalence and the gate-level run pass. The macro placement is still open |
@@ -195,4 +204,11 @@ shape), which the summary counts as assertions like the others.
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The fence engine, the line buffer, the recall engine's lookup and claims, the crossbar ingress queues and the tracker chains have no property set yet. The recall slots are proved for 6 steps from reset only, because the k-induction with its invariants ran past ten minutes. The unproved sets of the arbiter (`dv/formal/dir_arb.sby`) reach no verdict in CI time and are not in `make formal` |
 | The proofs read copies of the RTL without its concurrent assertions, with `$onehot` and `$onehot0` spelled out and `$isunknown` as 0 | The proof front end refuses them (`dv/formal/strip_sva.py`). The design's own concurrent assertions run in simulation only |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
+| The syndrome of an unexpected home response holds only the `txn` (the tracker's entry for RXRSP and RXDAT), without the opcode in bits 10:8 and the channel in 13:12 | The fabric port and the tracker report no opcode or channel yet |
+| Slice protocol-error code 6 (second request for one granule) not checked | Not built |
+| Three RAS tests fail in `make test-top` and are listed as known failures: `ras_error_sources` (the unexpected-response syndrome above), `ras_scrub_ce` (`ERR_ADDR` of an injected correctable error reads the set alone) and `ras_ue_dirty` (the recall message and forwarded snoop below). `ras_recall_timeout` waits in `make test-top-pending` | The cases are in the top-level known-failures note. The cause of the `ras_scrub_ce` address is not analysed |
+| Planted faults M13, M26 and M27 (loop bounds one past the end) survive | The extra pass of each loop only writes past the end of its arrays, so no test can catch them, but they are not proved equivalent. The eqy scripts are in `dv/mutants/equiv` (`make mutants-equiv`, outside CI) and reach no verdict yet: the M13 run stops in eqy's partition step on conflicting matches of aliased bits, and an M26 run without the `opt_clean -purge` step was stopped after 30 minutes in that step. The rows of the snoop engine and the recall engine stay out of CI until the proofs finish |
+| The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
+| A snoop decided before a response is queued can still be sent while that response waits | The hold is decided at the snoop's lookup. A response queued between the lookup and the message (an Evict's or writeback's completion whose check came just after the lookup) does not hold the message |
+| `random_all` fails on every seed with known failure F10 | Its other checks, memory compare included, pass on those runs, but a new error after the first one would not change the verdict |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
