@@ -100,6 +100,7 @@ module tb_dir_slice;
       .i_rcl_cam         (rcl_cam),
       .o_atm_cam_granule (atm_cam_granule),
       .i_atm_cam         ('0),
+      .i_snp_cam_fwd     (1'b0),
       .o_trk_cmd_valid   (trk_cmd_valid),
       .o_trk_cmd         (trk_cmd),
       .o_rcl_alloc_valid (rcl_alloc_valid),

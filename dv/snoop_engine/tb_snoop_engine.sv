@@ -47,6 +47,7 @@ module tb_snoop_engine;
   slice_snp_rsp_t         msg_rsp;
   granule_t               cam_granule;
   logic                   cam_hit;
+  logic         [D-1:0]   dir_cam_fwd;
   logic                   lb_alloc_ready;
   line_id_t               lb_alloc_line;
   logic                   lb_alloc;
@@ -92,6 +93,8 @@ module tb_snoop_engine;
       .i_msg_rsp         (msg_rsp),
       .i_cam_granule     (cam_granule),
       .o_cam_hit         (cam_hit),
+      .i_dir_cam_granule ({D{cam_granule}}),
+      .o_dir_cam_fwd     (dir_cam_fwd),
       .i_lb_alloc_ready  (lb_alloc_ready),
       .i_lb_alloc_line   (lb_alloc_line),
       .o_lb_alloc        (lb_alloc),
@@ -611,6 +614,18 @@ module tb_snoop_engine;
         if ((cam_hit != expect_hit) && !(cam_hit && may_hit))
           fail($sformatf(
                "cam hit %0d for granule %h, expected %0d", cam_hit, cam_granule, expect_hit));
+        // The directory slices' lookup covers every snoop the recall engine's lookup sees, and
+        // stays set until the outcome is applied.
+        if (cam_hit && (dir_cam_fwd != '1))
+          fail($sformatf("directory cam %b for granule %h missed a snoop at its slice",
+                         dir_cam_fwd, cam_granule));
+        if (gran_owner.exists(cam_granule)) begin
+          int k;
+          k = gran_owner[cam_granule];
+          if (sn[k].forwarded && (sn[k].fwd_cyc < cyc) && !sn[k].answered && (dir_cam_fwd != '1))
+            fail($sformatf("directory cam %b for granule %h missed a forwarded snoop",
+                           dir_cam_fwd, cam_granule));
+        end
         if (next_id > 0 && pct(70) != 0) begin
           int k;
           k = (next_id > 40) ? next_id - 1 - int'($urandom % 40) : int'($urandom % next_id);

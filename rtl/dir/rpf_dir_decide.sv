@@ -217,7 +217,9 @@ module rpf_dir_decide
             end
           end
           DREQ_WRITEBACK: begin
-            if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
+            if (i_lookup.snp_fwd) begin
+              res = DRES_WAIT;
+            end else if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
               if (i_lookup.rcl_fresh) begin
                 res = DRES_WAIT;
               end else begin
@@ -242,7 +244,9 @@ module rpf_dir_decide
           end
           DREQ_EVICT: begin
             res = DRES_EVICT_DONE;
-            if (normal_hit && dir_gs != GS_I) begin
+            if (i_lookup.snp_fwd) begin
+              res = DRES_WAIT;
+            end else if (normal_hit && dir_gs != GS_I) begin
               write  = WR_STATE;
               new_gs = GS_I;
             end else if (recall_live && recall_gs != GS_I && !i_lookup.rcl.claimed) begin

@@ -82,6 +82,7 @@ package rpf_dir_pkg;
     rcl_cam_t                  rcl;
     logic                      rcl_fresh;        // recall entry allocated by P3 ahead, id unknown
     atm_cam_t                  atm;
+    logic                      snp_fwd;          // a snoop of the granule may reach the slice
   } lookup_t;
 
   // DECISION OF P3

@@ -46,6 +46,7 @@ module rpf_dir_slice
     input  rcl_cam_t   i_rcl_cam,
     output granule_t   o_atm_cam_granule,
     input  atm_cam_t   i_atm_cam,
+    input  logic       i_snp_cam_fwd,
     // side effects
     output logic       o_trk_cmd_valid,
     output trk_cmd_t   o_trk_cmd,
@@ -498,6 +499,7 @@ module rpf_dir_slice
     lookup.rcl = rcl_merged;
     lookup.rcl_fresh = rcl_fresh;
     lookup.atm = atm_merged;
+    lookup.snp_fwd = i_snp_cam_fwd;
   end
 
   // STAGE REGISTERS
@@ -878,6 +880,13 @@ module rpf_dir_slice
     i_rcl_op_valid && !o_rcl_op_ready |=> i_rcl_op_valid && $stable(
       i_rcl_op
   ));
+
+  // A completion sent now would reach the slice ahead of the snoop message, so the slice would
+  // answer that snoop without the dirty data the writeback just claimed.
+  a_completion_not_under_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    p3_r.valid && (p3_r.op.opc == DOP_CHECK) && (p3_r.op.req inside {DREQ_WRITEBACK, DREQ_EVICT})
+    && p3_lookup_r.snp_fwd |-> decision.res.res == DRES_WAIT);
 
   a_ready_after_init :
   assert property (@(posedge i_clk) !init_done_r |-> readies == '0);

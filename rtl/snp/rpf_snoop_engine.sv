@@ -43,6 +43,9 @@ module rpf_snoop_engine
     // recall engine lookup
     input  granule_t                            i_cam_granule,
     output logic                                o_cam_hit,
+    // directory slice lookups of writeback and Evict checks
+    input  granule_t       [NUM_DIR_SLICES-1:0] i_dir_cam_granule,
+    output logic           [NUM_DIR_SLICES-1:0] o_dir_cam_fwd,
     // line buffer, snoop class
     input  logic                                i_lb_alloc_ready,
     input  line_id_t                            i_lb_alloc_line,
@@ -858,6 +861,30 @@ module rpf_snoop_engine
   end
 
   assign o_cam_hit = |cam_vec;
+
+  // DIRECTORY SLICE LOOKUP
+  // A writeback or Evict check waits while a snoop of its granule may still be forwarded or is
+  // at the slice, because its completion would reach the slice ahead of the message and the
+  // slice would then answer without the data. A lookup still in the pipeline counts too.
+  logic [T-1:0] fwd_open;
+  logic [T-1:0] dir_cam_vec[D];
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      fwd_open[t] = state_r[t] inside {SNP_LOOKUP, SNP_LINE, SNP_SEND, SNP_SLICE, SNP_OUTCOME,
+                                       SNP_UPDATE};
+    end
+  end
+
+  for (genvar d = 0; d < D; d++) begin : g_dir_cam
+    always_comb begin
+      for (int unsigned t = 0; t < T; t++) begin
+        dir_cam_vec[d][t] = fwd_open[t] && (granule_r[t] == i_dir_cam_granule[d]);
+      end
+    end
+
+    assign o_dir_cam_fwd[d] = |dir_cam_vec[d];
+  end
 
   // ERRORS
   // A timeout is logged when its poisoned answer leaves. A slice error in the same cycle waits

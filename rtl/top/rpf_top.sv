@@ -192,6 +192,7 @@ module rpf_top
   slice_snp_rsp_t snp_msg_rsp;
   granule_t snp_cam_granule;
   logic snp_cam_hit;
+  logic [D-1:0] snp_dir_cam_fwd;
   err_event_t snp_err;
   logic snp_evt_dir_answered;
   logic snp_evt_forwarded;
@@ -638,6 +639,8 @@ module rpf_top
       .i_msg_rsp         (snp_msg_rsp),
       .i_cam_granule     (snp_cam_granule),
       .o_cam_hit         (snp_cam_hit),
+      .i_dir_cam_granule (trk_cam_granule),
+      .o_dir_cam_fwd     (snp_dir_cam_fwd),
       .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_SNOOP]),
       .i_lb_alloc_line   (lb_alloc_line[LCLASS_SNOOP]),
       .o_lb_alloc        (snp_lb_alloc),
@@ -774,6 +777,7 @@ module rpf_top
         .i_rcl_cam         (rcl_cam[dslice]),
         .o_atm_cam_granule (atm_cam_granule[dslice]),
         .i_atm_cam         (atm_cam[dslice]),
+        .i_snp_cam_fwd     (snp_dir_cam_fwd[dslice]),
         .o_trk_cmd_valid   (trk_cmd_valid[dslice]),
         .o_trk_cmd         (trk_cmd[dslice]),
         .o_rcl_alloc_valid (rcl_alloc_valid[dslice]),
