@@ -400,6 +400,19 @@ The snoop engine looks it up again after its retry delay, as for a recall's
 that the directory answers is never held, because a pending Evict or
 writeback completion leaves the granule I.
 
+The hold covers only responses that exist at the lookup. A writeback or
+Evict checked after a snoop of its granule was forwarded would queue its
+completion ahead of the snoop message, and the slice would then answer
+without the data the writeback had just claimed. The snoop engine therefore
+answers a second granule lookup for each directory slice at P2, and a
+writeback or Evict check gets ``DRES_WAIT`` while a snoop of its granule is
+being looked up, waits for a line or the snoop channel, is at the slice, or
+waits for its outcome. The check runs again once the outcome is applied.
+A writeback then finds the granule S or I and completes without going to
+the home, because its data left in the slice's SnpRespData. A lookup that
+is only queued behind the check in the pipeline also makes it wait, which
+costs a retry and nothing else.
+
 The recall engine asks the snoop engine about a granule in the cycle it
 commits the recall message, and a snoop that is being looked up counts as
 well as one at the slice. A lookup that starts after the commit reads the

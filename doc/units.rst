@@ -103,11 +103,13 @@ Request checks at P3:
      - ``DRES_CONVERT`` when a recall entry holds the granule or the
        directory no longer shows it S, else ``DRES_DONE``
    * - WriteBackFull
-     - ``DRES_DONE`` and the granule set I when the directory shows it U, or
-       ``RCMD_CLAIM_BY_WB`` when a recall entry holds it U unanswered;
-       otherwise ``DRES_WB_TAKEN``
+     - ``DRES_WAIT`` while the snoop engine shows a snoop of the granule
+       between its lookup and its outcome, else ``DRES_DONE`` and the granule
+       set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
+       recall entry holds it U unanswered; otherwise ``DRES_WB_TAKEN``
    * - Evict
-     - the granule set I (or ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
+     - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
+       ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
 
 A region whose last present granule leaves is invalidated at the same P3.
 
@@ -176,7 +178,9 @@ Units
    32 trackers. Lookups and outcomes toward the directory slices, messages
    to the owning slice, snoop-class lines, the response to the home, a
    lookup port telling the recall engine that a snoop for a granule is being
-   looked up or is outstanding at the slice, and the combinational line lookup for the xbar.
+   looked up or is outstanding at the slice, a lookup port per directory
+   slice that shows a snoop of a granule from its lookup to its outcome, and
+   the combinational line lookup for the xbar.
 
 ``rpf_recall_engine``
    16 entries with one slot kept free per directory slice. Allocation from
