@@ -184,7 +184,7 @@ shape), which the summary counts as assertions like the others.
 | The atomic unit's acquisition and far offers reach the tracker's admission counts in the cycle they are picked from the line states | The whole-top run names this path as the worst (-617 ps on the netlist). Registering the offer or the pending flag at the unit's output would cut it, and it is not done |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
-| The shorter read lifetime broke top-level runs that passed before (known failures N1 to N4 of the top-level known-failures note) | N1 and N4 lost dirty data when a snoop forwarded before a writeback's check reached the slice after its `SRSP_WB_COMP`. A writeback or Evict check now waits while a snoop of its granule is between its lookup and its outcome, and both runs pass. On that design `make test-top` gave 128 passes, 13 known failures and six new failures: `atomic_far_dirty` seed 1, `atomic_random_cpu` seed 2 and `atomic_retry_snoop` seed 1 fail the tracker assertion `a_free_exact`, `fence_order` and `fence_reset` do not reach a cover, and in `ras_perf_counters` `PERF_WRITEBACK` reads 374 where the ports show 371. The design before the wait was not run on the whole suite, so which of these it shares is not known. N2 (nine runs with atomics) is a disagreement of the reference model with the specification: it takes a CompAck that comes before the fill's acceptance as the start of an atomic line of the same granule. N3 is a test that needs the slice to keep U for a cycle. The six new failures make this design unfit for release |
+| The shorter read lifetime broke top-level runs that passed before (known failures N1 to N4 of the top-level known-failures note) | N1 and N4 lost dirty data when a snoop forwarded before a writeback's check reached the slice after its `SRSP_WB_COMP`. A writeback or Evict check now waits while a snoop of its granule is between its lookup and its outcome, and both runs pass. On that design `make test-top` gave 128 passes, 13 known failures and six new failures: `atomic_far_dirty` seed 1, `atomic_random_cpu` seed 2 and `atomic_retry_snoop` seed 1 fail the tracker assertion `a_free_exact`, `fence_order` and `fence_reset` do not reach a cover, and in `ras_perf_counters` `PERF_WRITEBACK` reads 374 where the ports show 371. The design before the wait fails the first five of these runs with the same first error and passes `ras_perf_counters`. The counter counts writebacks at admission, while the Registers section counts those sent to the home, and a writeback that now completes behind a forwarded snoop is admitted but never sent. N2 (nine runs with atomics) is a disagreement of the reference model with the specification: it takes a CompAck that comes before the fill's acceptance as the start of an atomic line of the same granule. N3 is a test that needs the slice to keep U for a cycle. The six new failures make this design unfit for release |
 | Two steps of the reviewed read lifetime are not built | The TXREQ pin register loaded straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime) |
 | Clock missed on the unbuffered netlist | 895 endpoints in the tracker reached from the atomic unit (-617 ps), 290 inside the atomic unit (-32 ps) and the crossbar's ready path from `i_sreq` (-4 ps), see `syn/README.rst`. That top run predates the tracker's own timing fix, after which the tracker alone meets the clock with no margin (+5 ps and +2 ps), and the top has not been synthesized again |
 | `make synth` of the whole top stops on the atomic unit | Its `slot_op_r` holds 5,216 bits in flops, over the 4,096-bit limit for arrays outside the RAM wrapper. The top figures come from an exploratory run with the limit raised |
