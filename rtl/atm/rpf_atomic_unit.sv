@@ -1021,4 +1021,85 @@ module rpf_atomic_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     enq && !adm_hit |-> count_r[adm_new_line] == '0);
 
+  // COVER POINTS
+  c_add_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_ADD) && (s1_op.asize == ASIZE_32));
+
+  c_add_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_ADD) && (s1_op.asize == ASIZE_64));
+
+  c_smin_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SMIN) && (s1_op.asize == ASIZE_32));
+
+  c_smin_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SMIN) && (s1_op.asize == ASIZE_64));
+
+  c_smax_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SMAX) && (s1_op.asize == ASIZE_32));
+
+  c_smax_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SMAX) && (s1_op.asize == ASIZE_64));
+
+  c_umin_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_UMIN) && (s1_op.asize == ASIZE_32));
+
+  c_umin_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_UMIN) && (s1_op.asize == ASIZE_64));
+
+  c_umax_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_UMAX) && (s1_op.asize == ASIZE_32));
+
+  c_umax_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_UMAX) && (s1_op.asize == ASIZE_64));
+
+  c_and_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_AND) && (s1_op.asize == ASIZE_32));
+
+  c_and_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_AND) && (s1_op.asize == ASIZE_64));
+
+  c_or_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_OR) && (s1_op.asize == ASIZE_32));
+
+  c_or_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_OR) && (s1_op.asize == ASIZE_64));
+
+  c_xor_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_XOR) && (s1_op.asize == ASIZE_32));
+
+  c_xor_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_XOR) && (s1_op.asize == ASIZE_64));
+
+  c_swap_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SWAP) && (s1_op.asize == ASIZE_32));
+
+  c_swap_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_SWAP) && (s1_op.asize == ASIZE_64));
+
+  c_cas_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_CAS) && (s1_op.asize == ASIZE_32));
+
+  c_cas_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_CAS) && (s1_op.asize == ASIZE_64));
+
 endmodule

@@ -14,7 +14,7 @@ module rpf_pick_first #(
 
   // Heap order: node k has children 2k+1 (lower half) and 2k+2, and leaf j is node LEAVES-1+j.
   logic [NODES-1:0] node_valid;
-  logic [IDX_W-1:0] node_idx[NODES];
+  logic [IDX_W-1:0] node_idx[NODES]  /*verilator split_var*/;  // no false loop under coverage
 
   // LEAVES
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf

@@ -936,4 +936,69 @@ module rpf_dir_slice
     ));
   end
 
+  // COVER POINTS
+  logic snoop_lookup_res;
+
+  assign snoop_lookup_res = o_snp_res_valid && (p3_r.src == DSRC_SNP_LOOKUP);
+
+  c_snoop_answer_dir :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    snoop_lookup_res && (o_res.res == DRES_ANSWER_DIR));
+
+  c_snoop_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    snoop_lookup_res && (o_res.res == DRES_FORWARD) && !o_res.ue);
+
+  c_snoop_forward_ue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    snoop_lookup_res && (o_res.res == DRES_FORWARD) && o_res.ue);
+
+  c_snoop_waits_for_recall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    snoop_lookup_res && (o_res.res == DRES_WAIT));
+
+  c_snoop_takes_writeback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_cmd_valid && (o_trk_cmd.cmd == TCMD_WB_TAKEN));
+
+  c_snoop_supersedes_writeback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_cmd_valid && (o_trk_cmd.cmd == TCMD_WB_SUPERSEDED));
+
+  c_snoop_takes_recall_claim :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_TAKEN));
+
+  c_snoop_takes_atomic_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_atm_cmd_valid && (o_atm_cmd.cmd == ACMD_SNOOP));
+
+  c_snoop_marks_upgrade_lost :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_cmd_valid && (o_trk_cmd.cmd == TCMD_MARK_LOST));
+
+  c_recall_meets_upgrade :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_SET_UNIQUE));
+
+  c_recall_meets_writeback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_CLAIM_BY_WB));
+
+  c_recall_claims_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_CLAIM));
+
+  c_recall_start :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_alloc_valid);
+
+  c_request_takes_atomic_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_atm_cmd_valid && (o_atm_cmd.cmd == ACMD_WRITEBACK));
+
+  c_update_replayed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_trk_res_valid && (o_res.res == DRES_REPLAY));
+
 endmodule

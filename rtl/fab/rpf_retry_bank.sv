@@ -116,4 +116,17 @@ module rpf_retry_bank
         32'(queue_count[pcrd]) <= NUM_TRACKERS);
   end
 
+  // COVER POINTS
+  c_grant_reissues :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |pop);
+
+  c_grant_banked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |bank_add);
+
+  c_banked_grant_spent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |bank_spend);
+
 endmodule

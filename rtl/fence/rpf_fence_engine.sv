@@ -293,4 +293,27 @@ module rpf_fence_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     load |-> pick_grant[pick_stream] && slot_valid_r[pick_stream][head_r[pick_stream]]);
 
+  // COVER POINTS
+`ifndef SYNTHESIS
+  logic later_writes;  // writes of a later epoch of the completing fence's stream
+
+  always_comb begin
+    later_writes = 1'b0;
+    for (int unsigned epoch = 0; epoch < EPOCHS; epoch++) begin
+      if (FENCE_EPOCH_W'(epoch) != slot_epoch_r[pick_stream][head_r[pick_stream]]
+          && count_r[pick_stream][epoch] != '0) begin
+        later_writes = 1'b1;
+      end
+    end
+  end
+
+  c_release_before_later_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    load && slot_closes_r[pick_stream][head_r[pick_stream]] && later_writes);
+
+  c_write_block :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    |block_r);
+`endif
+
 endmodule

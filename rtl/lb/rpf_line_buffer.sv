@@ -475,4 +475,22 @@ module rpf_line_buffer
   ));
 `endif
 
+  // COVER POINTS
+  // A class whose offer falls has no free line to give.
+  c_fill_class_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(offer_valid_r[LCLASS_FILL]));
+
+  c_wb_class_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(offer_valid_r[LCLASS_WB]));
+
+  c_snoop_class_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(offer_valid_r[LCLASS_SNOOP]));
+
+  c_recall_class_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(offer_valid_r[LCLASS_RECALL]));
+
 endmodule

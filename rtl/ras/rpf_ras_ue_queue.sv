@@ -190,4 +190,9 @@ module rpf_ras_ue_queue
     end
   end
 
+  // COVER POINTS
+  c_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    &used_r);
+
 endmodule

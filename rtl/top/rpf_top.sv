@@ -854,4 +854,101 @@ module rpf_top
       .i_evt_atomic_far  (1'b0)
   );
 
+  // COVER POINTS
+`ifndef SYNTHESIS
+  localparam int unsigned NUM_ERR_TYPES = 11;
+
+  logic [3:0] fence_seen;  // kind and scope of the fences taken this cycle
+  err_event_t [rpf_regs_pkg::NUM_ERR_SOURCES-1:0] err_all;
+  logic [NUM_ERR_TYPES:1] error_seen;  // error type codes raised this cycle
+
+  assign err_all = {dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err};
+
+  always_comb begin
+    error_seen = '0;
+    for (int unsigned code = 1; code <= NUM_ERR_TYPES; code++) begin
+      for (int unsigned source = 0; source < rpf_regs_pkg::NUM_ERR_SOURCES; source++) begin
+        if (err_all[source].valid && (rpf_regs_pkg::type_code(
+                err_all[source].err, err_all[source].unit
+            ) == 4'(code))) begin
+          error_seen[code] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    fence_seen = '0;
+    for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+      if (i_sreq_valid[port] && o_sreq_ready[port] && (i_sreq[port].op == SREQ_FENCE)) begin
+        fence_seen[{i_sreq[port].fence_kind, i_sreq[port].fence_scope}] = 1'b1;
+      end
+    end
+  end
+
+  c_fence_acquire_device :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_seen[{FENCE_ACQUIRE, SCOPE_DEVICE}]);
+
+  c_fence_acquire_system :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_seen[{FENCE_ACQUIRE, SCOPE_SYSTEM}]);
+
+  c_fence_release_device :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_seen[{FENCE_RELEASE, SCOPE_DEVICE}]);
+
+  c_fence_release_system :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fence_seen[{FENCE_RELEASE, SCOPE_SYSTEM}]);
+
+  c_far_atomic :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_txreq_valid && (o_txreq.op == FREQ_ATOMIC));
+
+  c_error_1_hdr_parity :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[1]);
+
+  c_error_2_tag_fatal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[2]);
+
+  c_error_3_dir_ue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[3]);
+
+  c_error_4_trk_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[4]);
+
+  c_error_5_snp_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[5]);
+
+  c_error_6_recall_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[6]);
+
+  c_error_7_unexpected_rsp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[7]);
+
+  c_error_8_slice_protocol :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[8]);
+
+  c_error_9_data_parity :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[9]);
+
+  c_error_10_poison :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[10]);
+
+  c_error_11_dir_ce :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    error_seen[11]);
+`endif
+
 endmodule

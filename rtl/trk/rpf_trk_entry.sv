@@ -599,4 +599,97 @@ module rpf_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_in |-> !ack_owed_r);
 `endif
 
+  // COVER POINTS
+`ifndef SYNTHESIS
+  logic   chained_r;  // admitted behind another request of its granule
+  logic   check_res;
+
+  assign check_res = i_res_valid && (entry_r.phase == PH_CHECK);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      chained_r <= 1'b0;
+    end else if (i_alloc) begin
+      chained_r <= i_alloc_info.has_prev;
+    end
+  end
+
+  c_check_read_shared :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_READ_SHARED));
+
+  c_check_read_unique :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_READ_UNIQUE));
+
+  c_check_clean_unique :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_CLEAN_UNIQUE));
+
+  c_check_writeback :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_WRITEBACK));
+
+  c_check_evict :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_EVICT));
+
+  c_check_atomic_acq :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_ATOMIC_ACQ));
+
+  c_check_at_admission :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc && i_alloc_info.check_issued);
+
+  c_check_at_chain_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_check_load && (entry_r.phase == PH_CHAIN) && chained_r);
+
+  c_check_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (i_res == DRES_WAIT));
+
+  c_upgrade_converted_at_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_CLEAN_UNIQUE) && (i_res == DRES_CONVERT));
+
+  c_upgrade_lost_after_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_lost && (entry_r.kind == KIND_CLEAN_UNIQUE)
+    && !(entry_r.phase inside {PH_CHAIN, PH_HOLD, PH_CHECK}));
+
+  c_upgrade_comp_failed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    upgrade && i_rxrsp_valid && (i_rxrsp_op == FRXRSP_COMP_FAILED));
+
+  c_writeback_claimed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_WRITEBACK) && (i_res == DRES_DONE));
+
+  c_writeback_data_gone :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    check_res && (entry_r.kind == KIND_WRITEBACK) && (i_res == DRES_WB_TAKEN));
+
+  c_writeback_taken_by_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_wb_taken);
+
+  c_claimed_writeback_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_tx_accept && (entry_r.kind == KIND_CLAIMED_WB));
+
+  c_retry_ack :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rxrsp_valid && (i_rxrsp_op == FRXRSP_RETRY_ACK));
+
+  c_reissue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_reissue);
+
+  c_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fire);
+`endif
+
 endmodule
