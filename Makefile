@@ -22,6 +22,9 @@ TESTS :=
 # TOOL RECIPES
 include tools/tools.mk
 
+# COVERAGE
+include dv/cov/coverage.mk
+
 .PHONY: help lint test elab model clean FORCE
 
 help:
@@ -30,6 +33,7 @@ help:
 	@echo "make elab    synthesis reads each top and refuses latches, loops, undriven and multiply driven nets"
 	@echo "make model   protocol models (dv/model/model.mk), outside CI"
 	@echo "make mutants planted faults of dv/mutants/mutants.tsv for the units in MUTANT_UNITS"
+	@echo "make coverage line, branch and cover-point coverage of the counts that make test wrote"
 	@echo "make clean   remove the folders in CLEAN_DIRS ($(CLEAN_DIRS))"
 	@echo "Tests: $(TESTS)"
 	@echo "More targets, with the tools that run them: tools/README.rst"
@@ -56,6 +60,7 @@ TEST_STATUS := $(addprefix $(RESULTS_DIR)/,$(addsuffix .status,$(TESTS)))
 
 $(RESULTS_DIR)/%.status: FORCE
 	@mkdir -p $(@D)
+	@rm -f $(COV_DATA)/$*.*
 	@if $(MAKE) --no-print-directory $* > $(RESULTS_DIR)/$*.log 2>&1; then \
 	  echo pass > $@; echo "PASS $*"; \
 	else \

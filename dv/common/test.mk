@@ -15,12 +15,12 @@ COMMON_ARB_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
 define common_group
 $(COMMON_BUILD)/$(1)/tb: $(2) dv/common/test.mk
 	@mkdir -p $$(@D)
-	@verilator $(COMMON_VFLAGS) -Mdir $$(@D) $(2) --top-module tb_common_$(1) -o tb \
+	@verilator $(COMMON_VFLAGS) $$(COV_VFLAGS) -Mdir $$(@D) $(2) --top-module tb_common_$(1) -o tb \
 	  > $$(@D)/build.log 2>&1 || { cat $$(@D)/build.log; exit 1; }
 
 .PHONY: test-common-$(1)
 test-common-$(1): $(COMMON_BUILD)/$(1)/tb
-	$(COMMON_BUILD)/$(1)/tb +verilator+seed+1
+	$(COMMON_BUILD)/$(1)/tb +verilator+seed+1 $$(call cov_file,test-common-$(1))
 
 TESTS += test-common-$(1)
 endef

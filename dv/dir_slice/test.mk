@@ -14,16 +14,16 @@ DIR_SLICE_SOURCES := dv/dir_slice/tb_dir_slice.vlt rtl/pkg/rpf_pkg.sv rtl/pkg/rp
 .PHONY: test-dir-slice
 test-dir-slice:
 	@mkdir -p $(DIR_SLICE_BUILD)/obj
-	verilator $(DIR_SLICE_FLAGS) -j 0 -Mdir $(DIR_SLICE_BUILD)/obj -o tb_dir_slice \
+	verilator $(DIR_SLICE_FLAGS) $(COV_VFLAGS) -j 0 -Mdir $(DIR_SLICE_BUILD)/obj -o tb_dir_slice \
 		-MAKEFLAGS "$(DIR_SLICE_CFLAGS)" $(DIR_SLICE_SOURCES)
 	@# Random test 5 of the first run is a known failure: an uncorrectable way is queued with a
 	@# wrong region after an injection, so its error report and hand-off name that region. The
 	@# run passes only when every failing check is in random test 5 and the first one is that report.
-	$(DIR_SLICE_BUILD)/obj/tb_dir_slice +verilator+rand+reset+2 +verilator+seed+1 +first=1 +seeds=6 \
+	$(DIR_SLICE_BUILD)/obj/tb_dir_slice +verilator+rand+reset+2 +verilator+seed+1 +first=1 +seeds=6 $(call cov_file,$@.1) \
 		> $(DIR_SLICE_BUILD)/run1.log 2>&1 || { \
 		cat $(DIR_SLICE_BUILD)/run1.log; \
 		! grep '^FAIL' $(DIR_SLICE_BUILD)/run1.log | grep -v '^FAIL \[random 5\]' && \
 		grep -m1 '^FAIL' $(DIR_SLICE_BUILD)/run1.log | grep -q ': error report address$$' && \
 		echo "KNOWN dir_slice random 5: wrong region queued for an uncorrectable way (README, known issues)"; }
 	@grep -v '^FAIL\|^\[' $(DIR_SLICE_BUILD)/run1.log | tail -n 3
-	$(DIR_SLICE_BUILD)/obj/tb_dir_slice +verilator+rand+reset+2 +verilator+seed+2 +first=7 +seeds=6
+	$(DIR_SLICE_BUILD)/obj/tb_dir_slice +verilator+rand+reset+2 +verilator+seed+2 +first=7 +seeds=6 $(call cov_file,$@.2)

@@ -97,7 +97,8 @@ def run_one(row):
     for test in row["tests"]:
         try:
             result = subprocess.run(
-                ["make", "--no-print-directory", "-C", str(copy), test],
+                # Planted faults need no coverage counts, and the builds are quicker without them.
+                ["make", "--no-print-directory", "-C", str(copy), test, "COV_VFLAGS="],
                 capture_output=True,
                 text=True,
                 timeout=WALL_LIMIT_S,

@@ -11,9 +11,9 @@ RAS_SOURCES := \
 	dv/ras/tb_ras.sv
 
 $(RAS_BUILD)/Vtb_ras: $(RAS_SOURCES) dv/ras/waivers.vlt dv/ras/test.mk
-	verilator --binary --timing --assert -Wall -j 2 -MAKEFLAGS OPT_FAST=-O0 dv/ras/waivers.vlt \
+	verilator --binary --timing --assert -Wall $(COV_VFLAGS) -j 2 -MAKEFLAGS OPT_FAST=-O0 dv/ras/waivers.vlt \
 		--top-module tb_ras --Mdir $(RAS_BUILD) -o Vtb_ras $(RAS_SOURCES)
 
 .PHONY: test-ras
 test-ras: $(RAS_BUILD)/Vtb_ras
-	$(RAS_BUILD)/Vtb_ras +verilator+seed+1 +verilator+rand+reset+2
+	$(RAS_BUILD)/Vtb_ras +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,$@.1)

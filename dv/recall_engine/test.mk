@@ -17,12 +17,12 @@ RECALL_ENGINE_SOURCES := \
 	dv/recall_engine/tb_recall_engine.sv
 
 $(RECALL_ENGINE_BUILD)/Vtb_recall_engine: $(RECALL_ENGINE_SOURCES) dv/recall_engine/waivers.vlt dv/recall_engine/test.mk
-	verilator --binary -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 --timing --assert -Wall dv/recall_engine/waivers.vlt \
+	verilator --binary -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 --timing --assert -Wall $(COV_VFLAGS) dv/recall_engine/waivers.vlt \
 		--top-module tb_recall_engine --Mdir $(RECALL_ENGINE_BUILD) -o Vtb_recall_engine \
 		$(RECALL_ENGINE_SOURCES)
 
 .PHONY: test-recall-engine
 test-recall-engine: $(RECALL_ENGINE_BUILD)/Vtb_recall_engine
 	@set -e; for seed in $(RECALL_ENGINE_SEEDS); do \
-		$(RECALL_ENGINE_BUILD)/Vtb_recall_engine +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+		$(RECALL_ENGINE_BUILD)/Vtb_recall_engine +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$@.$$seed); \
 	done

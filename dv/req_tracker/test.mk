@@ -17,12 +17,12 @@ REQ_TRACKER_RTL := \
 REQ_TRACKER_SOURCES := $(REQ_TRACKER_RTL) dv/req_tracker/tb_req_tracker.sv
 
 $(REQ_TRACKER_BUILD)/Vtb_req_tracker: $(REQ_TRACKER_SOURCES) dv/req_tracker/waivers.vlt dv/req_tracker/test.mk
-	verilator --binary -j 0 --timing --assert -Wall --unroll-count 4 dv/req_tracker/waivers.vlt \
+	verilator --binary -j 0 --timing --assert -Wall $(COV_VFLAGS) --unroll-count 4 dv/req_tracker/waivers.vlt \
 		--top-module tb_req_tracker --Mdir $(REQ_TRACKER_BUILD) -o Vtb_req_tracker \
 		$(REQ_TRACKER_SOURCES)
 
 .PHONY: test-req-tracker
 test-req-tracker: $(REQ_TRACKER_BUILD)/Vtb_req_tracker
 	@set -e; for seed in $(REQ_TRACKER_SEEDS); do \
-		$(REQ_TRACKER_BUILD)/Vtb_req_tracker +seed=$$seed; \
+		$(REQ_TRACKER_BUILD)/Vtb_req_tracker +seed=$$seed $(call cov_file,$@.$$seed); \
 	done

@@ -17,12 +17,12 @@ SLICE_XBAR_SOURCES := \
 	dv/slice_xbar/tb_slice_xbar.sv
 
 $(SLICE_XBAR_BUILD)/Vtb_slice_xbar: $(SLICE_XBAR_SOURCES) dv/slice_xbar/waivers.vlt dv/slice_xbar/test.mk
-	verilator --binary --timing --assert -Wall -j 2 -MAKEFLAGS OPT_FAST=-O0 dv/slice_xbar/waivers.vlt \
+	verilator --binary --timing --assert -Wall $(COV_VFLAGS) -j 2 -MAKEFLAGS OPT_FAST=-O0 dv/slice_xbar/waivers.vlt \
 		--top-module tb_slice_xbar --Mdir $(SLICE_XBAR_BUILD) -o Vtb_slice_xbar \
 		$(SLICE_XBAR_SOURCES)
 
 .PHONY: test-slice-xbar
 test-slice-xbar: $(SLICE_XBAR_BUILD)/Vtb_slice_xbar
 	@set -e; for seed in $(SLICE_XBAR_SEEDS); do \
-		$(SLICE_XBAR_BUILD)/Vtb_slice_xbar +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+		$(SLICE_XBAR_BUILD)/Vtb_slice_xbar +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$@.$$seed); \
 	done

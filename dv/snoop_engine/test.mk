@@ -12,12 +12,12 @@ SNOOP_ENGINE_SOURCES := \
 	dv/snoop_engine/tb_snoop_engine.sv
 
 $(SNOOP_ENGINE_BUILD)/Vtb_snoop_engine: $(SNOOP_ENGINE_SOURCES) dv/snoop_engine/waivers.vlt dv/snoop_engine/test.mk
-	verilator --binary -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 --timing --assert -Wall dv/snoop_engine/waivers.vlt \
+	verilator --binary -j 0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --unroll-count 4 --timing --assert -Wall $(COV_VFLAGS) dv/snoop_engine/waivers.vlt \
 		--top-module tb_snoop_engine --Mdir $(SNOOP_ENGINE_BUILD) -o Vtb_snoop_engine \
 		$(SNOOP_ENGINE_SOURCES)
 
 .PHONY: test-snoop-engine
 test-snoop-engine: $(SNOOP_ENGINE_BUILD)/Vtb_snoop_engine
 	@set -e; for seed in $(SNOOP_ENGINE_SEEDS); do \
-		$(SNOOP_ENGINE_BUILD)/Vtb_snoop_engine +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2; \
+		$(SNOOP_ENGINE_BUILD)/Vtb_snoop_engine +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 $(call cov_file,$@.$$seed); \
 	done

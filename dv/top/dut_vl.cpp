@@ -99,6 +99,12 @@ static void unmask(u32 mask, bool* bits) {
   for (int slice = 0; slice < NUM_SLICES; slice++) bits[slice] = (mask >> slice) & 1;
 }
 
+#if VM_COVERAGE
+// COVERAGE
+// The file is named by +verilator+coverage+file+ on the command line.
+static void write_coverage(void* context) { static_cast<VerilatedContext*>(context)->coveragep()->write(); }
+#endif
+
 class VerilatedTop : public Dut {
  public:
   VerilatedTop(int argc, char** argv) {
@@ -108,8 +114,19 @@ class VerilatedTop : public Dut {
     top_->i_clk = 0;
     top_->i_rst_n = 1;
     top_->eval();
+#if VM_COVERAGE
+    // A failed assertion exits through the simulator's own exit path, so the
+    // counts are written there too and a failing run still reports what it ran.
+    Verilated::addExitCb(write_coverage, context_.get());
+#endif
   }
-  ~VerilatedTop() override { top_->final(); }
+  ~VerilatedTop() override {
+    top_->final();
+#if VM_COVERAGE
+    Verilated::removeExitCb(write_coverage, context_.get());
+    write_coverage(context_.get());
+#endif
+  }
   const char* name() const override { return "rpf_top"; }
 
   void eval(const AgentIn& in, AgentOut& out) override {

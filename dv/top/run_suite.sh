@@ -7,9 +7,12 @@ runs=$3
 known=${4:-/dev/null}
 plusargs=${5:-}
 figures=${6:-}
-jobs=${TOP_JOBS:-2}
+jobs=${TOP_JOBS:-$(nproc)}
+# Coverage counts of each run go to files named from COVERAGE_PREFIX when it is set
+coverage=${COVERAGE_PREFIX:-}
 
 mkdir -p "$logs"
+[ -z "$coverage" ] || mkdir -p "$(dirname "$coverage")"
 rm -f "$logs"/*.log "$logs"/*.status "$logs"/results
 
 if [ ! -x "$binary" ]; then
@@ -24,9 +27,9 @@ for run in $runs; do echo "$run"; done | xargs -P "$jobs" -I{} sh -c '
   name=${run%%:*}
   seed=${run#*:}
   timeout 900 "$2" +test=$name +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 $3 \
-    >"$1/$name.$seed.log" 2>&1
+    ${4:+"+verilator+coverage+file+$4$name.$seed.dat"} >"$1/$name.$seed.log" 2>&1
   echo $? >"$1/$name.$seed.status"
-' sh "$logs" "$binary" "$plusargs"
+' sh "$logs" "$binary" "$plusargs" "$coverage"
 
 # VERDICTS
 # A known issue names the runs it may explain and the error it starts with. The

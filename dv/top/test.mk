@@ -115,13 +115,13 @@ test-top-models: $(TOP_BUILD)/tb_models
 # applies to the RTL only. Warnings are printed but do not stop the build,
 # because the lint target gates them.
 TOP_VL_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
-TOP_VL_DEFS := -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
+TOP_VL_DEFS := -DVM_COVERAGE=$(if $(strip $(COV_VFLAGS)),1,0) -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
 TOP_VL_INC := -isystem $(TOP_VL_ROOT)/include -isystem $(TOP_VL_ROOT)/include/vltstd
 TOP_VFLAGS := --cc --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
 
 $(TOP_BUILD)/obj/libVrpf_top.a: $(TOP_DV)/waivers.vlt $(TOP_RTL_SOURCES)
 	@mkdir -p $(TOP_BUILD)
-	verilator $(TOP_VFLAGS) --top-module rpf_top --Mdir $(TOP_BUILD)/obj $(TOP_DV)/waivers.vlt $(TOP_RTL_FILES)
+	verilator $(TOP_VFLAGS) $(COV_VFLAGS) --top-module rpf_top --Mdir $(TOP_BUILD)/obj $(TOP_DV)/waivers.vlt $(TOP_RTL_FILES)
 
 $(TOP_BUILD)/Vrpf_top: $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
 	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -DTB_RTL $(TOP_VL_DEFS) -I$(TOP_DV) -I$(TOP_BUILD)/obj $(TOP_VL_INC) \
@@ -129,7 +129,7 @@ $(TOP_BUILD)/Vrpf_top: $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_CPP) $(TOP_DV)/dut_v
 
 .PHONY: test-top test-top-pending
 test-top: $(TOP_BUILD)/Vrpf_top
-	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs "$(TOP_RUNS)" $(TOP_KNOWN) "$(TOP_PLUSARGS)" figures
+	@COVERAGE_PREFIX=$(COV_DATA)/test-top. sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs "$(TOP_RUNS)" $(TOP_KNOWN) "$(TOP_PLUSARGS)" figures
 
 test-top-pending: $(TOP_BUILD)/Vrpf_top
 	@sh $(TOP_DV)/run_suite.sh $(TOP_BUILD)/Vrpf_top $(TOP_BUILD)/logs_pending \
