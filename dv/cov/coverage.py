@@ -59,6 +59,7 @@ def read_counts(paths, counted):
     runs_of = collections.defaultdict(set)
     for path in paths:
         run = path.name[: -len(".dat")]
+        sources = set()
         text = path.read_text(errors="replace").splitlines()
         if not text or not text[0].startswith("# SystemC::Coverage"):
             raise CoverageError(f"{path}: not a coverage file")
@@ -75,6 +76,10 @@ def read_counts(paths, counted):
                 continue
             if rel not in counted:
                 continue
+            if rel not in sources:
+                sources.add(rel)
+                if path.stat().st_mtime < (ROOT / rel).stat().st_mtime:
+                    raise CoverageError(f"{path} is older than {rel}: run make test again")
             kind = fields["page"].split("/")[0]
             key = (rel, int(fields["l"]), int(fields.get("n", 0)), kind, fields["o"])
             entry = points.setdefault(key, dict(count=0, lines=set()))
@@ -122,8 +127,16 @@ def excluded_lines(path):
                     while end < len(text) and not text[end].strip().startswith("`endif"):
                         end += 1
                     lines.update(range(index + 1, end + 2))
+        elif kind == "function":
+            # The whole function of that name, to its endfunction
+            for index, body in enumerate(text):
+                if re.search(rf"\bfunction\b.*\b{re.escape(pattern)}\s*\(", body):
+                    end = index
+                    while end < len(text) and "endfunction" not in text[end]:
+                        end += 1
+                    lines.update(range(index + 1, end + 2))
         else:
-            raise CoverageError(f"{path}:{number}: the match starts with line or region")
+            raise CoverageError(f"{path}:{number}: the match starts with line, region or function")
         if not lines:
             raise CoverageError(f"{path}:{number}: {match!r} matches nothing in {rel}")
         excluded[rel] |= lines
@@ -143,10 +156,6 @@ def check_data(args, counted):
             name, _, seed = run.partition(":")
             if not (data / f"test-top.{name}.{seed}.dat").is_file():
                 errors.append(f"no counts from the top-level run {name} seed {seed}")
-    newest = max((ROOT / rel).stat().st_mtime for rel in counted)
-    for path in paths:
-        if path.stat().st_mtime < newest:
-            errors.append(f"{path} is older than the RTL: run make test again")
     return paths, errors
 
 
@@ -189,7 +198,8 @@ def main():
 
     # Every module of the list must have been built into a counted run.
     for rel in counted:
-        if re.search(r"^\s*module\b", (ROOT / rel).read_text(), re.M):
+        # Instances and continuous assignments alone carry no coverage point.
+        if re.search(r"\balways", re.sub(r"//.*", "", (ROOT / rel).read_text())):
             if not any(key[0] == rel for key in points):
                 failures.append(f"{rel}: no coverage points in any run")
 
