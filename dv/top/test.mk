@@ -115,7 +115,7 @@ test-top-models: $(TOP_BUILD)/tb_models
 # applies to the RTL only. Warnings are printed but do not stop the build,
 # because the lint target gates them.
 TOP_VL_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
-TOP_VL_DEFS := -DVM_COVERAGE=$(if $(strip $(COV_VFLAGS)),1,0) -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
+TOP_VL_DEFS = -DVM_COVERAGE=$(if $(strip $(COV_VFLAGS)),1,0) -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
 TOP_VL_INC := -isystem $(TOP_VL_ROOT)/include -isystem $(TOP_VL_ROOT)/include/vltstd
 TOP_VFLAGS := --cc --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
 
