@@ -45,6 +45,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
   performance targets. Verification works from this document.
 - `doc/design.rst` and `doc/units.rst`: the microarchitecture and the channels between units.
 - `doc/design_review.rst`: the plan's review findings with their fixes and covering tests.
+- `doc/test_plan.rst`: the features and rules that tests must exercise, with their cover points.
 - `doc/protocol_model.rst`: the Rumur models and what they found.
 - `syn/README.rst`: synthesis results per unit.
 - `sw/rpf_regs.h`: the register map for software.
@@ -59,12 +60,17 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make coverage` | line, branch and cover-point coverage of the counts that the last `make test` wrote (test plan in `doc/test_plan.rst`) |
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
 | `make pnr`, `make pnr-unit UNIT=...` | layout of each unit at both corners, equivalence of the routed netlist and a gate-level run, outside CI |
 
-`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants` and
-`make test`.
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make formal` once that
+target exists, `make mutants`, `make test` and `make coverage`, each with as many jobs as the
+machine has cores. `make coverage` runs no simulation of its own. It merges the counts that
+`make test` wrote under `build/cov/data`, and it fails when a counted test left none or when
+they are older than the RTL, so it must follow `make test`. The top-level suite runs as many
+jobs as cores unless `TOP_JOBS` is set.
 
 ## Features that work
 
@@ -119,12 +125,40 @@ with their reasons (M16, M33). CI runs the rows of the nine folders without a su
 (`make mutants`), and the snoop engine's and recall engine's rows run with `make mutants-all`.
 
 Layout, equivalence of the routed netlists and the gate-level runs (`make pnr`) cover four
-units so far. Coverage and formal proofs are not set up yet.
+units so far. Formal proofs are not set up yet.
+
+Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
+on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. Over 154
+runs (every unit run that finished and 123 of the 137 top-level runs, see the known issues) it
+measured 98.9% of lines (3,758 of 3,801) and 98.0% of branches (1,206 of 1,230). Every file
+is at 90% or more of both except `rpf_fab_err.sv`, whose branches are at 87.5% (7 of 8). The
+13 rows of `dv/cov/exclusions.tsv` take out 118 lines. Of the 80 cover points of the test plan,
+77 were hit, and the three others are waived with their reasons in `dv/cov/cover_waivers.tsv`:
+far atomics and recall timeouts, which are not built, and both tag copies uncorrectable, which
+no top-level test injects. The figures per file are printed by the target and written to
+`build/cov/report.txt`, and the lines and branches that no run reached to `build/cov/missed.txt`.
+
+We could not time a whole CI run. The machine was shared by eight sessions at a load of 22 to
+50 on its eight cores, so every figure below is a wall time under that load, not a figure for
+eight free cores, and no run on two cores was made. On the unmodified tree, one target at a
+time, `make lint` took 59 s, `make elab` 11 s, and the unit tests 28 s (`test-common-ram`) to
+297 s (`test-dir-slice`), 1,414 s for the thirteen unit targets that finished. The top-level
+build with coverage took 65 minutes at the simulator's default C++ optimisation under a load
+of 30 to 50, and 8 minutes at `-O0`. The merge of `make coverage` takes about a minute. To keep
+CI near half an hour, coverage adds no simulation run of its own, `.ci/run` runs the top-level
+suite and the planted faults with as many jobs as cores (`TOP_JOBS`, `MUTANT_JOBS`, both two
+and four before), and the planted faults build without coverage.
 
 ## Known issues
 
 | issue | reason |
 |---|---|
+| `make coverage` not yet run to a pass on one complete `make test` | The last top-level runs with counts were cut off at the end of the session, so 14 of the 137 runs (random tests) had written no counts and the target fails on them. The figures above come from the same merge over the 154 runs that had counts. The first 31 top-level runs came from a build of the same sources at `-O0`, and the library of the others was built from `rpf_top.sv` before a whitespace-only edit of its cover points |
+| No whole CI run timed, no two-core figure | The machine was shared at a load of 22 to 50, so the per-target times above are wall times under that load |
+| A unit run that stops on a failed check writes no counts | The simulator's own main writes them only at `$finish`. The first run of `test-dir-slice` (known failure of random test 5) is therefore not counted. The top-level harness writes its counts on the simulator's exit path too |
+| Coverage builds waive UNOPTFLAT | Branch points on conditional operators keep the simulator from splitting some vectors, which it then reports as loops that lint without coverage does not find. The pick-first tree's node array is split by a metacomment, because its assertions failed on unsettled values in the coverage build |
+| Cover point of both tag copies uncorrectable (error type 2) not hit at the top | No top-level test injects that error. It is waived as a test gap |
+| Largest remaining gaps in lines and branches | Snoop engine: answers that arrive after a snoop timeout and a line taken by a timed-out snoop. Recall engine: the protocol error of a recall answer with an unknown id or a bad state. Tracker entry: a predecessor replaced by a claimed writeback at its free, a Comp before the write data of a timed-out writeback, and the unreachable `default` arms of the phase cases. Atomic unit: 15 lines, mostly the timeout of an acquisition, which the top ties off. Directory decision: a check that meets a region under recovery without a recall (`hit_ue && !recall`). No unit test was added for them |
 | Far mode not built | Lines lost to snoops acquire again near however often they are lost, so contention can livelock, and `PERF_ATOMIC_FAR` stays 0. `atomic_far_dirty` fails on it (known failure F12). The ports of the plan are described in the unit interfaces note. The atomic unit's own testbench (`test-atomic-unit`) fails on this alone, six times on each of seeds 1 to 3, so it stays out of `TESTS` |
 | Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
 | An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
