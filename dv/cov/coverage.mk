@@ -22,6 +22,6 @@ COV_TESTS := $(filter test-common-% test-dir-slice test-fabric-port test-fence-e
 .PHONY: coverage
 
 coverage:
-	python3 dv/cov/coverage.py --rtl-list $(RTL_LIST) --data $(COV_DATA) --out $(COV_DIR) \
+	@python3 dv/cov/coverage.py --rtl-list $(RTL_LIST) --data $(COV_DATA) --out $(COV_DIR) \
 	  --tests "$(COV_TESTS)" --top-runs "$(TOP_RUNS)" --min $(COV_MIN) \
 	  --exclusions dv/cov/exclusions.tsv --waivers dv/cov/cover_waivers.tsv

@@ -128,9 +128,9 @@ Layout, equivalence of the routed netlists and the gate-level runs (`make pnr`) 
 units so far. Formal proofs are not set up yet.
 
 Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
-on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. Over 154
-runs (every unit run that finished and 123 of the 137 top-level runs, see the known issues) it
-measured 98.9% of lines (3,758 of 3,801) and 98.0% of branches (1,206 of 1,230). Every file
+on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. Over 169
+runs (every unit run that finished and all 137 top-level runs) it measured 98.9% of lines
+(3,759 of 3,801) and 98.1% of branches (1,207 of 1,230), and the target passed. Every file
 is at 90% or more of both except `rpf_fab_err.sv`, whose branches are at 87.5% (7 of 8). The
 13 rows of `dv/cov/exclusions.tsv` take out 118 lines. Of the 80 cover points of the test plan,
 77 were hit, and the three others are waived with their reasons in `dv/cov/cover_waivers.tsv`:
@@ -153,7 +153,7 @@ and four before), and the planted faults build without coverage.
 
 | issue | reason |
 |---|---|
-| `make coverage` not yet run to a pass on one complete `make test` | The last top-level runs with counts were cut off at the end of the session, so 14 of the 137 runs (random tests) had written no counts and the target fails on them. The figures above come from the same merge over the 154 runs that had counts. The first 31 top-level runs came from a build of the same sources at `-O0`, and the library of the others was built from `rpf_top.sv` before a whitespace-only edit of its cover points |
+| The coverage figures do not come from one `make test` | The counts were gathered target by target under the machine's load. The first 31 top-level runs came from a build of the same sources at `-O0`, and the library of the other 106 was built from `rpf_top.sv` before a whitespace-only edit of its cover points. The 137 top-level runs gave 128 passes and the nine known failures |
 | No whole CI run timed, no two-core figure | The machine was shared at a load of 22 to 50, so the per-target times above are wall times under that load |
 | A unit run that stops on a failed check writes no counts | The simulator's own main writes them only at `$finish`. The first run of `test-dir-slice` (known failure of random test 5) is therefore not counted. The top-level harness writes its counts on the simulator's exit path too |
 | Coverage builds waive UNOPTFLAT | Branch points on conditional operators keep the simulator from splitting some vectors, which it then reports as loops that lint without coverage does not find. The pick-first tree's node array is split by a metacomment, because its assertions failed on unsettled values in the coverage build |
