@@ -34,74 +34,74 @@ top-level runs hit a point only the first four in alphabetical order are named.
      - Tests
      - Cover points (module)
    * - Snoop answered from the directory when no slice can hold the granule (Snoop answers)
-     - ``test-dir-slice``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_far_dirty`` and 33 more top-level runs
+     - ``test-dir-slice``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_far_dirty`` and 38 more top-level runs
      - ``c_snoop_answer_dir`` (directory slice)
    * - Snoop forwarded to the owning slice (Snoop answers)
-     - ``test-dir-slice``, ``atomic_upgrade_lost``, ``cleanunique_compfailed``, ``cleanunique_lost_while_held``, ``cleanunique_race_sweep`` and 33 more top-level runs
+     - ``test-dir-slice``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``atomic_upgrade_lost``, ``cleanunique_compfailed`` and 38 more top-level runs
      - ``c_snoop_forward`` (directory slice)
    * - Snoop forwarded in a region under uncorrectable-error recovery (Snoop answers)
      - ``test-dir-slice``, ``ras_ue_dirty``
      - ``c_snoop_forward_ue`` (directory slice)
    * - Snoop waiting for an issued recall message's outcome (Snoop, recall and atomic line)
-     - ``test-dir-slice``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 12 more top-level runs
+     - ``test-dir-slice``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 15 more top-level runs
      - ``c_snoop_waits_for_recall`` (directory slice)
    * - Snoop taking the data of a checked writeback before DBIDResp (Snoop and slice requests)
-     - ``test-dir-slice``, ``fence_random_basic``, ``fence_random_retry``, ``fence_snoop_credits``, ``fence_snoop_taken`` and 13 more top-level runs
+     - ``test-dir-slice``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``fence_random_basic``, ``fence_random_recall`` and 18 more top-level runs
      - ``c_snoop_takes_writeback``, ``c_snoop_supersedes_writeback`` (directory slice)
    * - Snoop taking data claimed by a recall (Snoop, recall and atomic line)
-     - ``test-dir-slice``, ``atomic_far_mode``, ``random_recall``
+     - ``test-dir-slice``, ``atomic_far_mode``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``fence_random_recall`` and 1 more top-level runs
      - ``c_snoop_takes_recall_claim`` (directory slice)
    * - Snoop taking a held atomic line (Snoop, recall and atomic line)
-     - ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 11 more top-level runs
+     - ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 13 more top-level runs
      - ``c_snoop_takes_atomic_line`` (directory slice)
    * - Each request kind through the check (Request flow)
-     - ``test-req-tracker``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique`` and 96 more top-level runs
+     - ``test-req-tracker``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique`` and 101 more top-level runs
      - ``c_check_read_shared``, ``c_check_read_unique``, ``c_check_clean_unique``, ``c_check_writeback``, ``c_check_evict``, ``c_check_atomic_acq`` (tracker entry)
    * - Check at admission and at the head of a chain (Tracker chains)
-     - ``test-req-tracker``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique`` and 96 more top-level runs
+     - ``test-req-tracker``, ``access_first_cycle``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique`` and 101 more top-level runs
      - ``c_check_at_admission``, ``c_check_at_chain_head``, ``c_check_wait`` (tracker entry)
    * - CleanUnique sent as ReadUnique: at its check, marked lost by a snoop or recall after it, and after CompFailed (Snoop and slice requests, Recall and upgrade)
-     - ``test-dir-slice``, ``test-req-tracker``, ``atomic_upgrade_lost``, ``cleanunique_compfailed``, ``cleanunique_lost_while_held``, ``cleanunique_race_sweep`` and 18 more top-level runs
+     - ``test-dir-slice``, ``test-req-tracker``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``atomic_upgrade_lost``, ``cleanunique_compfailed`` and 23 more top-level runs
      - ``c_upgrade_converted_at_check``, ``c_snoop_marks_upgrade_lost``, ``c_upgrade_lost_after_check``, ``c_upgrade_comp_failed`` (tracker entry, directory slice)
    * - Recall meeting an upgrade at the home (Recall and upgrade)
      - ``test-dir-slice``, ``random_inject``, ``random_recall``, ``ras_ue_upgrade_at_home``
      - ``c_recall_meets_upgrade`` (directory slice)
    * - Recall meeting a slice writeback, recall claiming dirty data (Recall, fills, writebacks and Evicts)
-     - ``test-dir-slice``, ``atomic_after_read_unique``, ``atomic_far_mode``, ``atomic_line_then_read``, ``atomic_line_then_read_unique`` and 25 more top-level runs
+     - ``test-dir-slice``, ``atomic_after_read_unique``, ``atomic_far_mode``, ``atomic_line_then_read``, ``atomic_line_then_read_unique`` and 28 more top-level runs
      - ``c_recall_meets_writeback``, ``c_recall_claims_data``, ``c_recall_start`` (directory slice)
    * - Writeback claimed at its check, writeback whose data is gone, claimed writeback of a recall or the atomic unit sent (Request flow, Tracker chains)
-     - ``test-req-tracker``, ``atomic_after_read_unique``, ``atomic_line_then_read``, ``atomic_line_then_read_unique``, ``atomic_near_add`` and 51 more top-level runs
+     - ``test-req-tracker``, ``atomic_after_read_unique``, ``atomic_line_then_read``, ``atomic_line_then_read_unique``, ``atomic_near_add`` and 56 more top-level runs
      - ``c_writeback_claimed``, ``c_writeback_data_gone``, ``c_writeback_taken_by_snoop``, ``c_claimed_writeback_sent`` (tracker entry)
    * - Slice request for a granule held by the atomic unit (Atomics and slice requests)
-     - ``atomic_line_then_read``, ``atomic_line_then_read_unique``, ``atomic_read_behind_acquisition``, ``atomic_upgrade_lost`` and 2 more top-level runs
+     - ``atomic_line_then_read``, ``atomic_line_then_read_unique``, ``atomic_random_cpu``, ``atomic_random_retry_snoop`` and 4 more top-level runs
      - ``c_request_takes_atomic_line`` (directory slice)
    * - Completion update replayed for want of a recall slot (Allocation and victims)
-     - ``test-dir-slice``, ``random_inject``, ``random_recall``, ``recall_with_traffic``, ``review_recall_slots`` and 2 more top-level runs
+     - ``test-dir-slice``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``fence_random_recall``, ``random_inject`` and 5 more top-level runs
      - ``c_update_replayed`` (directory slice)
    * - RetryAck, reissue on a credit grant, banked grant and its use (Retry and credit grants)
-     - ``test-fabric-port``, ``test-req-tracker``, ``atomic_acquire_retry_snoop``, ``atomic_retry_snoop``, ``cleanunique_lost_while_held``, ``fence_random_retry`` and 6 more top-level runs
+     - ``test-fabric-port``, ``test-req-tracker``, ``atomic_acquire_retry_snoop``, ``atomic_random_retry_snoop``, ``atomic_retry_snoop``, ``cleanunique_lost_while_held`` and 7 more top-level runs
      - ``c_retry_ack``, ``c_reissue``, ``c_grant_reissues``, ``c_grant_banked``, ``c_banked_grant_spent`` (tracker entry, retry bank)
    * - Tracker timeout (Timeouts)
      - ``test-req-tracker``, ``fence_write_timeout``, ``ras_tracker_timeout``, ``tracker_timeout_shared``, ``tracker_timeout_unique`` and 1 more top-level runs
      - ``c_timeout`` (tracker entry)
    * - Each atomic operation in both sizes (Atomics)
-     - ``test-atm-unit``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 14 more top-level runs
+     - ``test-atm-unit``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 16 more top-level runs
      - ``c_add_32``, ``c_add_64``, ``c_smin_32``, ``c_smin_64``, ``c_smax_32``, ``c_smax_64``, ``c_umin_32``, ``c_umin_64``, ``c_umax_32``, ``c_umax_64``, ``c_and_32``, ``c_and_64``, ``c_or_32``, ``c_or_64``, ``c_xor_32``, ``c_xor_64``, ``c_swap_32``, ``c_swap_64``, ``c_cas_32``, ``c_cas_64`` (atomic unit)
    * - Far mode (Atomics)
      - none
      - ``c_far_atomic`` (not hit: ``c_far_atomic``) (top)
    * - Each fence kind and scope (Fences)
-     - ``fence_all_streams``, ``fence_epoch_window``, ``fence_later_write``, ``fence_no_writes`` and 13 more top-level runs
+     - ``fence_all_streams``, ``fence_epoch_window``, ``fence_later_write``, ``fence_no_writes`` and 16 more top-level runs
      - ``c_fence_acquire_device``, ``c_fence_acquire_system``, ``c_fence_release_device``, ``c_fence_release_system`` (top)
    * - Release completing while a later write of its stream is outstanding, and the write limit per stream and epoch (Fences)
-     - ``test-fence-engine``, ``fence_later_write``, ``fence_random_basic``, ``fence_random_retry``, ``fence_write_counter``
+     - ``test-fence-engine``, ``fence_later_write``, ``fence_random_basic``, ``fence_random_recall``, ``fence_random_reset`` and 3 more top-level runs
      - ``c_release_before_later_write``, ``c_write_block`` (fence engine)
    * - Each error type (Errors)
-     - ``atomic_ops_edges``, ``atomic_ops_exact``, ``error_log_parity``, ``fence_write_timeout`` and 26 more top-level runs
+     - ``atomic_ops_edges``, ``atomic_ops_exact``, ``atomic_random_cpu``, ``atomic_random_retry_snoop`` and 28 more top-level runs
      - ``c_error_1_hdr_parity``, ``c_error_2_tag_fatal``, ``c_error_3_dir_ue``, ``c_error_4_trk_timeout``, ``c_error_5_snp_timeout``, ``c_error_6_recall_timeout``, ``c_error_7_unexpected_rsp``, ``c_error_8_slice_protocol``, ``c_error_9_data_parity``, ``c_error_10_poison``, ``c_error_11_dir_ce`` (not hit: ``c_error_2_tag_fatal``, ``c_error_6_recall_timeout``) (top)
    * - UE queue full (Directory errors)
      - ``test-ras``
      - ``c_queue_full`` (RAS UE queue)
    * - Every line-buffer class out of lines (Forward progress)
-     - ``test-line-buffer``, ``access_first_cycle``, ``apb_first_cycle``, ``fence_random_basic``, ``fence_random_retry`` and 14 more top-level runs
+     - ``test-line-buffer``, ``access_first_cycle``, ``apb_first_cycle``, ``fence_random_basic``, ``fence_random_reset`` and 16 more top-level runs
      - ``c_fill_class_empty``, ``c_wb_class_empty``, ``c_snoop_class_empty``, ``c_recall_class_empty`` (line buffer)
