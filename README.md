@@ -157,6 +157,7 @@ and four before), and the planted faults build without coverage.
 | issue | reason |
 |---|---|
 | The coverage figures do not come from one `make test` | The counts were gathered target by target under the machine's load. The first 31 top-level runs came from a build of the same sources at `-O0`, and the library of the other 106 was built from `rpf_top.sv` before a whitespace-only edit of its cover points. The 137 top-level runs gave 128 passes and the nine known failures |
+| Coverage not rerun after the last merge of main | The merge brought RTL changes of the fence hand-over (crossbar, tracker, top), and `make test` with coverage was not run again, so `make coverage` now fails on stale counts as it should. Lint of the merged top with Verilator passed |
 | No whole CI run timed, no two-core figure | The machine was shared at a load of 22 to 50, so the per-target times above are wall times under that load |
 | A unit run that stops on a failed check writes no counts | The simulator's own main writes them only at `$finish`. The first run of `test-dir-slice` (known failure of random test 5) is therefore not counted. The top-level harness writes its counts on the simulator's exit path too |
 | Coverage builds waive UNOPTFLAT | Branch points on conditional operators keep the simulator from splitting some vectors, which it then reports as loops that lint without coverage does not find. The pick-first tree's node array is split by a metacomment, because its assertions failed on unsettled values in the coverage build |
