@@ -45,6 +45,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
   performance targets. Verification works from this document.
 - `doc/design.rst` and `doc/units.rst`: the microarchitecture and the channels between units.
 - `doc/design_review.rst`: the plan's review findings with their fixes and covering tests.
+- `doc/test_plan.rst`: the features and rules that tests must exercise, with their cover points.
 - `doc/protocol_model.rst`: the Rumur models and what they found.
 - `syn/README.rst`: synthesis results per unit.
 - `sw/rpf_regs.h`: the register map for software.
@@ -60,12 +61,17 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes, a summary that fails on any task not proved, and the properties' concurrent twins in simulation |
+| `make coverage` | line, branch and cover-point coverage of the counts that the last `make test` wrote (test plan in `doc/test_plan.rst`) |
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
 | `make pnr`, `make pnr-unit UNIT=...` | layout of each unit at both corners, equivalence of the routed netlist and a gate-level run, outside CI |
 
-`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make mutants`,
-`make test` and `make formal`.
+`.ci/run` installs what it needs and runs `make lint`, `make elab`, `make formal`,
+`make mutants`, `make test` and `make coverage`, each with as many jobs as the machine has
+cores. `make coverage` runs no simulation of its own. It merges the counts that `make test`
+wrote under `build/cov/data`, and it fails when a counted test left none or when they are older
+than the RTL, so it must follow `make test`.
+
 
 ## Features that work
 
@@ -161,6 +167,20 @@ entries in use, but no later state. The induction of `fifo` and `rr_arb` is stre
 invariants on the units' own registers (the FIFO's entries against the model, the arbiter's mask
 shape), which the summary counts as assertions like the others.
 
+## Coverage
+
+Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
+on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. Over 169
+runs (every unit run that finished and all 137 top-level runs) it measured 98.9% of lines
+(3,759 of 3,801) and 98.1% of branches (1,207 of 1,230), and the target passed. Every file
+is at 90% or more of both except `rpf_fab_err.sv`, whose branches are at 87.5% (7 of 8). The
+13 rows of `dv/cov/exclusions.tsv` take out 118 lines. Of the 80 cover points of the test plan,
+77 were hit, and the three others are waived with their reasons in `dv/cov/cover_waivers.tsv`:
+far atomics and recall timeouts, which are not built, and both tag copies uncorrectable, which
+no top-level test injects. The figures per file are printed by the target and written to
+`build/cov/report.txt`, and the lines and branches that no run reached to `build/cov/missed.txt`.
+
+
 ## Known issues
 
 | issue | reason |
@@ -174,6 +194,17 @@ shape), which the summary counts as assertions like the others.
 | Planted faults M31 to M33 were not run again after the far-mode change and the split | `make mutants MUTANT_UNITS=atm` builds the smoke testbench once per fault, and those builds did not fit the session. The rows keep their lines, and M31 now names the queue module |
 | `make synth-unit UNIT=rpf_atomic_unit` stops on the flop-array limit | The queue slots hold 5,216 bits against the limit of 4,096. The unit's figure comes from a run with the limit raised, see `syn/README.rst`, which also lists the far-atomic lookup path that misses on the netlist |
 | The atomic unit's acquisition and far offers reach the tracker's admission counts in the cycle they are picked from the line states | The whole-top run names this path as the worst (-617 ps on the netlist). Registering the offer or the pending flag at the unit's output would cut it, and it is not done |
+| The coverage figures do not come from one `make test` | The counts were gathered target by target under the machine's load. The first 31 top-level runs came from a build of the same sources at `-O0`, and the library of the other 106 was built from `rpf_top.sv` before a whitespace-only edit of its cover points. The 137 top-level runs gave 128 passes and the nine known failures |
+| Coverage not rerun after the last merge of main | The merge brought RTL changes of the fence hand-over (crossbar, tracker, top), and `make test` with coverage was not run again, so `make coverage` now fails on stale counts as it should. Lint of the merged top with Verilator passed |
+| No whole CI run timed, no two-core figure | The machine was shared at a load of 22 to 50, so the per-target times above are wall times under that load |
+| A unit run that stops on a failed check writes no counts | The simulator's own main writes them only at `$finish`. The first run of `test-dir-slice` (known failure of random test 5) is therefore not counted. The top-level harness writes its counts on the simulator's exit path too |
+| Coverage builds waive UNOPTFLAT | Branch points on conditional operators keep the simulator from splitting some vectors, which it then reports as loops that lint without coverage does not find. The pick-first tree's node array is split by a metacomment, because its assertions failed on unsettled values in the coverage build |
+| Cover point of both tag copies uncorrectable (error type 2) not hit at the top | No top-level test injects that error. It is waived as a test gap |
+| Largest remaining gaps in lines and branches | Snoop engine: answers that arrive after a snoop timeout and a line taken by a timed-out snoop. Recall engine: the protocol error of a recall answer with an unknown id or a bad state. Tracker entry: a predecessor replaced by a claimed writeback at its free, a Comp before the write data of a timed-out writeback, and the unreachable `default` arms of the phase cases. Atomic unit: 15 lines, mostly the timeout of an acquisition, which the top ties off. Directory decision: a check that meets a region under recovery without a recall (`hit_ue && !recall`). No unit test was added for them |
+| Tracker timeouts of acquisitions not reported to the atomic unit | A timed-out acquisition leaves its atomics waiting. The unit's timeout input is tied off at the top |
+| An acquisition whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. Recalling the region keeps each region in at most one recall entry, at the cost of recall messages for the region's other granules |
+| Replacement takes the lowest-numbered idle held line | The specification asks for least recently used first |
+| The atomic unit's smoke testbench (`test-atm-unit`) was written with the unit's RTL | It is not independent of the RTL. `test-atomic-unit` and the top-level tests are |
 | Planted fault M33 (a reset loop one past the end in the atomic unit) survives and is waived | It is the second of the two waivers the project allows. The reason is in `dv/mutants/waivers.tsv`, and no equivalence tool has proved it |
 | Planted fault M24 (a recall entry's set-unique flag forced) survives | It only sets U on a granule that the same command sets I, or in an entry being released, so it changes no state that is read. This holds on reachable states only, and no tool has proved it. It is not waived, because M16 and M33 take the two waivers |
 | Read bandwidth 87.3% against 90% (`perf_read_bw`, the one known failure of `make test-top`) | Two attempts cut the per-read agent latency. Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. A shorter read lifetime is proposed in the microarchitecture note (Read lifetime) and not built |
