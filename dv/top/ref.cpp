@@ -158,6 +158,14 @@ void Ref::srsp(int slice, const SRsp& flit) {
   // Fill data against the CompData the agent received
   if (flit.op == SRSP_DATA) {
     if (req.home_txn < 0) bind_acquisition(key);
+    if (guessed_lines_.erase(key)) {
+      auto history = histories_.find(req.granule);
+      if (history != histories_.end() && history->second.line_held && !history->second.events.empty() &&
+          history->second.events.back().kind == EV_START) {
+        history->second.events.pop_back();
+        history->second.line_held = false;
+      }
+    }
     const HomeTxn* fill = fill_of(key, req);
     if (!fill || fill->compdata_mask != 3) {
       env_.error("ref: slice %d SRSP_DATA for granule %" PRIx64 " before both CompData beats", slice, req.granule);
@@ -203,6 +211,7 @@ void Ref::srsp(int slice, const SRsp& flit) {
     if (req.op == SREQ_EVICT) state.evict_pending = false;
   }
   acked_fills_.erase(key);
+  guessed_lines_.erase(key);
   slice_reqs_.erase(found);
 }
 
@@ -501,9 +510,19 @@ void Ref::txrsp(const FTxRsp& flit) {
   dbid_to_txn_.erase(found);
   auto txn = home_txns_.find(id);
   if (txn == home_txns_.end()) return;
-  if (txn->second.acquisition || txn->second.maybe_slice_req >= 0) atomic_line_start(id);
+  int maybe = txn->second.maybe_slice_req;
+  if (txn->second.acquisition || maybe >= 0) atomic_line_start(id);
   if (txn->second.slice_req >= 0 && slice_reqs_.count(txn->second.slice_req))
     acked_fills_[txn->second.slice_req] = txn->second;
+  // A ReadUnique that was either the slice's read or an acquisition is taken
+  // for the acquisition, until the slice's fill shows otherwise.
+  if (maybe >= 0 && slice_reqs_.count(maybe)) {
+    HomeTxn fill = txn->second;
+    fill.slice_req = maybe;
+    fill.acquisition = false;
+    acked_fills_[maybe] = fill;
+    guessed_lines_.insert(maybe);
+  }
   if (g(txn->second.granule).home_active == id) g(txn->second.granule).home_active = -1;
   home_txns_.erase(txn);
 }
@@ -1359,6 +1378,7 @@ void Ref::reset() {
   wb_first_beat_.clear();
   home_txns_.clear();
   acked_fills_.clear();
+  guessed_lines_.clear();
   dbid_to_txn_.clear();
   wdata_dbid_to_txn_.clear();
   snoops_.clear();

@@ -267,6 +267,7 @@ class Ref {
   std::map<u64, int> wb_claims_;                  // granule to claimed writebacks not yet sent
   long offered_granule_[NUM_SLICES];              // granule of the response valid at each port, -1 for none
   std::map<int, HomeTxn> acked_fills_;            // reads whose CompAck left before the slice took the fill, by slice request
+  std::set<int> guessed_lines_;                   // of those, slice reads first taken for an acquisition at CompAck
 
   Granule& g(u64 granule) { return granules_[granule]; }
   int slice_req_for(u64 granule, int slice) const;
