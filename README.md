@@ -154,5 +154,5 @@ units so far. Coverage and formal proofs are not set up yet.
 | The directory slice unit test's random test 5 fails: after an injection an uncorrectable way is queued with a wrong region, so its error report and its hand-off to the recall engine name that region | The same signature shows on random test 20 of the RAS unit's own snapshot, before the atomic unit was merged, so it comes with the RAS unit's queue or the slice's error report and not with the merge. The cause is not analysed. `test-dir-slice` accepts the run only when every failing check is in random test 5 and the first is the error report's address. It may share its cause with R7 |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
 | A snoop message can reach a slice in the cycle an Evict's `SRSP_COMP` for its granule is taken | The snoop engine does not hold forwarded snoops on unaccepted responses, a rule that comes with the read-lifetime change. `fence_random_snoop` seed 2 shows it (known failure V1) |
-| `random_all` fails on every seed with known failure F10 | Its other checks, memory compare included, pass on those runs, but a new error after the first one would not change the verdict |
+| `random_all` seed 1 fails with a read sent ahead of the granule's dirty data (known failure V2, not traced) | Seeds 2 and 3 pass on the merged RTL. Before the fence stamp hand-over all three seeds failed with F10 |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
