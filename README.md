@@ -226,4 +226,6 @@ no top-level test injects. The figures per file are printed by the target and wr
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The fence engine, the line buffer, the recall engine's lookup and claims, the crossbar ingress queues and the tracker chains have no property set yet. The recall slots are proved for 6 steps from reset only, because the k-induction with its invariants ran past ten minutes. The unproved sets of the arbiter (`dv/formal/dir_arb.sby`) reach no verdict in CI time and are not in `make formal` |
 | The proofs read copies of the RTL without its concurrent assertions, with `$onehot` and `$onehot0` spelled out and `$isunknown` as 0 | The proof front end refuses them (`dv/formal/strip_sva.py`). The design's own concurrent assertions run in simulation only |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice | The recall engine samples the snoop engine a cycle or more before it commits, while the snoop's lookup reads the message as unsent. Found by reading the RTL, not by a run (design review, R3-5) |
+| A snoop message can reach a slice in the cycle an Evict's `SRSP_COMP` for its granule is taken | The snoop engine does not hold forwarded snoops on unaccepted responses, a rule that comes with the read-lifetime change. `fence_random_snoop` seed 2 shows it (known failure V1) |
+| `random_all` seed 1 fails with a read sent ahead of the granule's dirty data (known failure V2, not traced) | Seeds 2 and 3 pass on the merged RTL. Before the fence stamp hand-over all three seeds failed with F10 |
 | The other unit testbenches' models were written together with their units' RTL | They are not independent of the RTL; the top-level testbench is, and it works from the specification only |
