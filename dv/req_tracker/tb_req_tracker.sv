@@ -95,6 +95,17 @@ module tb_req_tracker;
   assign update_ready = update_allow;
   assign check_ready  = check_allow & ~(update_valid & update_allow);
 
+  // ATOMIC UNIT PORTS
+  // This bench admits no atomics, so the atomic unit's outputs must stay quiet.
+  logic          atm_far_comp_valid;
+  logic          atm_tmo_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  atm_line_t     atm_far_lookup_line;
+  atm_far_comp_t atm_far_comp;
+  atm_line_t     atm_tmo_line;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          evt_atomic_far;
+
   rpf_req_tracker u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -104,6 +115,7 @@ module tb_req_tracker;
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
       .i_adm_stamp       (adm_stamp),
+      .i_adm_far         (1'b0),
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
@@ -158,9 +170,16 @@ module tb_req_tracker;
       .i_rcl_wb          (rcl_wb),
       .i_atm_exec_valid  (1'b0),
       .i_atm_exec_line   ('0),
+      .o_atm_far_lookup_line(atm_far_lookup_line),
+      .i_atm_far_lookup  ('0),
+      .o_atm_far_comp_valid(atm_far_comp_valid),
+      .o_atm_far_comp    (atm_far_comp),
+      .o_atm_tmo_valid   (atm_tmo_valid),
+      .o_atm_tmo_line    (atm_tmo_line),
       .o_err             (err),
       .o_evt_read        (evt_read),
       .o_evt_writeback   (evt_writeback),
+      .o_evt_atomic_far  (evt_atomic_far),
       .o_fence_take_valid(fence_take_valid),
       .o_fence_take_stamp(fence_take_stamp),
       .o_fence_perf_valid(fence_perf_valid),
@@ -2579,6 +2598,14 @@ module tb_req_tracker;
       end
     endcase
   endtask
+
+  // QUIET ATOMIC OUTPUTS
+  always @(posedge clk) begin
+    if (rst_n && (atm_far_comp_valid || atm_tmo_valid || evt_atomic_far)) begin
+      fail($sformatf("atomic unit output valid with no atomic admitted (far comp %0d, timeout %0d, far event %0d)",
+                     atm_far_comp_valid, atm_tmo_valid, evt_atomic_far));
+    end
+  end
 
   initial begin
     int seed;
