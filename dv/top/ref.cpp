@@ -458,23 +458,45 @@ void Ref::txreq(const FReq& flit) {
                    gstate_name(state.slice_state));
       if (atomic_line_held(granule) && state.snoop < 0)
         env_.error("ref: far atomic to %" PRIx64 " sent while the atomic unit holds the line", flit.addr);
-      int match = -1;
-      for (size_t index = 0; index < atomics_.size() && match < 0; index++) {
-        const Atomic& atomic = atomics_[index];
-        if (!atomic.answered && !atomic.far && !atomic.error && atomic.addr == flit.addr) match = int(index);
-      }
-      if (match < 0) {
-        env_.error("ref: far atomic to %" PRIx64 " matches no outstanding atomic", flit.addr);
+      // Admission interleaves the ports freely, so the flit may carry the
+      // oldest waiting atomic of any port. Atomics with a poisoned operand
+      // never go far and are passed over.
+      auto carries = [&](const Atomic& atomic) {
+        u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
+        u64 compare = atomic.aop == AOP_CAS ? atomic.compare & mask : 0;
+        return atomic.addr == flit.addr && flit.aop == atomic.aop && flit.asize == atomic.asize &&
+               flit.operand == (atomic.operand & mask) && flit.compare == compare;
+      };
+      std::vector<int> matches;
+      bool waiting = false, poisoned = false;
+      auto history = histories_.find(granule);
+      for (int port = 0; port < NUM_SLICES && history != histories_.end(); port++)
+        for (int index : history->second.ports[port]) {
+          const Atomic& atomic = atomics_[index];
+          if (atomic.answered || atomic.far || atomic.error) continue;
+          if (atomic.poison & 3) {
+            poisoned = poisoned || carries(atomic);
+            continue;
+          }
+          waiting = true;
+          if (carries(atomic)) matches.push_back(index);
+          break;
+        }
+      if (matches.empty()) {
+        if (poisoned)
+          env_.error("ref: atomic with a poisoned operand sent far");
+        else if (!waiting)
+          env_.error("ref: far atomic to %" PRIx64 " matches no outstanding atomic", flit.addr);
+        else
+          env_.error("ref: far atomic to %" PRIx64 " does not carry the fields of the oldest atomic of any port", flit.addr);
         break;
       }
+      int match = matches[0];
+      for (int index : matches)
+        if (atomics_[index].accepted < atomics_[match].accepted) match = index;
       Atomic& atomic = atomics_[match];
-      u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
-      u64 compare = atomic.aop == AOP_CAS ? atomic.compare & mask : 0;
-      if (flit.aop != atomic.aop || flit.asize != atomic.asize || flit.operand != (atomic.operand & mask) ||
-          flit.compare != compare)
-        env_.error("ref: far atomic to %" PRIx64 " does not carry the oldest atomic's fields", flit.addr);
-      if (atomic.poison & 3) env_.error("ref: atomic with a poisoned operand sent far");
       atomic.far = true;
+      atomic.far_twins = matches;
       far_open_[flit.txn] = match;
       break;
     }
@@ -939,6 +961,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
     if (flit.data[w]) env_.error("ref: SRSP_ATOMIC carries data above bit 63");
   u64 result = flit.data[0];
   if (!atomic.asize && (result >> 32)) env_.error("ref: 32-bit atomic result %016" PRIx64 " not zero extended", result);
+  rebind_far(atomic_it->second, result, flit.poison & 1);
   atomic.answered = true;
   atomic.result = result;
   atomic.result_poison = flit.poison & 1;
@@ -978,6 +1001,33 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   if (atomic.far && atomic.behind_release)
     env_.error("ref: atomic to %" PRIx64 " went to the home after a release covering it had completed", atomic.addr);
   return true;
+}
+
+// Two port heads with the same fields cannot be told apart by the far flit,
+// so the first answer whose result only the other's Comp explains swaps them.
+void Ref::rebind_far(int index, u64 result, int poison) {
+  Atomic& atomic = atomics_[index];
+  if (atomic.far && atomic.far_done && atomic.far_result == result && atomic.far_poison == poison) return;
+  for (size_t other_index = 0; other_index < atomics_.size(); other_index++) {
+    Atomic& other = atomics_[other_index];
+    if (int(other_index) == index || !other.far || !other.far_done || other.answered) continue;
+    if (other.far_result != result || other.far_poison != poison) continue;
+    if (std::find(other.far_twins.begin(), other.far_twins.end(), index) == other.far_twins.end()) continue;
+
+    std::swap(atomic.far, other.far);
+    std::swap(atomic.far_done, other.far_done);
+    std::swap(atomic.far_result, other.far_result);
+    std::swap(atomic.far_poison, other.far_poison);
+    std::swap(atomic.far_twins, other.far_twins);
+    for (auto& [txn, bound] : far_open_)
+      if (bound == index || bound == int(other_index)) bound = bound == index ? int(other_index) : index;
+    auto history = histories_.find(granule_of(atomic.addr));
+    if (history != histories_.end())
+      for (AtomicEvent& event : history->second.events)
+        if (event.kind == EV_FAR && (event.atomic == index || event.atomic == int(other_index)))
+          event.atomic = event.atomic == index ? int(other_index) : index;
+    return;
+  }
 }
 
 // Writes to a granule accepted before the given cycle count as performed. The

@@ -167,6 +167,7 @@ class Ref {
     u64 result = 0;
     int result_poison = 0;
     bool timed_out = false;  // answered zero and poisoned by a tracker timeout
+    std::vector<int> far_twins;  // port heads whose fields the far flit also carried
   };
   struct Fence {
     int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
@@ -226,6 +227,7 @@ class Ref {
   bool atomic_line_end(u64 granule, const Data* data);
   void bind_acquisition(int req_key);
   void replay_atomics(u64 granule, AtomicHistory& history);
+  void rebind_far(int index, u64 result, int poison);
   void sreq_other(int slice, const SReq& flit);
   bool srsp_other(int slice, const SRsp& flit);
   void performed(u64 granule, u64 before, int by);
