@@ -1105,6 +1105,9 @@ static void ue_meets_upgrade(Bench& b, bool at_home) {
   b.apb_write(REG_INJ_MASK0, 0x30);
   b.apb_write(REG_INJ_CTRL, inject_ctrl(region, 0, 0) | 1);
   settle(b, 20000);
+
+  // The drain can end in the cycle the fill is taken, before the hook runs again
+  if (!stored && b.slices[3]->state(granule) == GS_U) stored = b.slices[3]->store(granule);
   b.pre_drive = hook;
 
   u64 recall_cycle = 0, response_cycle = 0;
