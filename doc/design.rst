@@ -301,8 +301,14 @@ A writeback whose check finds its data in a recall claim passes its stamp on
 result). The tracker keeps the stamp under that line until the recall engine
 hands the claim over as a claimed writeback, and the stamp then moves into
 that entry, which reports it at its own Comp or timeout. A claim already in
-an entry gets the stamp at once. A snoop that takes the claim carries the
-stamp to the snoop engine as above.
+an entry gets the stamp at once. The directory no longer sees such a claim
+in the recall engine, so it names the line of the claimed writeback that its
+tracker lookup shows. A snoop that takes the claim carries the stamp to the
+snoop engine as above.
+
+The tracker lookup shows a claimed writeback only until its DBIDResp. A
+writeback checked after that is counted as performed at its check, although
+the claimed writeback's data may not have reached the home yet.
 
 Each stream keeps its open fences in a ring of four indexed by sequence
 number, so fences admitted from different ports in any order still complete

@@ -232,6 +232,12 @@ module rpf_dir_decide
                 trk_cmd_valid = 1'b1;
                 trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
                 line = i_lookup.rcl.claim_line;
+              end else if (i_lookup.trk.wb_claimed) begin
+                // A claim already handed to the tracker shows in its lookup. The chain holds back
+                // every other slice writeback of the granule, so this can only be that claim.
+                trk_cmd_valid = 1'b1;
+                trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
+                line = i_lookup.trk.wb_line;
               end
             end
           end

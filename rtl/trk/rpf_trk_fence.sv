@@ -64,7 +64,8 @@ module rpf_trk_fence
   // claim is known by its line until the tracker takes it as a claimed writeback, so the stamp
   // waits under the line and moves into that entry at its allocation. A claim already in an
   // entry, or allocated in the same cycle, gets the stamp at once. A snoop that takes a claim
-  // carries the stamp waiting under its line to the snoop engine.
+  // carries the stamp waiting under its line to the snoop engine. A claim the tracker holds
+  // already is named by the directory's tracker lookup, with the line of that entry.
   logic         [        D-1:0] inherit;
   fence_stamp_t                 inherit_stamp   [D];
   line_id_t                     inherit_line    [D];
@@ -79,19 +80,27 @@ module rpf_trk_fence
   logic                         pickup;
   logic         [        N-1:0] claimed_wb;
   logic         [        D-1:0] inherit_done;
+  logic         [        N-1:0] line_holder;  // slice writebacks that still hold their lines
+  logic         [        D-1:0] inherit_held;
 
   // A claimed writeback that completes in the cycle its stamp arrives has put the data at the
   // home already, so the write is performed there and then.
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       claimed_wb[index] = i_entry[index].busy && (i_entry[index].kind == KIND_CLAIMED_WB);
+      line_holder[index] = i_entry[index].busy && !claimed_wb[index] && !i_entry[index].wb_taken &&
+          ((i_entry[index].kind == KIND_WRITEBACK) ||
+           (i_entry[index].giveback && !i_entry[index].gb_evict)) &&
+          (i_entry[index].phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY, PH_WDATA, PH_WDATA_Q});
     end
     for (int unsigned slice = 0; slice < D; slice++) begin
       inherit_line[slice] = i_dir_res[slice].line;
       inherit_done[slice] = 1'b0;
+      inherit_held[slice] = 1'b0;
       for (int unsigned index = 0; index < N; index++) begin
         inherit_done[slice] |= claimed_wb[index] && i_free[index] &&
             (i_entry[index].line == inherit_line[slice]);
+        inherit_held[slice] |= line_holder[index] && (i_entry[index].line == inherit_line[slice]);
       end
       inherit[slice] = i_cmd_valid[slice] && (i_cmd[slice].cmd == TCMD_WB_INHERITED) &&
           stamp_valid_r[i_cmd[slice].entry] && !inherit_done[slice];
@@ -269,6 +278,18 @@ module rpf_trk_fence
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid[slice] && i_cmd[slice].cmd == TCMD_WB_INHERITED |->
           stamp_valid_r[i_cmd[slice].entry]);
+
+    // A stamp handed on goes to exactly one place: an entry, a line, or the check's own report.
+    inherit_lands_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid[slice] && i_cmd[slice].cmd == TCMD_WB_INHERITED |->
+          inherit[slice] != performed[i_cmd[slice].entry]);
+
+    // The chain keeps a second slice writeback of the granule from its check, so the tracker
+    // lookup can only have found a claimed writeback, never a line a slice writeback holds.
+    park_only_claim_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inherit[slice] |-> !inherit_held[slice]);
 
     parked_take_not_picked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
