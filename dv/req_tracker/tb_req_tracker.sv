@@ -85,6 +85,12 @@ module tb_req_tracker;
   err_event_t                        err;
   logic                              evt_read;
   logic                              evt_writeback;
+  atm_line_t                         atm_far_lookup_line;
+  logic                              atm_far_comp_valid;
+  atm_far_comp_t                     atm_far_comp;
+  logic                              atm_tmo_valid;
+  atm_line_t                         atm_tmo_line;
+  logic                              evt_atomic_far;
   logic         [NUM_DIR_SLICES-1:0] fence_take_valid;
   fence_stamp_t [NUM_DIR_SLICES-1:0] fence_take_stamp;
   logic                              fence_perf_valid;
@@ -104,6 +110,7 @@ module tb_req_tracker;
       .o_adm_ready_wb    (adm_ready_wb),
       .i_adm             (adm),
       .i_adm_stamp       (adm_stamp),
+      .i_adm_far         (1'b0),
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
@@ -158,6 +165,13 @@ module tb_req_tracker;
       .i_rcl_wb          (rcl_wb),
       .i_atm_exec_valid  (1'b0),
       .i_atm_exec_line   ('0),
+      .o_atm_far_lookup_line(atm_far_lookup_line),
+      .i_atm_far_lookup  ('0),
+      .o_atm_far_comp_valid(atm_far_comp_valid),
+      .o_atm_far_comp    (atm_far_comp),
+      .o_atm_tmo_valid   (atm_tmo_valid),
+      .o_atm_tmo_line    (atm_tmo_line),
+      .o_evt_atomic_far  (evt_atomic_far),
       .o_err             (err),
       .o_evt_read        (evt_read),
       .o_evt_writeback   (evt_writeback),
@@ -816,6 +830,7 @@ module tb_req_tracker;
   int         cov_fence_perf;
   int         cov_fence_take;
   int         cov_fence_inherit;
+  int         cov_fence_to_entry;  // stamps moved straight into a claimed writeback
 
   function automatic fence_stamp_t stamp_of_key(int key);
     return '{stream: STREAM_W'(key >> FENCE_EPOCH_W), epoch: FENCE_EPOCH_W'(key)};
@@ -895,6 +910,7 @@ module tb_req_tracker;
         txns[tid].key = -1;
         if (txns[other].key >= 0) fail("two stamps handed to one claimed writeback");
         txns[other].key = key;
+        cov_fence_to_entry++;
         return;
       end
     end
@@ -1630,6 +1646,7 @@ module tb_req_tracker;
     // events
     if (evt_read != last_adm_read) fail("read event pulse");
     if (evt_writeback != last_adm_write) fail("writeback event pulse");
+    if (atm_far_comp_valid || atm_tmo_valid || evt_atomic_far) fail("atomic output without atomics");
     last_adm_read  = 1'b0;
     last_adm_write = 1'b0;
 
@@ -2372,6 +2389,7 @@ module tb_req_tracker;
         k.name, seed, cycle, cov_reads, cov_retry, cov_timeout, cov_claim, errors);
     $display("[%s] fence stamps: %0d performed, %0d handed to snoops, %0d passed to claims",
              k.name, cov_fence_perf, cov_fence_take, cov_fence_inherit);
+    $display("[%s] fence stamps moved into claimed writebacks: %0d", k.name, cov_fence_to_entry);
   endtask
 
   task automatic clear_coverage();
@@ -2393,6 +2411,7 @@ module tb_req_tracker;
     cov_retry = 0;
     cov_claim_wait = 0;
     cov_claim_bumped = 0;
+    cov_fence_to_entry = 0;
     cov_claim_same_cycle = 0;
     cov_claim = 0;
     cov_unknown = 0;
@@ -2572,6 +2591,7 @@ module tb_req_tracker;
       6: begin
         require(cov_claim_wait, "claimed writeback ahead of a waiting read");
         require(cov_claim_bumped, "claimed writeback ahead of a request being checked");
+        require(cov_fence_to_entry, "stamp moved into a claimed writeback at a check");
       end
       7:  require(cov_unknown, "unexpected home response");
       11: require(cov_wb_superseded, "writeback superseded by the slice's own copy");

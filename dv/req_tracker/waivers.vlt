@@ -14,3 +14,7 @@ lint_off -rule UNDRIVEN -file "*dv/req_tracker/tb_req_tracker.sv" -match "*blank
 
 // One shared model of the tracker entry keeps the simulator build short.
 no_inline -module "rpf_trk_entry"
+
+// The pick tree keeps all its nodes in one array, which the simulator
+// reads as a loop although every node depends only on its children.
+lint_off -rule UNOPTFLAT -file "*rtl/common/rpf_pick_first.sv"
