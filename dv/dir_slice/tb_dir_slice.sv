@@ -675,6 +675,16 @@ module tb_dir_slice;
               code = DRES_WAIT;
             end else if (!(quarantined && hit_way < 0)) begin
               code = DRES_WB_TAKEN;
+              // The claim that holds the data, in the recall engine or the tracker, takes the stamp.
+              if (rcl_hit && (rcl_claimed || !rcl_live)) begin
+                e.trk_cmd_valid = 1;
+                e.trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
+                line = rcl_line;
+              end else if (trk.wb_claimed) begin
+                e.trk_cmd_valid = 1;
+                e.trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
+                line = trk.wb_line;
+              end
             end
           end
           DREQ_EVICT: begin
