@@ -59,7 +59,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
      - Writes are stamped and counted at the ingress handshake. A writeback that takes over a stamped write's data inherits the stamp. A write taken by a snoop is performed when the snoop's answer leaves.
-     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. Open: a slice can answer a recall with the dirty data of a writeback it has sent but that is not checked yet. The recall claims that data, and the writeback's check then counts the write as performed although the recall's writeback has not reached the home. The pending top-level test ``fence_random_recall`` fails on this.
+     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. A writeback whose check finds its data in a recall claim, or in the claimed writeback the tracker holds, passes its stamp to that writeback (top-level ``fence_random_recall``, seeds 1 to 3). Open: a writeback checked after the claimed writeback's DBIDResp is still counted as performed at its check.
    * - DR-09
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium
