@@ -635,9 +635,9 @@ module tb_dir_slice;
 
       DOP_CHECK: begin
         case (op.req)
-          // An atomic acquisition recalls the region of its granule when the owning slice holds
-          // the granule. It waits without a recall slot, and while any recall holds its region.
-          DREQ_ATOMIC_ACQ: begin
+          // An atomic acquisition or far atomic recalls the region of its granule when the owning
+          // slice holds the granule. It waits without a recall slot, and while any recall holds its region.
+          DREQ_ATOMIC_ACQ, DREQ_ATOMIC_FAR: begin
             if (rcl_hit || unknown) begin
               code = DRES_WAIT;
             end else if (normal_hit && dir_gs != GS_I) begin
