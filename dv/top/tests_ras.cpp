@@ -1530,7 +1530,9 @@ static TestRegistration ras_scrub_snoop_latency("ras_scrub_snoop_latency", [](Be
 // Random traffic with injections: single-bit errors in every codeword, two-bit
 // errors in the tag copies (repaired from the other copy) and in the state
 // codeword (UE recovery), all of which keep coherence. Every injection is
-// reported exactly once.
+// reported at most once, with its type and region. It may go unreported only
+// when an operation in its set can have rewritten the way from a read made
+// before the corrupting write.
 static TestRegistration random_inject("random_inject", [](Bench& b) {
   start(b);
   b.ref.cfg.snoop_bound = 0;
@@ -1539,10 +1541,30 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
   random_load(b, regions, 0.02);
   b.apb_write(REG_CONFIG, 0x00001002);
   b.apb_write(REG_SCRUB_INTERVAL, 64);
-  int corrected = 0, uncorrected = 0, injections = 0;
+
+  // Set activity
+  // The ports do not show when an operation reads or rewrites a directory row,
+  // so every slice request and home snoop of the set since the last injection
+  // counts as an operation that may have read the row before the corrupting write.
+  u64 watched_region = 0;
+  bool set_busy = false;
+  auto same_set = [&](u64 granule) {
+    u64 region = region_of(granule);
+    return set_of_region(region) == set_of_region(watched_region) &&
+           dslice_of_region(region) == dslice_of_region(watched_region);
+  };
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+      if (in.sreq_valid[slice] && out.sreq_ready[slice] && same_set(granule_of(in.sreq[slice].addr))) set_busy = true;
+    if (in.rxsnp_valid && same_set(in.rxsnp.granule)) set_busy = true;
+  };
+
+  int corrected = 0, uncorrected = 0, injections = 0, vanished = 0;
   for (int round = 0; round < 24; round++) {
-    b.run(b.env.rng.range(300, 900));
     u64 region = regions[b.env.rng.range(0, int(regions.size()) - 1)];
+    watched_region = region;
+    set_busy = false;
+    b.run(b.env.rng.range(300, 900));
     int way = b.env.rng.range(0, 1);
     int codeword = b.env.rng.range(0, 2);
     int width = codeword ? 38 : 72;
@@ -1559,26 +1581,48 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
     // A second error in a way under recovery has no defined outcome
     b.run_until([&] { return !(b.apb_read(REG_STATUS) & STATUS_UE_BUSY); }, 3000, "end of the recovery");
     u32 ce_before = b.apb_read(cnt_reg(CNT_DIR_CE)), ue_before = b.apb_read(cnt_reg(CNT_DIR_UE));
+    b.apb_write(REG_ERR_INFO, 1);
     if (!inject(b, region, way, codeword, low, high)) break;
     bool uncorrectable = two && codeword == 0;
     b.run(60);
+    bool busy = set_busy;
     u32 ce = b.apb_read(cnt_reg(CNT_DIR_CE)) - ce_before, ue = b.apb_read(cnt_reg(CNT_DIR_UE)) - ue_before;
+    u32 info = b.apb_read(REG_ERR_INFO);
+
+    // Count and type
     // A two-bit state error of an invalid way is counted without a named
     // counter, and the ports do not show whether the way was valid.
     bool either = uncorrectable && ce + ue == 1;
-    if (!either && (ce != u32(!uncorrectable) || ue != u32(uncorrectable)))
+    bool exact = either || (ce == u32(!uncorrectable) && ue == u32(uncorrectable));
+    bool gone = ce == 0 && ue == 0 && busy;
+    if (!exact && !gone)
       b.env.error("test: injection %d into region %" PRIx64 " way %d codeword %d mask %02x%016" PRIx64
-                  " counted %u correctable and %u uncorrectable",
-                  round, region, way, codeword, high, low, ce, ue);
+                  " counted %u correctable and %u uncorrectable%s",
+                  round, region, way, codeword, high, low, ce, ue, busy ? "" : " with no operation in its set");
+
+    // Place of the first error
+    u32 place = 1u | u32(dslice_of_region(region)) << 12 | u32(set_of_region(region)) << 16 | u32(way) << 24 |
+                u32(codeword) << 28;
+    u32 fields = 1u | 7u << 12 | 0x7Fu << 16 | 7u << 24 | 3u << 28;
+    if (ce + ue && (info & fields) != place)
+      b.env.error("test: injection %d into region %" PRIx64 " way %d codeword %d logged ERR_INFO %08x, expected %08x in bits %08x",
+                  round, region, way, codeword, info, place, fields);
     corrected += int(ce);
     uncorrected += int(ue);
+    vanished += gone;
     injections++;
   }
+  b.monitor = nullptr;
   b.stop_traffic();
   settle(b, 40000);
   u32 ce = b.apb_read(cnt_reg(CNT_DIR_CE)), ue = b.apb_read(cnt_reg(CNT_DIR_UE));
-  printf("%d injections: %d counted correctable, %d uncorrectable; CNT_DIR_CE %u, CNT_DIR_UE %u\n", injections, corrected,
-         uncorrected, ce, ue);
+  printf("%d injections: %d counted correctable, %d uncorrectable, %d overwritten before the scrub; CNT_DIR_CE %u, CNT_DIR_UE %u\n",
+         injections, corrected, uncorrected, vanished, ce, ue);
+
+  // A rewrite from a stale read needs an operation in the set in the few
+  // cycles around the corrupting write, so most injections must be counted.
+  if (4 * vanished > injections)
+    b.env.error("test: %d of %d injections went unreported, the test's bound is a quarter", vanished, injections);
   if (injections != 24 || ce != u32(corrected) || ue != u32(uncorrected))
     b.env.error("test: CNT_DIR_CE %u and CNT_DIR_UE %u at the end, %d and %d counted at the injections", ce, ue, corrected,
                 uncorrected);
