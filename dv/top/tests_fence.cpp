@@ -567,9 +567,11 @@ TestRegistration fence_write_counter("fence_write_counter", [](Bench& b) {
 }, true, 400000);
 
 // ORDER WITHIN A STREAM, INDEPENDENCE OF STREAMS
-// Stream 2 has a release waiting on a held write, then a same-cycle pair from
-// ports 1 and 5 and a device release, all four open. Stream 6 has fences of
-// its own that must complete while the write is still held.
+// Stream 2 has a release waiting on a held write. Stream 6 has fences of its
+// own that must complete while that write is still held. Then every port
+// offers a fence of stream 2 from the same cycle, so whatever order the
+// crossbar takes them in, the three free slots fill with fences accepted
+// together and the other five wait at their ports until the write is released.
 TestRegistration fence_order("fence_order", [](Bench& b) {
   fence_start(b);
   FenceLog log;
@@ -582,40 +584,46 @@ TestRegistration fence_order("fence_order", [](Bench& b) {
   write_back(b, 0, granule, 2);
   wait_writes(b, log, 2, 1);
   fence(b, 7, 2, RELEASE, SYSTEM);
-  b.run(2);
-
-  // Same cycle: the acquire on port 5 is behind the release on port 1.
-  for (int slice : {1, 5}) b.slices[slice]->cfg.hold_requests = true;
-  fence(b, 1, 2, RELEASE, SYSTEM);
-  fence(b, 5, 2, ACQUIRE, SYSTEM);
-  b.run(1);
-  for (int slice : {1, 5}) b.slices[slice]->cfg.hold_requests = false;
-  b.run(4);
-  fence(b, 4, 2, RELEASE, DEVICE);
-  b.run(4);
+  b.run_until([&] { return log.fences.size() == 1; }, 2000, "release of stream 2 accepted");
 
   // Another stream, free to complete
   fence(b, 2, 6, RELEASE, SYSTEM);
   fence(b, 6, 6, ACQUIRE, SYSTEM);
   fence(b, 0, 6, RELEASE, DEVICE);
-  auto stream_six_done = [&] {
+  auto stream_done = [&](int stream) {
     int done = 0;
-    for (const FenceSeen& seen : log.fences) done += seen.stream == 6 && seen.offered;
-    return done == 3;
+    for (const FenceSeen& seen : log.fences) done += seen.stream == stream && seen.offered;
+    return done;
   };
-  b.run_until(stream_six_done, 5000, "stream 6 fences completing while stream 2 waits");
-  int early = 0;
-  for (const FenceSeen& seen : log.fences) early += seen.stream == 2 && seen.offered;
-  if (early) b.env.error("test: %d fences of stream 2 completed while its release waited for a held write", early);
+  b.run_until([&] { return stream_done(6) == 3; }, 5000, "stream 6 fences completing while stream 2 waits");
+
+  // Every port offers a fence of stream 2
+  for (auto& slice : b.slices) slice->cfg.hold_requests = true;
+  const int kinds[3][2] = {{RELEASE, SYSTEM}, {ACQUIRE, SYSTEM}, {RELEASE, DEVICE}};
+  for (int slice = 0; slice < NUM_SLICES; slice++) fence(b, slice, 2, kinds[slice % 3][0], kinds[slice % 3][1]);
+  b.run(1);
+  for (auto& slice : b.slices) slice->cfg.hold_requests = false;
+  b.run(200);
+  if (stream_done(2)) b.env.error("test: %d fences of stream 2 completed while its release waited for a held write", stream_done(2));
+  if (log.open(2) > 4) b.env.error("test: %d fences of stream 2 open, the specification's limit is 4", log.open(2));
   hold->active = false;
   settle(b, 20000);
-  const FenceSeen* first = log.find(1, 2, RELEASE);
-  const FenceSeen* second = log.find(5, 2, ACQUIRE);
-  bool same_cycle = first && second && first->accepted == second->accepted;
-  printf("fence_order: same-cycle pair accepted in cycles %" PRIu64 " and %" PRIu64 ", completed in %" PRIu64 " and %" PRIu64 "\n",
-         first ? first->accepted : 0, second ? second->accepted : 0, first ? first->offered : 0, second ? second->offered : 0);
-  require(b, same_cycle, "two fences of one stream accepted in the same cycle");
-  require(b, log.all_done() && log.fences.size() == 7, "all seven fences completed");
+
+  // Largest group of stream 2 fences accepted in one cycle
+  u64 pair_cycle = 0;
+  int largest = 0;
+  for (const FenceSeen& seen : log.fences) {
+    int group = 0;
+    for (const FenceSeen& other : log.fences) group += other.stream == 2 && seen.stream == 2 && other.accepted == seen.accepted;
+    if (group > largest) {
+      largest = group;
+      pair_cycle = seen.accepted;
+    }
+  }
+  printf("fence_order: %d fences of stream 2 accepted in cycle %" PRIu64 ", %d cycles with a fifth fence held\n", largest,
+         pair_cycle, log.held_fifth);
+  require(b, largest >= 2, "two fences of one stream accepted in the same cycle");
+  require(b, log.all_done() && log.fences.size() == 12, "all twelve fences completed");
   b.flush_and_check();
 }, true);
 
