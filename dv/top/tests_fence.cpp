@@ -674,15 +674,16 @@ TestRegistration fence_reset("fence_reset", [](Bench& b) {
     hold_writes(b, hold);
     for (int slice = 0; slice < 4; slice++) write_back(b, slice, granule_on(slice, 104 + round), slice % 2);
     for (int stream = 0; stream < 2; stream++) wait_writes(b, log, stream, size_t(2 * (round + 1)));
+    // A fence may wait at its port while its stream has free slots, so the
+    // acquire and device release are sent only once the release is taken.
+    // Taken ahead of it they would have nothing to wait for.
     size_t before = log.fences.size();
+    for (int stream = 0; stream < 2; stream++) fence(b, 4 + stream, stream, RELEASE, SYSTEM);
+    b.run_until([&] { return log.fences.size() >= before + 2; }, 2000, "releases accepted before the reset");
     for (int stream = 0; stream < 2; stream++) {
-      fence(b, 4 + stream, stream, RELEASE, SYSTEM);
       fence(b, 6, stream, ACQUIRE, SYSTEM);
       fence(b, 7, stream, RELEASE, DEVICE);
     }
-
-    // A fence may wait at its port while its stream has free slots, so the
-    // reset waits until all six have been taken.
     b.run_until([&] { return log.fences.size() >= before + 6; }, 2000, "six fences accepted before the reset");
     b.run(200);
     b.reset(1 + 4 * round);
