@@ -158,6 +158,14 @@ void Ref::srsp(int slice, const SRsp& flit) {
   // Fill data against the CompData the agent received
   if (flit.op == SRSP_DATA) {
     if (req.home_txn < 0) bind_acquisition(key);
+    if (guessed_lines_.erase(key)) {
+      auto history = histories_.find(req.granule);
+      if (history != histories_.end() && history->second.line_held && !history->second.events.empty() &&
+          history->second.events.back().kind == EV_START) {
+        history->second.events.pop_back();
+        history->second.line_held = false;
+      }
+    }
     const HomeTxn* fill = fill_of(key, req);
     if (!fill || fill->compdata_mask != 3) {
       env_.error("ref: slice %d SRSP_DATA for granule %" PRIx64 " before both CompData beats", slice, req.granule);
@@ -203,6 +211,7 @@ void Ref::srsp(int slice, const SRsp& flit) {
     if (req.op == SREQ_EVICT) state.evict_pending = false;
   }
   acked_fills_.erase(key);
+  guessed_lines_.erase(key);
   slice_reqs_.erase(found);
 }
 
@@ -449,23 +458,45 @@ void Ref::txreq(const FReq& flit) {
                    gstate_name(state.slice_state));
       if (atomic_line_held(granule) && state.snoop < 0)
         env_.error("ref: far atomic to %" PRIx64 " sent while the atomic unit holds the line", flit.addr);
-      int match = -1;
-      for (size_t index = 0; index < atomics_.size() && match < 0; index++) {
-        const Atomic& atomic = atomics_[index];
-        if (!atomic.answered && !atomic.far && !atomic.error && atomic.addr == flit.addr) match = int(index);
-      }
-      if (match < 0) {
-        env_.error("ref: far atomic to %" PRIx64 " matches no outstanding atomic", flit.addr);
+      // Admission interleaves the ports freely, so the flit may carry the
+      // oldest waiting atomic of any port. Atomics with a poisoned operand
+      // never go far and are passed over.
+      auto carries = [&](const Atomic& atomic) {
+        u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
+        u64 compare = atomic.aop == AOP_CAS ? atomic.compare & mask : 0;
+        return atomic.addr == flit.addr && flit.aop == atomic.aop && flit.asize == atomic.asize &&
+               flit.operand == (atomic.operand & mask) && flit.compare == compare;
+      };
+      std::vector<int> matches;
+      bool waiting = false, poisoned = false;
+      auto history = histories_.find(granule);
+      for (int port = 0; port < NUM_SLICES && history != histories_.end(); port++)
+        for (int index : history->second.ports[port]) {
+          const Atomic& atomic = atomics_[index];
+          if (atomic.answered || atomic.far || atomic.error) continue;
+          if (atomic.poison & 3) {
+            poisoned = poisoned || carries(atomic);
+            continue;
+          }
+          waiting = true;
+          if (carries(atomic)) matches.push_back(index);
+          break;
+        }
+      if (matches.empty()) {
+        if (poisoned)
+          env_.error("ref: atomic with a poisoned operand sent far");
+        else if (!waiting)
+          env_.error("ref: far atomic to %" PRIx64 " matches no outstanding atomic", flit.addr);
+        else
+          env_.error("ref: far atomic to %" PRIx64 " does not carry the fields of the oldest atomic of any port", flit.addr);
         break;
       }
+      int match = matches[0];
+      for (int index : matches)
+        if (atomics_[index].accepted < atomics_[match].accepted) match = index;
       Atomic& atomic = atomics_[match];
-      u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
-      u64 compare = atomic.aop == AOP_CAS ? atomic.compare & mask : 0;
-      if (flit.aop != atomic.aop || flit.asize != atomic.asize || flit.operand != (atomic.operand & mask) ||
-          flit.compare != compare)
-        env_.error("ref: far atomic to %" PRIx64 " does not carry the oldest atomic's fields", flit.addr);
-      if (atomic.poison & 3) env_.error("ref: atomic with a poisoned operand sent far");
       atomic.far = true;
+      atomic.far_twins = matches;
       far_open_[flit.txn] = match;
       break;
     }
@@ -501,9 +532,19 @@ void Ref::txrsp(const FTxRsp& flit) {
   dbid_to_txn_.erase(found);
   auto txn = home_txns_.find(id);
   if (txn == home_txns_.end()) return;
-  if (txn->second.acquisition || txn->second.maybe_slice_req >= 0) atomic_line_start(id);
+  int maybe = txn->second.maybe_slice_req;
+  if (txn->second.acquisition || maybe >= 0) atomic_line_start(id);
   if (txn->second.slice_req >= 0 && slice_reqs_.count(txn->second.slice_req))
     acked_fills_[txn->second.slice_req] = txn->second;
+  // A ReadUnique that was either the slice's read or an acquisition is taken
+  // for the acquisition, until the slice's fill shows otherwise.
+  if (maybe >= 0 && slice_reqs_.count(maybe)) {
+    HomeTxn fill = txn->second;
+    fill.slice_req = maybe;
+    fill.acquisition = false;
+    acked_fills_[maybe] = fill;
+    guessed_lines_.insert(maybe);
+  }
   if (g(txn->second.granule).home_active == id) g(txn->second.granule).home_active = -1;
   home_txns_.erase(txn);
 }
@@ -920,6 +961,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
     if (flit.data[w]) env_.error("ref: SRSP_ATOMIC carries data above bit 63");
   u64 result = flit.data[0];
   if (!atomic.asize && (result >> 32)) env_.error("ref: 32-bit atomic result %016" PRIx64 " not zero extended", result);
+  rebind_far(atomic_it->second, result, flit.poison & 1);
   atomic.answered = true;
   atomic.result = result;
   atomic.result_poison = flit.poison & 1;
@@ -959,6 +1001,33 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   if (atomic.far && atomic.behind_release)
     env_.error("ref: atomic to %" PRIx64 " went to the home after a release covering it had completed", atomic.addr);
   return true;
+}
+
+// Two port heads with the same fields cannot be told apart by the far flit,
+// so the first answer whose result only the other's Comp explains swaps them.
+void Ref::rebind_far(int index, u64 result, int poison) {
+  Atomic& atomic = atomics_[index];
+  if (atomic.far && atomic.far_done && atomic.far_result == result && atomic.far_poison == poison) return;
+  for (size_t other_index = 0; other_index < atomics_.size(); other_index++) {
+    Atomic& other = atomics_[other_index];
+    if (int(other_index) == index || !other.far || !other.far_done || other.answered) continue;
+    if (other.far_result != result || other.far_poison != poison) continue;
+    if (std::find(other.far_twins.begin(), other.far_twins.end(), index) == other.far_twins.end()) continue;
+
+    std::swap(atomic.far, other.far);
+    std::swap(atomic.far_done, other.far_done);
+    std::swap(atomic.far_result, other.far_result);
+    std::swap(atomic.far_poison, other.far_poison);
+    std::swap(atomic.far_twins, other.far_twins);
+    for (auto& [txn, bound] : far_open_)
+      if (bound == index || bound == int(other_index)) bound = bound == index ? int(other_index) : index;
+    auto history = histories_.find(granule_of(atomic.addr));
+    if (history != histories_.end())
+      for (AtomicEvent& event : history->second.events)
+        if (event.kind == EV_FAR && (event.atomic == index || event.atomic == int(other_index)))
+          event.atomic = event.atomic == index ? int(other_index) : index;
+    return;
+  }
 }
 
 // Writes to a granule accepted before the given cycle count as performed. The
@@ -1359,6 +1428,7 @@ void Ref::reset() {
   wb_first_beat_.clear();
   home_txns_.clear();
   acked_fills_.clear();
+  guessed_lines_.clear();
   dbid_to_txn_.clear();
   wdata_dbid_to_txn_.clear();
   snoops_.clear();

@@ -167,6 +167,7 @@ class Ref {
     u64 result = 0;
     int result_poison = 0;
     bool timed_out = false;  // answered zero and poisoned by a tracker timeout
+    std::vector<int> far_twins;  // port heads whose fields the far flit also carried
   };
   struct Fence {
     int slice = 0, txn = 0, stream = 0, kind = 0, scope = 0;
@@ -226,6 +227,7 @@ class Ref {
   bool atomic_line_end(u64 granule, const Data* data);
   void bind_acquisition(int req_key);
   void replay_atomics(u64 granule, AtomicHistory& history);
+  void rebind_far(int index, u64 result, int poison);
   void sreq_other(int slice, const SReq& flit);
   bool srsp_other(int slice, const SRsp& flit);
   void performed(u64 granule, u64 before, int by);
@@ -267,6 +269,7 @@ class Ref {
   std::map<u64, int> wb_claims_;                  // granule to claimed writebacks not yet sent
   long offered_granule_[NUM_SLICES];              // granule of the response valid at each port, -1 for none
   std::map<int, HomeTxn> acked_fills_;            // reads whose CompAck left before the slice took the fill, by slice request
+  std::set<int> guessed_lines_;                   // of those, slice reads first taken for an acquisition at CompAck
 
   Granule& g(u64 granule) { return granules_[granule]; }
   int slice_req_for(u64 granule, int slice) const;
