@@ -673,7 +673,7 @@ module tb_req_tracker;
   bit      drv_done;
   dir_ev_t drv_res         [D];
   bit      last_adm_read;
-  bit      last_adm_write;
+  bit      last_wb_sent;
 
   // CAM AND LOOKUP CHECKS
   task automatic check_cam(trk_cam_t got, granule_t g, string port);
@@ -1680,10 +1680,10 @@ module tb_req_tracker;
 
     // events
     if (evt_read != last_adm_read) fail("read event pulse");
-    if (evt_writeback != last_adm_write) fail("writeback event pulse");
+    if (evt_writeback != last_wb_sent) fail("writeback event pulse");
     if (atm_far_comp_valid || atm_tmo_valid || evt_atomic_far) fail("atomic output without atomics");
-    last_adm_read  = 1'b0;
-    last_adm_write = 1'b0;
+    last_adm_read = 1'b0;
+    last_wb_sent  = 1'b0;
 
     // outputs
     for (int slice = 0; slice < D; slice++) begin
@@ -1698,6 +1698,8 @@ module tb_req_tracker;
     end
     if (txreq_valid && txreq_ready) begin
       on_txreq(txreq);
+      // PERF_WRITEBACK counts the first send of each WriteBackFull flit
+      last_wb_sent = (txreq.op == FREQ_WRITEBACK) && !txreq.reissue;
       last_progress = cycle;
     end
     if (err.valid) on_err(err);
@@ -1723,7 +1725,6 @@ module tb_req_tracker;
     end
     if (rcl_drv && rcl_wb_ready) begin
       on_claim_taken();
-      last_adm_write = 1'b1;
       rcl_drv = 1'b0;
       last_progress = cycle;
     end
@@ -1731,7 +1732,6 @@ module tb_req_tracker;
       on_admit();
       // PERF_READ counts ReadShared and ReadUnique only, not CleanUnique.
       last_adm_read = adm_cur.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE};
-      last_adm_write = last_adm_write || (adm_cur.op == SREQ_WRITEBACK);
       adm_drv = 1'b0;
       last_progress = cycle;
     end else if (lb_alloc) begin
@@ -2293,7 +2293,7 @@ module tb_req_tracker;
     drv_reissue = 1'b0;
     drv_done = 1'b0;
     last_adm_read = 1'b0;
-    last_adm_write = 1'b0;
+    last_wb_sent = 1'b0;
     pool.delete();
     for (int index = 0; index < k.granules; index++) pool.push_back(granule_t'({rnd(), rnd()}));
     fresh_granule = longint'({rnd() % 1024, 20'h0}) << 8;

@@ -202,8 +202,7 @@ module rpf_req_tracker
       .o_insert_ahead  (insert_ahead),
       .o_clear_tail    (clear_tail),
       .o_rcl_block     (tx_block),
-      .o_evt_read      (o_evt_read),
-      .o_evt_writeback (o_evt_writeback)
+      .o_evt_read      (o_evt_read)
   );
 
   // CHAIN LINKS
@@ -627,6 +626,22 @@ module rpf_req_tracker
   assign o_atm_far_comp_valid = far_comp_valid_r;
   assign o_atm_far_comp = far_comp_r;
   assign o_evt_atomic_far = evt_far_r;
+
+  // WRITEBACK EVENT
+  // Counted at the first send of the WriteBackFull flit, because a writeback that completes behind
+  // a forwarded snoop is admitted but never reaches the home.
+  logic evt_writeback_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_writeback_r <= 1'b0;
+    end else begin
+      evt_writeback_r <= o_txreq_valid && i_txreq_ready && (txreq_out.op == FREQ_WRITEBACK)
+          && !txreq_out.reissue;
+    end
+  end
+
+  assign o_evt_writeback = evt_writeback_r;
 
   // TIMEOUTS OF ACQUISITIONS AND FAR ATOMICS
   // One such timeout fires a cycle and the others wait, which the timeout's window allows. The

@@ -44,8 +44,7 @@ module rpf_trk_admit
     output logic       [N-1:0] o_clear_tail,
     output logic       [N-1:0] o_rcl_block,
 
-    output logic o_evt_read,
-    output logic o_evt_writeback
+    output logic o_evt_read
 );
 
   logic [N-1:0] busy;
@@ -275,20 +274,16 @@ module rpf_trk_admit
 
   // EVENTS
   logic evt_read_r;
-  logic evt_writeback_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_read_r <= 1'b0;
-      evt_writeback_r <= 1'b0;
     end else begin
       evt_read_r <= adm_fire && (i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE});
-      evt_writeback_r <= (adm_fire && (i_adm.op == SREQ_WRITEBACK)) || rcl_fire;
     end
   end
 
   assign o_evt_read = evt_read_r;
-  assign o_evt_writeback = evt_writeback_r;
 
   // ASSERTIONS
   a_slots_idle :
