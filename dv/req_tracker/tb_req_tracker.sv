@@ -2530,10 +2530,10 @@ module tb_req_tracker;
         knobs.granules = 10;
         knobs.p_wait = 25;
         knobs.p_claim_on_wait = 80;
-        knobs.p_claim = 3;
+        knobs.p_claim = 8;
         knobs.p_claim_checking = 20;
         knobs.p_gen = 50;
-        knobs.cycles = 6000;
+        knobs.cycles = 12000;
       end
       7: begin
         knobs = quiet_knobs("unknown-id");
