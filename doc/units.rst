@@ -96,9 +96,10 @@ Request checks at P3:
    * - request
      - result
    * - ReadShared, ReadUnique
-     - ``DRES_WAIT`` while a recall claim holds the granule's data or the
+     - ``DRES_WAIT`` while a recall claim holds the granule's data, the
        recall message for the granule has been sent and not yet answered,
-       else ``DRES_DONE``
+       or the recall entry still holds the granule U (an answer whose
+       outcome is not yet applied), else ``DRES_DONE``
    * - CleanUnique
      - ``DRES_CONVERT`` when a recall entry holds the granule or the
        directory no longer shows it S, else ``DRES_DONE``

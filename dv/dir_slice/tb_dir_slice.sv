@@ -710,7 +710,7 @@ module tb_dir_slice;
             end
           end
           default: begin
-            if (rcl_claimed || rcl_msg) code = DRES_WAIT;
+            if (rcl_claimed || rcl_msg || (rcl_gs == GS_U)) code = DRES_WAIT;
           end
         endcase
       end
