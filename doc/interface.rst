@@ -705,7 +705,7 @@ The protocol models (see the protocol model notes) found the cases below. Each r
 - A snoop outcome never raises a granule's state. Dirty data returned to a snoop always goes to the home in SnpRespData, and a writeback that had claimed the same data then sends its WriteData marked invalid.
 - A snoop outcome that leaves the owning slice with I marks an upgrade of that granule lost, even when the upgrade was admitted after the snoop's lookup. A CompFailed always turns the upgrade into a ReadUnique.
 - A CleanUnique whose check finds the granule I at the slice goes as ReadUnique, whatever took the copy.
-- A ReadShared or ReadUnique whose check finds a recall message for its granule still unanswered waits for the recall's outcome, and goes to the home only after any dirty data of that outcome has been written back.
+- A ReadShared or ReadUnique whose check finds a recall message for its granule sent and its outcome not yet applied, whether the slice has answered or not, waits for the recall's outcome, and goes to the home only after any dirty data of that outcome has been written back.
 - A CompFailed and the Comp of a far atomic need no CompAck.
 - A snoop that would be forwarded to the owning slice waits while that slice has a response for the granule not yet accepted. CompAck no longer waits for that acceptance, so the home's rule on snoops after a completion does not cover it.
 - An operation that has waited past ``CONFIG.STARVE_LIMIT`` at a directory slice's arbiter goes ahead of every other non-snoop source, oldest first.
@@ -840,7 +840,7 @@ Timeouts
 
 Timeout thresholds are counted in units of 16 cycles, and a threshold of ``N`` fires between ``16N - 16`` and ``16N + 16`` cycles after its start. A threshold of zero disables the timeout.
 
-The tracker timer of an entry runs while the entry waits for the home. That is from its TXREQ flit to its last expected response, paused from a RetryAck to the reissue. For a read the timer stops at the first CompData beat, because the completion update starts there. When it fires, the requester gets its completion at once, and the entry keeps its line and its duties at the home:
+The tracker timer of an entry runs while the entry waits for the home. That is from its TXREQ flit to its last expected response, paused from a RetryAck to the reissue. For a read the timer stops at the first CompData beat, because the home has answered by then. The completion update still starts after the second beat, so a timeout never meets an update in flight. When it fires, the requester gets its completion at once, and the entry keeps its line and its duties at the home:
 
 ==========================  =====================================================================  ============================================================================================
 Request                     Completion at the timeout                                              Late response from the home
