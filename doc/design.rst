@@ -415,7 +415,9 @@ writeback or Evict check gets ``DRES_WAIT`` while a snoop of its granule is
 being looked up, waits for a line or the snoop channel, is at the slice, or
 waits for its outcome. The check runs again once the outcome is applied.
 A writeback then finds the granule S or I and completes without going to
-the home, because its data left in the slice's SnpRespData. A lookup that
+the home, because its data left in the slice's SnpRespData. Such a
+writeback is admitted but never sent, so ``PERF_WRITEBACK`` counts the
+first send of the TXREQ flit rather than the admission. A lookup that
 is only queued behind the check in the pipeline also makes it wait, which
 costs a retry and nothing else.
 

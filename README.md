@@ -82,6 +82,11 @@ than the RTL, so it must follow `make test`.
   notices, with Evict to the home as an option.
 - Fabric snoops answered from the directory or forwarded to the owning slice, with dirty data
   collected and returned.
+- The shorter read lifetime: 32 response slots, CompAck at the hand-off of the response to the
+  crossbar, forwarded snoops held while their slice has an unaccepted response for the granule
+  (timer paused), the read's tracker timer stopped at the first CompData beat, the recall
+  engine's snoop check at the commit of its message, and writeback and Evict checks that wait
+  while a forwarded snoop of their granule is open.
 - Four directory slices with a four-stage pipeline, hazard bypass, SECDED on every codeword,
   two tag copies, victim choice by the lowest invalid way, else by fewest present granules with a
   pseudo-LRU tie break, scrub,
@@ -120,16 +125,19 @@ than the RTL, so it must follow `make test`.
 | target (from the requirements) | figure | measured by |
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
-| coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
+| coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
-| uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
+| uncorrectable error back in service within 300 cycles | 105 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-unit` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr-unit UNIT=...` for each of the four units (`make pnr` was not run in one call) |
 
-`make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
-failures (F5, R8 and R10 of the top-level known-failures note). `make test` runs 21 targets,
-all passing, and `make coverage` measured 98.9% of lines and 98.1% of branches over 180 runs,
-with 78 of the 80 cover points hit and two waived. The deliberate test bugs of
+`make test-top` has 148 runs. With the shorter read lifetime, 146 of the 147 runs before
+`review_timeout_first_beat` joined pass, and one is a listed known failure (R10 of the top-level
+known-failures note). The suite ran without coverage instrumentation, and the new run passed on
+its own. Of the unit targets, `test-req-tracker`, `test-dir-slice` and `test-snoop-engine` pass on
+this design. The whole of `make test` and `make coverage` were last run before the read-lifetime
+change, when `make test` passed its 21 targets and `make coverage` measured 98.9% of lines and
+98.1% of branches over 180 runs, with 78 of the 80 cover points hit and two waived. The deliberate test bugs of
 `dv/mutants/mutants.tsv` number 32 across eleven unit folders. M13 in the snoop engine is
 proved equivalent to the original design (`dv/mutants/proved.tsv`, proof run again by
 `make formal`), M16 and M33 are waived with their reasons, and M24, M26 and M27 in the recall
@@ -176,10 +184,9 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 
 | issue | reason |
 |---|---|
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, known failure F5) | Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. The shorter read lifetime of the microarchitecture note (Read lifetime) is built on a branch and measures 95.6% there, but it breaks runs that pass here (a tracker free assertion with far atomics, the writeback counter) and is not merged |
-| Forwarded snoops are not held while their slice has an unaccepted `SRSP_DATA`, `SRSP_COMP` or `SRSP_WB_COMP` for the granule | The hold comes with the read-lifetime change above. The specification states it as a rule, and `fence_random_snoop` seed 2 shows a snoop message in the cycle an Evict's `SRSP_COMP` is taken (known failure V1) |
-| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice (known failure R8, `ras_ue_dirty`) | The recall engine samples the snoop engine a cycle or more before it commits. The fix (design review R3-5) is on the read-lifetime branch |
-| `random_all` seed 1 sends a ReadShared to the home before the granule's GPU dirty data has left (known failure V2) | Not traced. The same first error shows on seed 3 on the read-lifetime branch |
+| Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
+| In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning while tracing V2, not reached by any test. The snoop lookup of such a region waits only while the recall message is unanswered or its data is claimed. In between, the slice already holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads now wait through that window, snoops do not |
+| The read check's wait on a recall that holds the granule U also holds reads of a region under uncorrectable-error recovery until each granule's recall answer | Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles), which passes |
 | Poison is captured ahead of a data parity error of the same flit (known failure R10, `ras_error_sources`) | The first-error rule captures the lowest type of one cycle. Whether both errors of one flit belong to one cycle is a reading of the specification the ports cannot confirm |
 | Recall timeouts not built | A slice that never answers a recall message holds its region forever. `ras_recall_timeout` waits in `make test-top-pending`. The plan: five timers per slice port, started when a message is first valid, and a poisoned line for a possibly dirty granule |
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
