@@ -158,14 +158,6 @@ void Ref::srsp(int slice, const SRsp& flit) {
   // Fill data against the CompData the agent received
   if (flit.op == SRSP_DATA) {
     if (req.home_txn < 0) bind_acquisition(key);
-    if (guessed_lines_.erase(key)) {
-      auto history = histories_.find(req.granule);
-      if (history != histories_.end() && history->second.line_held && !history->second.events.empty() &&
-          history->second.events.back().kind == EV_START) {
-        history->second.events.pop_back();
-        history->second.line_held = false;
-      }
-    }
     const HomeTxn* fill = fill_of(key, req);
     if (!fill || fill->compdata_mask != 3) {
       env_.error("ref: slice %d SRSP_DATA for granule %" PRIx64 " before both CompData beats", slice, req.granule);
@@ -211,7 +203,6 @@ void Ref::srsp(int slice, const SRsp& flit) {
     if (req.op == SREQ_EVICT) state.evict_pending = false;
   }
   acked_fills_.erase(key);
-  guessed_lines_.erase(key);
   slice_reqs_.erase(found);
 }
 
@@ -532,18 +523,21 @@ void Ref::txrsp(const FTxRsp& flit) {
   dbid_to_txn_.erase(found);
   auto txn = home_txns_.find(id);
   if (txn == home_txns_.end()) return;
+  // A ReadUnique that was either the slice's read or an acquisition is taken
+  // for the acquisition, until the slice's fill or the end of the line shows
+  // which it was.
   int maybe = txn->second.maybe_slice_req;
   if (txn->second.acquisition || maybe >= 0) atomic_line_start(id);
   if (txn->second.slice_req >= 0 && slice_reqs_.count(txn->second.slice_req))
     acked_fills_[txn->second.slice_req] = txn->second;
-  // A ReadUnique that was either the slice's read or an acquisition is taken
-  // for the acquisition, until the slice's fill shows otherwise.
   if (maybe >= 0 && slice_reqs_.count(maybe)) {
     HomeTxn fill = txn->second;
     fill.slice_req = maybe;
     fill.acquisition = false;
     acked_fills_[maybe] = fill;
-    guessed_lines_.insert(maybe);
+  } else if (maybe >= 0 && txn->second.owner_state != GS_I) {
+    env_.error("ref: atomic acquisition of granule %" PRIx64 " sent while slice %d holds it %s", txn->second.granule,
+               owner_slice(txn->second.granule), gstate_name(txn->second.owner_state));
   }
   if (g(txn->second.granule).home_active == id) g(txn->second.granule).home_active = -1;
   home_txns_.erase(txn);
@@ -1138,13 +1132,28 @@ void Ref::bind_acquisition(int req_key) {
       slice_reqs_[req_key].home_txn = id;
       return;
     }
+
+  // The fill shows that an acknowledged ReadUnique was the slice's read, so the line it started is taken back
+  auto acked = acked_fills_.find(req_key);
+  if (acked == acked_fills_.end() || acked->second.line_event < 0) return;
+  HomeTxn& fill = acked->second;
+  auto history = histories_.find(fill.granule);
+  if (history != histories_.end() && history->second.line_held && size_t(fill.line_event) < history->second.events.size() &&
+      history->second.events[fill.line_event].kind == EV_START) {
+    history->second.events.erase(history->second.events.begin() + fill.line_event);
+    history->second.line_held = false;
+    unsettled_.erase(fill.granule);
+  } else {
+    env_.error("ref: slice %d filled granule %" PRIx64 " from a ReadUnique whose line was already given up", req_key / 256,
+               fill.granule);
+  }
+  fill.line_event = -1;
+  slice_reqs_[req_key].sent_home = true;
 }
 
 void Ref::atomic_line_start(int txn_id) {
   HomeTxn& txn = home_txns_[txn_id];
-  if (txn.maybe_slice_req >= 0 && txn.owner_state != GS_I)
-    env_.error("ref: atomic acquisition of granule %" PRIx64 " sent while slice %d holds it %s", txn.granule,
-               owner_slice(txn.granule), gstate_name(txn.owner_state));
+  bool maybe = txn.maybe_slice_req >= 0;
   txn.acquisition = true;
   txn.maybe_slice_req = -1;
   txn.ack_allowed = true;
@@ -1152,6 +1161,7 @@ void Ref::atomic_line_start(int txn_id) {
   AtomicHistory& history = histories_[txn.granule];
   if (history.line_held) env_.error("ref: second acquisition of granule %" PRIx64 " while its line is held", txn.granule);
   history.line_held = true;
+  if (maybe) txn.line_event = int(history.events.size());
   AtomicEvent event;
   event.kind = EV_START;
   event.data = txn.fill;
@@ -1166,6 +1176,20 @@ bool Ref::atomic_line_end(u64 granule, const Data* data) {
   if (found == histories_.end() || !found->second.line_held) return false;
   AtomicHistory& history = found->second;
   history.line_held = false;
+
+  // A line given up before the slice's fill was an acquisition after all, and
+  // must not have left while the owning slice held the granule
+  for (auto acked = acked_fills_.begin(); acked != acked_fills_.end();) {
+    if (acked->second.granule != granule || acked->second.line_event < 0) {
+      ++acked;
+      continue;
+    }
+    if (acked->second.owner_state != GS_I)
+      env_.error("ref: atomic acquisition of granule %" PRIx64 " sent while slice %d holds it %s", granule,
+                 owner_slice(granule), gstate_name(acked->second.owner_state));
+    acked = acked_fills_.erase(acked);
+  }
+
   AtomicEvent event;
   event.kind = EV_END;
   if (data) {
@@ -1428,7 +1452,6 @@ void Ref::reset() {
   wb_first_beat_.clear();
   home_txns_.clear();
   acked_fills_.clear();
-  guessed_lines_.clear();
   dbid_to_txn_.clear();
   wdata_dbid_to_txn_.clear();
   snoops_.clear();

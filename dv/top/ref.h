@@ -130,6 +130,7 @@ class Ref {
     bool acquisition = false;   // ReadUnique of the atomic unit
     int maybe_slice_req = -1;   // ReadUnique that is either an acquisition or this slice request
     int owner_state = GS_I;     // owning slice's shadow when the flit left
+    int line_event = -1;        // EV_START taken for this ReadUnique before the slice showed whose it was
   };
   struct HomeSnoop {
     int op = 0;
@@ -269,7 +270,6 @@ class Ref {
   std::map<u64, int> wb_claims_;                  // granule to claimed writebacks not yet sent
   long offered_granule_[NUM_SLICES];              // granule of the response valid at each port, -1 for none
   std::map<int, HomeTxn> acked_fills_;            // reads whose CompAck left before the slice took the fill, by slice request
-  std::set<int> guessed_lines_;                   // of those, slice reads first taken for an acquisition at CompAck
 
   Granule& g(u64 granule) { return granules_[granule]; }
   int slice_req_for(u64 granule, int slice) const;
