@@ -48,7 +48,7 @@ TOP_DIRECTED := \
 	recall_meets_evictions reset_held_state ras_ue_queue_full
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
-	atomic_random_cpu atomic_random_retry_snoop random_all
+	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
 # Pending, each until its rule is built: recall timeouts (ras_recall_timeout), the
 # read's tracker timer stopping at the first CompData beat (review_timeout_first_beat),
 # one SSNP_RECALL for an atomic's granule (atomic_granule_recall), far mode
@@ -93,7 +93,7 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	fence_recall_victim fence_write_timeout \
 	review_recall_then_upgrade review_saturation review_recall_slots \
 	review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall review_timeout_first_beat \
-	recall_meets_evictions reset_held_state ras_ue_queue_full random_all atomic_timeout_far atomic_timeout_acquisition \
+	recall_meets_evictions reset_held_state ras_ue_queue_full random_all random_reset_all atomic_timeout_far atomic_timeout_acquisition \
 	ras_repeat_request
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \

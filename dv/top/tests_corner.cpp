@@ -20,6 +20,8 @@ struct CornerTap {
   int atomic_retries = 0;
   int far_atomics = 0;
   int timed_out_atomics = 0;     // SRSP_ATOMIC zero and poisoned
+  int far_first_sends = 0;       // far atomic flits other than reissues after a grant
+  std::set<int> far_held;        // far atomics refused with RetryAck, by txn
   int errors = 0;                // SRSP_ERROR
   std::vector<int> error_slice;
   std::vector<int> error_txn;
@@ -48,8 +50,14 @@ void watch_corner(Bench& b, CornerTap& seen) {
         }
       }
     }
-    if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_RETRY_ACK && in.rxrsp.pcrd_type == PCRD_ATOMIC) seen.atomic_retries++;
-    if (out.txreq_valid && out.txreq.op == FREQ_ATOMIC) seen.far_atomics++;
+    if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_RETRY_ACK && in.rxrsp.pcrd_type == PCRD_ATOMIC) {
+      seen.atomic_retries++;
+      seen.far_held.insert(in.rxrsp.txn);
+    }
+    if (out.txreq_valid && out.txreq.op == FREQ_ATOMIC) {
+      seen.far_atomics++;
+      if (!seen.far_held.erase(out.txreq.txn)) seen.far_first_sends++;
+    }
   };
 }
 
@@ -246,6 +254,144 @@ static TestRegistration random_all("random_all", [](Bench& b) {
     b.env.error("test: %d injections counted as %u correctable and %u uncorrectable", injections, ce, ue);
 }, false, 400000);
 
+// RESETS UNDER EVERYTHING
+// The traffic of random_all, with the agent, the slices and the home link
+// reset together four times in the middle of it, twice shortly after an
+// injection. Every request a slice holds valid through initialisation, and a
+// STATUS read, must complete their transfer in cycle E. Memory is compared at
+// the end.
+static TestRegistration random_reset_all("random_reset_all", [](Bench& b) {
+  start(b);
+  use_atomics(b);
+  b.ref.cfg.snoop_bound = 0;
+  CornerTap seen;
+  watch_corner(b, seen);
+  std::vector<u64> regions = conflict_regions(46, 10);
+  std::vector<u64> atomic_granules;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    Slice& s = *b.slices[slice];
+    for (u64 region : regions)
+      for (int index = 0; index < 3; index++) s.cfg.pool.push_back(granule_in(region, slice, index));
+    s.cfg.drop_prob = 0.15;
+    s.cfg.capacity = 6 + slice;
+    s.cfg.sreq_valid_prob = 0.8;
+    s.cfg.srsp_ready_prob = 0.8;
+    s.cfg.ssnp_ready_prob = 0.8;
+    s.cfg.answer_delay_max = 10;
+  }
+  for (int index = 0; index < 4; index++) atomic_granules.push_back(granule_in(regions[index], 2 * index, 1));
+  for (u64 region : regions)
+    for (int index = 0; index < 32; index += 5) b.home.cfg.cpu_pool.push_back((region << 5) | u64(index));
+  for (u64 granule : atomic_granules) b.home.cfg.cpu_pool.push_back(granule);
+  b.home.cfg.retry_prob = 0.2;
+  b.home.cfg.spare_grant_prob = 0.001;
+  b.home.cfg.latency = 60;
+  b.home.cfg.latency_jitter = 40;
+  b.home.cfg.rx_gap_prob = 0.1;
+  b.home.cfg.credit_delay_max = 8;
+  auto traffic = [&] {
+    for (auto& slice : b.slices) {
+      slice->cfg.request_prob = 0.2;
+      slice->cfg.store_prob = 0.15;
+    }
+    b.home.cfg.cpu_prob = 0.03;
+  };
+  traffic();
+  b.apb_write(reg::CONFIG, 0x00001002);
+  b.apb_write(reg::SCRUB_INTERVAL, 256);
+
+  // First transfer on each port after a reset, and whether a request waited for it
+  long first_transfer[NUM_SLICES] = {};
+  bool waited[NUM_SLICES] = {};
+  long first_ready = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (out.pready && first_ready < 0) first_ready = b.current();
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (!in.sreq_valid[slice] || first_transfer[slice] >= 0) continue;
+      if (out.sreq_ready[slice])
+        first_transfer[slice] = b.current();
+      else if (!b.in_service())
+        waited[slice] = true;
+    }
+  };
+
+  int resets = 0, held_checked = 0, injections = 0;
+  for (int round = 0; round < 5; round++) {
+    int length = 1500 + b.env.rng.range(0, 1000);
+    for (int count = 0; count < length; count++) {
+      for (int slice = 0; slice < NUM_SLICES; slice++) {
+        Slice& s = *b.slices[slice];
+        s.cfg.write_stream = b.env.rng.range(0, 3);
+        if (b.env.rng.chance(0.01) && s.fences_outstanding() < 6)
+          s.fence(b.env.rng.range(0, 3), b.env.rng.chance(0.6) ? RELEASE : ACQUIRE, b.env.rng.chance(0.7) ? SYSTEM : DEVICE);
+        if (b.env.rng.chance(0.03)) {
+          u64 granule = atomic_granules[b.env.rng.range(0, int(atomic_granules.size()) - 1)];
+          u64 addr = (granule << 6) | u64(8 * b.env.rng.range(0, 1));
+          s.atomic(addr, AOP_ADD, 1, 1ull << b.env.rng.range(0, 40), 0, 0, b.env.rng.range(0, 3));
+        }
+      }
+      b.cycle();
+    }
+    if (round == 4) break;
+
+    // Odd rounds reset while the recovery or correction of an injection may still run
+    if (round % 2) {
+      bool two = round == 1;
+      int way = b.env.rng.range(0, 7);
+      int bit = b.env.rng.range(0, 63);
+      u64 mask = (1ull << bit) | (two ? 1ull << ((bit + 9) % 64) : 0);
+      inject_error(b, regions[0], way, 0, mask);
+      injections++;
+      b.run(b.env.rng.range(0, 200));
+    }
+
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      first_transfer[slice] = -1;
+      waited[slice] = false;
+    }
+    first_ready = -1;
+    b.reset(1 + b.env.rng.range(0, 5));
+    resets++;
+
+    // An APB read waits in its access phase through initialisation and completes in cycle E
+    u32 status = b.apb_read(reg::STATUS);
+    if (!(status & 1) || first_ready != b.init_end())
+      b.env.error("test: reset %d, STATUS read waiting through initialisation completed in cycle %ld with %08x, E is %ld",
+                  resets, first_ready, status, b.init_end());
+    b.run(24);
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (!waited[slice]) continue;
+      held_checked++;
+      if (first_transfer[slice] != b.init_end())
+        b.env.error("test: reset %d, slice %d request held through initialisation transferred in cycle %ld, E is %ld", resets,
+                    slice, first_transfer[slice], b.init_end());
+    }
+    traffic();
+    b.apb_write(reg::CONFIG, 0x00001002);
+    b.apb_write(reg::SCRUB_INTERVAL, 256);
+  }
+  b.monitor = previous;
+
+  b.stop_traffic();
+  b.home.cfg.retry_prob = 0;
+  b.run_until([&] { return !(b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY); }, 8000, "end of the recovery");
+  return_lines(b, atomic_granules);
+  const Ref::FenceStats& fences = b.ref.fence_stats;
+  int results = 0;
+  for (auto& slice : b.slices) results += slice->atomic_results;
+  printf("random_reset_all: %d resets, %d ports held a request through initialisation, %d injections, %d atomic results, "
+         "%d far atomics, %d fences completed and %d dropped, %d RetryAcks, %zu recall messages\n",
+         resets, held_checked, injections, results, seen.far_atomics, fences.completed, fences.dropped, b.home.retries_sent,
+         seen.recalled.size());
+  b.flush_and_check(80000);
+  if (held_checked < 8) b.env.error("test: cover not reached: only %d requests held through initialisation", held_checked);
+  if (results < 100) b.env.error("test: cover not reached: only %d atomic results", results);
+  if (fences.completed < 50) b.env.error("test: cover not reached: only %d fences completed", fences.completed);
+  if (fences.dropped < 1) b.env.error("test: cover not reached: no fence open at a reset");
+}, false, 400000);
+
 // ATOMIC RECALLS ONE GRANULE
 // Slice 3 holds G, dirty in the second round, and slices 1, 3 and 5 hold other
 // granules of G's region. An atomic from slice 6 recalls G alone (one
@@ -284,7 +430,8 @@ static TestRegistration atomic_granule_recall("atomic_granule_recall", [](Bench&
 // FAR ATOMICS UNDER A RETRY STORM
 // Once the granule is far, the home refuses four requests in five and grants
 // credits 1 to 60 cycles later. Every far atomic is reissued with AllowRetry
-// 0 after a grant and its result is the home's.
+// 0 after a grant and its result is the home's. PERF_ATOMIC_FAR counts first
+// sends only.
 static TestRegistration atomic_far_retry_storm("atomic_far_retry_storm", [](Bench& b) {
   start(b);
   use_atomics(b);
@@ -312,6 +459,11 @@ static TestRegistration atomic_far_retry_storm("atomic_far_retry_storm", [](Benc
   if (seen.far_atomics < 20) b.env.error("test: only %d far atomics", seen.far_atomics);
   if (seen.atomic_retries < 10) b.env.error("test: only %d far atomics refused", seen.atomic_retries);
   return_lines(b, {granule});
+  u32 counted = b.apb_read(reg::PERF_ATOMIC_FAR);
+  printf("PERF_ATOMIC_FAR %u, %d first sends and %d reissues at TXREQ\n", counted, seen.far_first_sends,
+         seen.far_atomics - seen.far_first_sends);
+  if (counted != u32(seen.far_first_sends))
+    b.env.error("test: PERF_ATOMIC_FAR reads %u, TXREQ shows %d first sends of far atomics", counted, seen.far_first_sends);
   b.flush_and_check(40000);
 }, false, 100000);
 
@@ -368,7 +520,16 @@ static TestRegistration atomic_timeout_far("atomic_timeout_far", [](Bench& b) {
   b.apb_write(reg::TRK_TIMEOUT, 8);
   b.home.cfg.latency = 600;
   for (int slice = 0; slice < NUM_SLICES; slice++) b.slices[slice]->atomic(addr, AOP_ADD, 1, 3);
+  // The granule must still be far at the first timeout, or an acquisition would time out instead
+  int acquisitions = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_UNIQUE && granule_of(out.txreq.addr) == granule) acquisitions++;
+  };
   b.run_until([&] { return seen.timed_out_atomics > 0; }, 3000, "far atomic answered zero and poisoned");
+  b.monitor = previous;
+  if (acquisitions) b.env.error("test: the granule left far mode before the first timeout");
   b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
   settle(b, 8000);
   printf("far atomics %d, %d answered zero and poisoned\n", seen.far_atomics, seen.timed_out_atomics);
@@ -379,9 +540,10 @@ static TestRegistration atomic_timeout_far("atomic_timeout_far", [](Bench& b) {
 
 // SECOND REQUEST FOR ONE GRANULE
 // Slice 3 sends ReadShared for G while its ReadUnique for G waits at a slow
-// home, then WriteBackFull for H while its Evict of H waits behind a held
-// writeback slot. Each repeat is protocol error 6: SRSP_ERROR, no state change,
-// and the event logged with the port and the code.
+// home, then WriteBackFull for H while the SRSP_COMP of its Evict of H waits at
+// the port, so the Evict is still outstanding. Each repeat is protocol error
+// 6: SRSP_ERROR, no state change, and the event logged with the port and the
+// code. The second only counts and sets OVERFLOW.
 static TestRegistration ras_repeat_request("ras_repeat_request", [](Bench& b) {
   start(b);
   b.ref.cfg.repeat_requests = true;
@@ -413,6 +575,31 @@ static TestRegistration ras_repeat_request("ras_repeat_request", [](Bench& b) {
   if (addr != granule << 6) b.env.error("test: ERR_ADDR reads %" PRIx64 ", expected %" PRIx64, addr, granule << 6);
   if (count != 1) b.env.error("test: CNT_PROTOCOL reads %u, expected 1", count);
   b.home.cfg.latency = 96;
+
+  // Writeback while an Evict waits for the slice to take its completion
+  Slice& slice = *b.slices[3];
+  u64 other = granule_on(3, 138);
+  issue(b, 3, SREQ_READ_SHARED, other);
+  settle(b);
+  slice.cfg.srsp_ready_prob = 0;
+  issue(b, 3, SREQ_EVICT, other);
+  b.run(60);
+  SReq writeback;
+  writeback.op = SREQ_WRITEBACK;
+  writeback.txn = 211;
+  writeback.addr = other << 6;
+  slice.raw_request(writeback, true);
+  b.run(40);
+  slice.cfg.srsp_ready_prob = 1;
+  b.run_until([&] { return seen.errors > 1; }, 200, "SRSP_ERROR for the writeback behind the Evict");
+  settle(b);
+  expect_state(b, 3, other, GS_I);
+  if (seen.errors != 2 || seen.error_slice[1] != 3 || seen.error_txn[1] != 211)
+    b.env.error("test: expected a second SRSP_ERROR to slice 3 txn 211, saw %d errors", seen.errors);
+  info = b.apb_read(reg::ERR_INFO);
+  count = b.apb_read(reg::CNT_PROTOCOL);
+  if ((info & 0x7FF3) != (expected_info | 2)) b.env.error("test: ERR_INFO reads %08x after the second error, expected %08x", info, expected_info | 2);
+  if (count != 2) b.env.error("test: CNT_PROTOCOL reads %u, expected 2", count);
   b.flush_and_check();
 });
 
