@@ -180,6 +180,8 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Forwarded snoops are not held while their slice has an unaccepted `SRSP_DATA`, `SRSP_COMP` or `SRSP_WB_COMP` for the granule | The hold comes with the read-lifetime change above. The specification states it as a rule, and `fence_random_snoop` seed 2 shows a snoop message in the cycle an Evict's `SRSP_COMP` is taken (known failure V1) |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice (known failure R8, `ras_ue_dirty`) | The recall engine samples the snoop engine a cycle or more before it commits. The fix (design review R3-5) is on the read-lifetime branch |
 | `random_all` seed 1 sends a ReadShared to the home before the granule's GPU dirty data has left (known failure V2) | Not traced. The same first error shows on seed 3 on the read-lifetime branch |
+| A tracker entry assertion (`a_free_exact`) fails two cycles after the Comp of a far atomic (known failure V3) | Seen on the design with the shorter read lifetime in nine atomic runs and `random_reset_all` seed 1. With assertions held off, every port check of the nine atomic runs passes |
+| `PERF_WRITEBACK` counts writebacks that never reach the home (known failure V4, `ras_perf_counters`) | Seen on the design with the shorter read lifetime: 374 counted, 371 WriteBackFull flits sent |
 | Poison is captured ahead of a data parity error of the same flit (known failure R10, `ras_error_sources`) | The first-error rule captures the lowest type of one cycle. Whether both errors of one flit belong to one cycle is a reading of the specification the ports cannot confirm |
 | Recall timeouts not built | A slice that never answers a recall message holds its region forever. `ras_recall_timeout` waits in `make test-top-pending`. The plan: five timers per slice port, started when a message is first valid, and a poisoned line for a possibly dirty granule |
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
