@@ -64,7 +64,7 @@ constexpr u32 STATUS = 0x010, CONFIG = 0x020, SCRUB_INTERVAL = 0x024, TRK_TIMEOU
 constexpr u32 IRQ_RAW = 0x048, ERR_INFO = 0x050, ERR_ADDR_LO = 0x054, ERR_ADDR_HI = 0x058, ERR_SYNDROME = 0x05C;
 constexpr u32 CNT_DIR_CE = 0x080, CNT_DIR_UE = 0x084, CNT_TIMEOUT = 0x090, CNT_PROTOCOL = 0x094;
 constexpr u32 INJ_CTRL = 0x0C0, INJ_MASK0 = 0x0C4, INJ_MASK1 = 0x0C8, INJ_MASK2 = 0x0CC;
-constexpr u32 PERF_ATOMIC_FAR = 0x0B8;
+constexpr u32 ID = 0x000, PERF_ATOMIC_FAR = 0x0B8;
 constexpr int DIR_CE = 0, DIR_UE = 1, UE_DONE = 2, TRK_TMO = 6, SNP_TMO = 7, PROTOCOL = 8;  // IRQ_RAW bits
 constexpr u32 STATUS_UE_BUSY = 4;
 }  // namespace reg

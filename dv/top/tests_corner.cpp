@@ -257,9 +257,9 @@ static TestRegistration random_all("random_all", [](Bench& b) {
 // RESETS UNDER EVERYTHING
 // The traffic of random_all, with the agent, the slices and the home link
 // reset together four times in the middle of it, twice shortly after an
-// injection. Every request a slice holds valid through initialisation, and a
-// STATUS read, must complete their transfer in cycle E. Memory is compared at
-// the end.
+// injection. Every request a slice holds valid through initialisation, and an
+// ID read, must complete their transfer in cycle E. Memory is compared at the
+// end.
 static TestRegistration random_reset_all("random_reset_all", [](Bench& b) {
   start(b);
   use_atomics(b);
@@ -356,10 +356,10 @@ static TestRegistration random_reset_all("random_reset_all", [](Bench& b) {
     resets++;
 
     // An APB read waits in its access phase through initialisation and completes in cycle E
-    u32 status = b.apb_read(reg::STATUS);
-    if (!(status & 1) || first_ready != b.init_end())
-      b.env.error("test: reset %d, STATUS read waiting through initialisation completed in cycle %ld with %08x, E is %ld",
-                  resets, first_ready, status, b.init_end());
+    u32 id = b.apb_read(reg::ID);
+    if (id != 0x00525046 || first_ready != b.init_end())
+      b.env.error("test: reset %d, ID read waiting through initialisation completed in cycle %ld with %08x, E is %ld", resets,
+                  first_ready, id, b.init_end());
     b.run(24);
     for (int slice = 0; slice < NUM_SLICES; slice++) {
       if (!waited[slice]) continue;
