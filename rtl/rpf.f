@@ -49,6 +49,9 @@ xbar/rpf_xbar_stamp.sv
 xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv
+xbar/rpf_xbar_admit.sv
+xbar/rpf_xbar_lb.sv
+xbar/rpf_xbar_report.sv
 xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv

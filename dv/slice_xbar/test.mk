@@ -13,6 +13,9 @@ SLICE_XBAR_SOURCES := \
 	rtl/xbar/rpf_xbar_ingress.sv \
 	rtl/xbar/rpf_xbar_egress.sv \
 	rtl/xbar/rpf_xbar_snp_port.sv \
+	rtl/xbar/rpf_xbar_admit.sv \
+	rtl/xbar/rpf_xbar_lb.sv \
+	rtl/xbar/rpf_xbar_report.sv \
 	rtl/xbar/rpf_slice_xbar.sv \
 	dv/slice_xbar/tb_slice_xbar.sv
 
