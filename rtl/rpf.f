@@ -28,6 +28,9 @@ dir/rpf_dir_arb.sv
 dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
+dir/rpf_dir_view.sv
+dir/rpf_dir_write.sv
+dir/rpf_dir_ras.sv
 dir/rpf_dir_slice.sv
 trk/rpf_trk_pkg.sv
 trk/rpf_trk_issue.sv
