@@ -78,3 +78,4 @@ tool-versions:
 	@eqcheck --version
 include tools/synth.mk
 include tools/pnr.mk
+include tools/equiv.mk
