@@ -115,8 +115,15 @@ A region whose last present granule leaves is invalidated at the same P3.
 
 P0 priority: snoop lookups, then the three update sources in round robin,
 then request checks, then recall ops, then scrub. A non-snoop source that has
-waited ``cfg.starve_limit`` cycles raises ``o_starve`` until it is served, and
-the fabric port withholds an RXSNP credit for it.
+waited ``cfg.starve_limit`` cycles (0 counts as 1) raises ``o_starve`` until it
+is served, and the fabric port withholds an RXSNP credit for it. While any
+source starves, the slots that snoops leave go to the starving sources only,
+the one that has waited longest first. An age matrix of the six sources keeps
+that order: a source whose wait counter is zero has just started to wait and
+is younger than every source already waiting, and sources that start in the
+same cycle are ordered by index. A request is then served within the limit
+plus 13 cycles (eight snoops and the five other sources), which the ``dir_arb``
+proof of ``make formal`` shows for every limit.
 
 Units
 -----

@@ -1,18 +1,15 @@
 [tasks]
-limit3
-limit1
+all
 
 [options]
-mode bmc
-limit3: depth 30
-limit1: depth 30
+all: mode prove
+all: depth 4
 
 [engines]
-abc bmc3
+all: smtbmc bitwuzla
 
 [script]
-limit3: read_slang -D FORMAL --top rpf_dir_arb_formal -G LIMIT_MIN=3 -G LIMIT_MAX=6 -G BOUND=24 rpf_pkg.sv rpf_core_pkg.sv rpf_dir_pkg.sv rpf_pick_first.sv rpf_rr_arb.sv rpf_dir_arb.sv dir_arb_formal.sv
-limit1: read_slang -D FORMAL --top rpf_dir_arb_formal -G LIMIT_MIN=1 -G LIMIT_MAX=2 -G BOUND=24 rpf_pkg.sv rpf_core_pkg.sv rpf_dir_pkg.sv rpf_pick_first.sv rpf_rr_arb.sv rpf_dir_arb.sv dir_arb_formal.sv
+all: read_slang -D FORMAL --top rpf_dir_arb_formal -G LIMIT_MIN=0 -G LIMIT_MAX=255 rpf_pkg.sv rpf_core_pkg.sv rpf_dir_pkg.sv rpf_pick_first.sv rpf_rr_arb.sv rpf_dir_arb.sv dir_arb_formal.sv
 prep -top rpf_dir_arb_formal
 
 [files]

@@ -4,10 +4,9 @@ module rpf_dir_arb_formal
   import rpf_core_pkg::*;
   import rpf_dir_pkg::*;
 #(
-    parameter int unsigned LIMIT_MIN = 3,
-    parameter int unsigned LIMIT_MAX = 6,
-    parameter int unsigned SNOOP_RUN = 8,   // snoops taken while a source starves
-    parameter int unsigned BOUND = 32       // cycles a held request may wait
+    parameter int unsigned LIMIT_MIN = 0,
+    parameter int unsigned LIMIT_MAX = 255,
+    parameter int unsigned SNOOP_RUN = 8   // snoops taken while a source starves
 ) (
     input logic                i_clk,
     input logic                i_rst_n,
@@ -16,7 +15,10 @@ module rpf_dir_arb_formal
     input logic [         5:0] i_valid
 );
 
-  localparam int unsigned AGE_W = 8;
+  // A request waits the limit (0 counts as 1) until it starves, then for at most SNOOP_RUN snoops
+  // and one grant to each other source that has waited longer.
+  localparam int unsigned AGE_W = 10;
+  localparam int unsigned SLACK = SNOOP_RUN + NUM_WAITERS;
 
   logic    [5:0] ready;
   logic          snp_lookup_ready;
@@ -99,16 +101,67 @@ module rpf_dir_arb_formal
     end
   end
 
+  logic [AGE_W-1:0] bound;
+
+  assign bound = AGE_W'((limit_r == '0) ? 1 : limit_r) + AGE_W'(SLACK);
+
   always_comb begin
     for (int unsigned source = 0; source < 6; source++) begin
-      in_bound[source] = age_r[source] < AGE_W'(BOUND);
+      in_bound[source] = age_r[source] < bound;
     end
   end
+
+`ifdef FORMAL
+  // INDUCTION STRENGTHENING
+  // Each wait counter of the arbiter is the waiting time, saturated. Among sources that waited
+  // before this cycle, the age order says which arrived first, the lower index first on a tie.
+  // Once a source starves, each cycle either takes a snoop or serves an older source, and no
+  // source can become older, so its time past the limit is covered by the snoops counted and the
+  // older sources already gone.
+  localparam int unsigned SOURCES = 6;
+
+  logic [STARVE_W-1:0] limit;
+  logic [SOURCES-1:0]  count_ok;
+  logic [SOURCES-1:0]  order_ok;
+  logic [SOURCES-1:0]  progress_ok;
+
+  assign limit = (limit_r == '0) ? STARVE_W'(1) : limit_r;
+
+  always_comb begin
+    for (int unsigned source = 0; source < SOURCES; source++) begin
+      int unsigned older;
+      count_ok[source] = u_arb.wait_count_r[source]
+          == ((age_r[source] >= AGE_W'(255)) ? STARVE_W'(255) : STARVE_W'(age_r[source]));
+      order_ok[source] = 1'b1;
+      older = 0;
+      for (int unsigned other = 0; other < SOURCES; other++) begin
+        if (other != source && age_r[source] != '0 && age_r[other] != '0) begin
+          if (u_arb.older_r[other][source] != ((age_r[other] > age_r[source])
+              || (age_r[other] == age_r[source] && other < source))) begin
+            order_ok[source] = 1'b0;
+          end
+        end
+        if (other != source && i_valid[other] && ((age_r[other] > age_r[source])
+            || (age_r[other] == age_r[source] && other < source))) begin
+          older++;
+        end
+      end
+      progress_ok[source] = !i_valid[source] || age_r[source] < AGE_W'(limit)
+          || int'(age_r[source]) - int'(limit) + older <= int'(snoops_r) + SOURCES - 1;
+    end
+  end
+`endif
 
   // PROPERTIES
   always_ff @(posedge i_clk) begin
     if (i_rst_n && started_r) begin
       f_served : assert (&in_bound);
+`ifdef FORMAL
+      f_count : assert (&count_ok);
+      f_order : assert (&order_ok);
+      f_progress : assert (&progress_ok);
+      f_snoops : assert (snoops_r <= SNOOP_RUN);
+`endif
     end
   end
 
@@ -116,7 +169,7 @@ module rpf_dir_arb_formal
   for (genvar source = 0; source < 6; source++) begin : g_twin
     a_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_valid[source] && !ready[source] |-> age_r[source] < AGE_W'(BOUND - 1));
+        i_valid[source] && !ready[source] |-> age_r[source] < bound - 1'b1);
   end
 `endif
 

@@ -8,10 +8,11 @@ FORMAL_TASKS := \
   fifo-depth3 fifo-depth4 \
   rr_arb-n3 rr_arb-n4 rr_arb-n5 \
   secded-data64 secded-data31 \
-  rcl_slots-full
+  rcl_slots-full \
+  dir_arb-all
 
 # Simulation of the concurrent twins: one random driver per set, run by the recipe in tools/
-FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots
+FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb
 FORMAL_SIM_fifo_SRCS := rtl/common/rpf_fifo.sv dv/formal/fifo_formal.sv dv/formal/tb_formal_fifo.sv
 FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
   dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
@@ -20,9 +21,8 @@ FORMAL_SIM_secded_SRCS := $(addprefix rtl/common/,rpf_secded_pkg.sv rpf_secded_e
 FORMAL_SIM_rcl_slots_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/common/rpf_pick_first.sv \
   rtl/rcl/rpf_rcl_slots.sv dv/formal/rcl_slots_formal.sv dv/formal/tb_formal_rcl_slots.sv
 
-# Known failures, outside make formal: the directory slice arbiter keeps a starving scrub waiting
-# past the bound when the starvation limit is small (README, known issues).
-FORMAL_KNOWN_SIM_SETS := dir_arb
+# Known failures, outside make formal: none at present.
+FORMAL_KNOWN_SIM_SETS :=
 FORMAL_SIM_dir_arb_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/dir/rpf_dir_pkg.sv \
   rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv rtl/dir/rpf_dir_arb.sv \
   dv/formal/dir_arb_formal.sv dv/formal/tb_formal_dir_arb.sv

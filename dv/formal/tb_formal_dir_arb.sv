@@ -11,12 +11,10 @@ module tb_formal_dir_arb;
   logic                snp_lookup_valid;
   logic [         5:0] valid;
   int unsigned         longest;
+  int unsigned         longest_over;  // longest wait past the limit in force
+  int unsigned         starved;
 
-  rpf_dir_arb_formal #(
-      .LIMIT_MIN(3),
-      .LIMIT_MAX(6),
-      .BOUND    (24)
-  ) u_arb (
+  rpf_dir_arb_formal u_arb (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_starve_limit    (starve_limit),
@@ -32,7 +30,7 @@ module tb_formal_dir_arb;
   // STIMULUS
   // Sources hold their requests until served. Snoops come at a high rate and stop once
   // SNOOP_RUN of them have been taken while a source starves, as the fabric port's withholding
-  // would stop them. The limit changes at each reset.
+  // would stop them. The limit changes at each reset, over small values, 0 and the largest.
   int unsigned snoop_pct;
   int unsigned request_pct;
 
@@ -52,7 +50,7 @@ module tb_formal_dir_arb;
       end
       if (cycle % 4000 == 3999) begin
         rst_n = 1'b0;
-        starve_limit = STARVE_W'($urandom_range(3, 6));
+        starve_limit = ($urandom_range(3) == 0) ? STARVE_W'(255) : STARVE_W'($urandom_range(0, 6));
       end else begin
         rst_n = 1'b1;
       end
@@ -65,11 +63,21 @@ module tb_formal_dir_arb;
         end
       end
       @(posedge clk);
+      starved += int'(u_arb.starve);
       for (int unsigned source = 0; source < 6; source++) begin
         if (u_arb.age_r[source] > longest) longest = u_arb.age_r[source];
+        if (u_arb.age_r[source] > u_arb.limit_r
+            && u_arb.age_r[source] - u_arb.limit_r > longest_over) begin
+          longest_over = u_arb.age_r[source] - u_arb.limit_r;
+        end
       end
     end
-    $display("PASS tb_formal_dir_arb: %0d cycles, longest wait %0d cycles", CYCLES, longest);
+    if (starved == 0) begin
+      $error("tb_formal_dir_arb: no source starved, so the bound was never exercised");
+    end else begin
+      $display("PASS tb_formal_dir_arb: %0d cycles, longest wait %0d cycles, %0d past the limit",
+               CYCLES, longest, longest_over);
+    end
     $finish;
   end
 

@@ -38,7 +38,6 @@ module rpf_dir_arb
   // WAITING SOURCES
   logic [NUM_WAITERS-1:0] waiting;
   logic [NUM_WAITERS-1:0] starving;
-  logic [NUM_WAITERS-1:0] eligible;
   logic [NUM_WAITERS-1:0] granted;
   logic [STARVE_W-1:0] wait_count_r[NUM_WAITERS];
   logic [STARVE_W-1:0] wait_count_nxt[NUM_WAITERS];
@@ -50,48 +49,104 @@ module rpf_dir_arb
   assign waiting[WAIT_RCL_OP]     = i_enable && i_rcl_op_valid;
   assign waiting[WAIT_SCRUB]      = i_enable && i_scrub_valid;
 
+  // A limit of 0 acts as 1, so a count of zero never starves.
   for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_starving
-    assign starving[waiter] = waiting[waiter] && (i_starve_limit != '0)
+    assign starving[waiter] = waiting[waiter] && (wait_count_r[waiter] != '0)
         && (wait_count_r[waiter] >= i_starve_limit);
   end
 
-  // A starving source keeps its place: once any source starves, only starving sources compete
-  // for the slots that snoops leave.
-  assign eligible = (|starving) ? starving : waiting;
   assign o_starve = |starving;
+
+  // AGE ORDER
+  // A source whose count is zero has just started to wait, so it is younger than every source
+  // already waiting. Sources that start together are ordered by index.
+  logic [NUM_WAITERS-1:0] arrival;
+  logic [NUM_WAITERS-1:0] older_r  [NUM_WAITERS];  // older_r[i][j]: i has waited longer than j
+  logic [NUM_WAITERS-1:0] older_nxt[NUM_WAITERS];
+  logic [NUM_WAITERS-1:0] oldest;
+
+  for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_arrival
+    assign arrival[waiter] = waiting[waiter] && (wait_count_r[waiter] == '0);
+  end
+
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_WAITERS; row++) begin
+      for (int unsigned col = 0; col < NUM_WAITERS; col++) begin
+        if (row == col) begin
+          older_nxt[row][col] = 1'b0;
+        end else if (arrival[col]) begin
+          older_nxt[row][col] = !arrival[row] || (row < col);
+        end else if (arrival[row]) begin
+          older_nxt[row][col] = 1'b0;
+        end else begin
+          older_nxt[row][col] = older_r[row][col];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned row = 0; row < NUM_WAITERS; row++) begin
+        older_r[row] <= '0;
+      end
+    end else begin
+      older_r <= older_nxt;
+    end
+  end
+
+  // The starving source that no other starving source has waited longer than
+  always_comb begin
+    for (int unsigned col = 0; col < NUM_WAITERS; col++) begin
+      oldest[col] = starving[col];
+      for (int unsigned row = 0; row < NUM_WAITERS; row++) begin
+        if (starving[row] && older_r[row][col]) begin
+          oldest[col] = 1'b0;
+        end
+      end
+    end
+  end
 
   // UPDATE ROUND ROBIN
   logic [2:0] update_grant;
-  logic [1:0] update_idx;
   logic       update_valid;
   logic       update_pick;
   logic       snoop_pick;
+  logic       slot_free;
 
   assign snoop_pick  = i_enable && i_snp_lookup_valid;
-  assign update_pick = i_enable && !i_snp_lookup_valid && update_valid;
+  assign slot_free   = i_enable && !i_snp_lookup_valid;
+  assign update_pick = slot_free && !o_starve && update_valid;
 
   rpf_rr_arb #(
       .N(3)
   ) u_update_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (eligible[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE]),
+      .i_req        (waiting[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE]),
       .i_advance    (update_pick),
       .o_grant      (update_grant),
-      .o_grant_idx  (update_idx),
+      // The grant vector alone selects the issued update.
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_grant_idx  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_grant_valid(update_valid)
   );
 
   // FIXED PRIORITY
-  logic lower_free;
+  // Once any source starves, the slots that snoops leave go to the oldest starving source.
+  logic                   lower_free;
+  logic [NUM_WAITERS-1:0] normal_grant;
 
-  assign lower_free = i_enable && !i_snp_lookup_valid && !update_valid;
+  assign lower_free = slot_free && !update_valid;
 
-  assign granted[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE] = update_pick ? update_grant : 3'b000;
-  assign granted[WAIT_TRK_CHECK] = lower_free && eligible[WAIT_TRK_CHECK];
-  assign granted[WAIT_RCL_OP] = lower_free && !eligible[WAIT_TRK_CHECK] && eligible[WAIT_RCL_OP];
-  assign granted[WAIT_SCRUB] = lower_free && !eligible[WAIT_TRK_CHECK]
-      && !eligible[WAIT_RCL_OP] && eligible[WAIT_SCRUB];
+  assign normal_grant[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE] = update_pick ? update_grant : 3'b000;
+  assign normal_grant[WAIT_TRK_CHECK] = lower_free && waiting[WAIT_TRK_CHECK];
+  assign normal_grant[WAIT_RCL_OP] = lower_free && !waiting[WAIT_TRK_CHECK] && waiting[WAIT_RCL_OP];
+  assign normal_grant[WAIT_SCRUB] = lower_free && !waiting[WAIT_TRK_CHECK]
+      && !waiting[WAIT_RCL_OP] && waiting[WAIT_SCRUB];
+
+  assign granted = o_starve ? (slot_free ? oldest : '0) : normal_grant;
 
   assign o_snp_lookup_ready = snoop_pick;
   assign o_snp_update_ready = granted[WAIT_SNP_UPDATE];
@@ -114,12 +169,12 @@ module rpf_dir_arb
     o_issue = '0;
     if (snoop_pick) begin
       o_issue = '{valid: 1'b1, src: DSRC_SNP_LOOKUP, op: i_snp_lookup};
-    end else if (update_pick) begin
-      unique case (update_idx)
-        2'd0: o_issue = '{valid: 1'b1, src: DSRC_SNP_UPDATE, op: i_snp_update};
-        2'd1: o_issue = '{valid: 1'b1, src: DSRC_TRK_UPDATE, op: i_trk_update};
-        default: o_issue = '{valid: 1'b1, src: DSRC_RCL_UPDATE, op: i_rcl_update};
-      endcase
+    end else if (granted[WAIT_SNP_UPDATE]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_SNP_UPDATE, op: i_snp_update};
+    end else if (granted[WAIT_TRK_UPDATE]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_TRK_UPDATE, op: i_trk_update};
+    end else if (granted[WAIT_RCL_UPDATE]) begin
+      o_issue = '{valid: 1'b1, src: DSRC_RCL_UPDATE, op: i_rcl_update};
     end else if (granted[WAIT_TRK_CHECK]) begin
       o_issue = '{valid: 1'b1, src: DSRC_TRK_CHECK, op: i_trk_check};
     end else if (granted[WAIT_RCL_OP]) begin
@@ -168,6 +223,13 @@ module rpf_dir_arb
   a_starving_served_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (|granted) && (|starving) |-> (granted & ~starving) == '0);
+
+  a_oldest_served_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (|granted) && (|starving) |-> granted == oldest);
+
+  a_one_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (|starving) |-> $onehot(oldest));
 
   a_idle_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_issue.valid);

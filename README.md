@@ -153,11 +153,15 @@ equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for t
 | `rr_arb` | a request held is served before the arbiter has granted others N times | `rpf_rr_arb`, N = 3, 4, 5 | k-induction, k = 4 |
 | `secded` | every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected | 64 and 31 data bits, as the directory uses them | exhaustive, combinational |
 | `rcl_slots` | no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot | the recall engine's 16 entries and four slices | bounded, 6 steps from reset (ABC `bmc3`) |
+| `dir_arb` | a request held at the directory slice arbiter is served within the limit (0 counts as 1) plus 13 cycles, while at most eight snoops arrive once a source starves | `rpf_dir_arb`, every `STARVE_LIMIT` from 0 to 255 | k-induction, k = 4 |
 
 A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16
-entries in use, but no later state. The induction of `fifo` and `rr_arb` is strengthened with
-invariants on the units' own registers (the FIFO's entries against the model, the arbiter's mask
-shape), which the summary counts as assertions like the others.
+entries in use, but no later state. The induction of `fifo`, `rr_arb` and `dir_arb` is strengthened
+with invariants on the units' own registers (the FIFO's entries against the model, the
+arbiter's mask shape, the directory arbiter's wait counters and age order), which the summary
+counts as assertions like the others. The `dir_arb` bound is the limit plus 13: eight snoops and
+one grant to each of the five other sources that waited longer. Its random driver measured a
+longest wait of 13 cycles past the limit.
 
 ## Coverage
 
@@ -185,11 +189,10 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
-| The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
 | Clock missed on the unbuffered netlist of the whole top | The worst paths run from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
 | Planted faults M24, M26 and M27 in the recall engine survive | M26 and M27 are loop bounds one past the end that only write past their arrays. Their equivalence scripts (`make mutants-equiv`) found a differing state that was not analysed. M24 differs only on unreachable states. The recall engine's rows stay out of CI. M13 in the snoop engine is proved equivalent (`dv/mutants/proved.tsv`). M16 and M33 hold the two waivers |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
-| Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
+| Formal proofs cover the FIFO, the round-robin arbiter, the directory slice arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
 | Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines), crossbar (about 980), directory slice (about 940) and tracker (about 900) are not split. The atomic unit is split |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
