@@ -264,6 +264,12 @@ directory's results.
   completion that meets a claim without a live entry replays, and a snoop
   takes such a claim with ``RCMD_TAKEN``, which the recall engine finds by
   granule.
+- The lookup's ``orphan`` flag marks such a claim, held or on its way to the
+  tracker, also when a new recall entry holds the region again. The state
+  and message flag are then the new entry's own, so a command that names the
+  new entry follows that entry alone. Beside a live entry, an orphan claim
+  makes snoops and reads wait while it is on its way, a writeback inherit its
+  stamp, a dirty recall answer be discarded, and a completion replay.
 - The recall lookup must follow these rules after a command, and the slice
   applies the same rules in its P2 merge:
 

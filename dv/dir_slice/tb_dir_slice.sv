@@ -662,7 +662,7 @@ module tb_dir_slice;
             end
           end
           DREQ_CLEAN_UNIQUE: begin
-            if ((rcl_hit && rcl_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
+            if ((rcl_hit && (rcl_gs != GS_I || orphan)) || !(normal_hit && dir_gs == GS_S)) begin
               code = DRES_CONVERT;
             end
           end
@@ -719,7 +719,9 @@ module tb_dir_slice;
         if (op.req == DREQ_READ_SHARED || op.req == DREQ_READ_UNIQUE
             || op.req == DREQ_CLEAN_UNIQUE) begin
           if (rcl_hit) begin
-            if (op.req != DREQ_CLEAN_UNIQUE || fresh || !rcl_live) begin
+            // A claim that outlived its entry is not the live entry's, so nothing may name that
+            // entry for it.
+            if (op.req != DREQ_CLEAN_UNIQUE || fresh || !rcl_live || orphan) begin
               code = DRES_REPLAY;
             end else begin
               e.rcl_cmd_valid = 1;
@@ -1357,6 +1359,7 @@ module tb_dir_slice;
         rcl_cam.hit = 1;
         rcl_cam.claimed = 1;
         rcl_cam.claim_line = m_orphan_line[orphan];
+        rcl_cam.orphan = 1;
       end
     end
 
@@ -2651,6 +2654,7 @@ module tb_dir_slice;
       end
     end
     orphan_meets_victim();
+    orphan_meets_live_entry();
   endtask
 
   // The region of a claim still waiting for the tracker is allocated again and becomes the
@@ -2716,6 +2720,83 @@ module tb_dir_slice;
             "snoop behind the victim allocation missed the orphan claim: ", what});
 
       // the new recall ends
+      handoff_hold  = 0;
+      recall_active = 1;
+      for (int spin = 0; spin < 2000 && find_recall(region) >= 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+      check(find_recall(region) < 0, {"recall of the region did not end: ", what});
+    end
+    slot_always = 0;
+  endtask
+
+  // A claim still waiting for the tracker when its region is recalled again belongs to no live
+  // entry. An upgrade completion on that granule must replay, because a completion into the new
+  // entry would name an entry that does not hold the granule's message. The lookup tells the two
+  // kinds of claim apart only by its orphan flag.
+  task automatic orphan_meets_live_entry();
+    int unsigned set;
+    region_t     region;
+    granule_t    granule;
+    line_id_t    line;
+    rcl_alloc_t  alloc;
+    int          entry;
+    dir_op_t     answer;
+    dir_op_t     release_op;
+    dir_op_t     upgrade;
+    string       what;
+    slot_always = 1;
+    set = 120;
+    region = make_region(876, set);
+    granule = granule_join(region, 5'd9);
+    line = line_id_t'(90);
+    what = "upgrade completion";
+
+    // orphan claim on granule 9, held while the tracker is full
+    entry = -1;
+    for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+      if (!m_rcl_used[candidate]) entry = candidate;
+    end
+    check(entry >= 0, "no free recall entry");
+    if (entry >= 0) begin
+      alloc = '0;
+      alloc.region = region;
+      alloc.gstates[2*9+:2] = GS_U;
+      recall_alloc(rcl_id_t'(entry), alloc, cycle);
+      m_rcl_msg[entry][9] = 1;
+      answer = recall_outcome_op(region, 9, entry, 1);
+      answer.line = line;
+      push(answer, 0);
+      drain(100);
+      handoff_hold = 1;
+      release_op = make_op(DOP_RCL_RELEASE, region, 0);
+      release_op.tag = 8'(entry);
+      push(release_op, 0);
+      drain(100);
+      check(m_orphan_line.exists(granule), {"no orphan claim: ", what});
+
+      // the region comes back with one granule and is recalled again as the victim
+      push(complete_op(region, 4, GS_S), 0);
+      for (int tag = 1; tag < NUM_WAYS; tag++) begin
+        push(complete_op(make_region(876 + 10 * tag, set), 1, GS_S), 0);
+        push(complete_op(make_region(876 + 10 * tag, set), 2, GS_S), 0);
+      end
+      drain(300);
+      check(choose_victim(set) == way_of(region), {"region is not the victim: ", what});
+      push(complete_op(make_region(996, set), 3, GS_U), 0);
+      drain(100);
+      check(find_recall(region) >= 0, {"region not recalled again: ", what});
+      check(m_orphan_line.exists(granule), {"orphan claim gone before the upgrade: ", what});
+
+      // the upgrade completion meets the orphan claim beside the live entry
+      upgrade = complete_op(region, 9, GS_U);
+      upgrade.req = DREQ_CLEAN_UNIQUE;
+      push(upgrade, 0);
+      drain(100);
+      expect_last(DRES_REPLAY, {"completion into the live entry over an orphan claim: ", what});
+      check(!last_rcl_cmd_valid, {"command for the live entry over an orphan claim: ", what});
+
+      // the new recall ends and the claim goes to the tracker
       handoff_hold  = 0;
       recall_active = 1;
       for (int spin = 0; spin < 2000 && find_recall(region) >= 0; spin++) step();

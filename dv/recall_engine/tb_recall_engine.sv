@@ -399,14 +399,18 @@ module tb_recall_engine;
     if (leaving_ok && c.hit && !c.claimed && c.gstate == GS_S && c.msg_sent) begin
       // The line goes with the view, for the fence stamp of a writeback that finds it.
       if (c.claim_line != g_line[r][g]) fail("leaving claim shown without its line");
+      if (!c.orphan) fail("leaving claim of a released entry not shown as an orphan");
       leaving_views++;
       return;
     end
     if ((rg_rel_cyc[r] < cyc) && claim_open && c.hit && c.claimed && c.gstate == GS_I &&
         !c.msg_sent && c.claim_line == g_line[r][g]) begin
+      if (!c.orphan) fail("claim of a released entry not shown as an orphan");
       released_claim_views++;
       return;
     end
+    // A claim of a live entry is that entry's own.
+    if (c.orphan) fail($sformatf("orphan shown for region %0d granule %0d", r, g));
     if (rg_alloc_cyc[r] < cyc && rg_rel_cyc[r] >= cyc) begin
       bit sent;
       gstate_e held;

@@ -156,7 +156,8 @@ module rpf_dir_decide
           line = i_lookup.rcl.claim_line;
           rcl_cmd_valid = 1'b1;
           rcl_cmd = RCMD_TAKEN;
-        end else if (recall && (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I)) begin
+        end else if (recall && (i_lookup.rcl.orphan
+            || (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I))) begin
           res = DRES_WAIT;
         end else if ((unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I))
             && i_lookup.trk.rsp_unaccepted) begin
@@ -212,14 +213,16 @@ module rpf_dir_decide
             end
           end
           DREQ_CLEAN_UNIQUE: begin
-            if ((recall && recall_gs != GS_I) || !(normal_hit && dir_gs == GS_S)) begin
+            if ((recall && (recall_gs != GS_I || i_lookup.rcl.orphan))
+                || !(normal_hit && dir_gs == GS_S)) begin
               res = DRES_CONVERT;
             end
           end
           DREQ_WRITEBACK: begin
             if (i_lookup.snp_fwd) begin
               res = DRES_WAIT;
-            end else if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed) begin
+            end else if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed
+                && !i_lookup.rcl.orphan) begin
               if (i_lookup.rcl_fresh) begin
                 res = DRES_WAIT;
               end else begin
@@ -235,7 +238,7 @@ module rpf_dir_decide
               res = DRES_WB_TAKEN;
               // The recall's claim, held or on its way to the tracker, carries the data on, so
               // the writeback's fence stamp goes with it.
-              if (recall && (i_lookup.rcl.claimed || !recall_live)) begin
+              if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan || !recall_live)) begin
                 trk_cmd_valid = 1'b1;
                 trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
                 line = i_lookup.rcl.claim_line;
@@ -267,7 +270,8 @@ module rpf_dir_decide
             end
           end
           default: begin
-            if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.msg_sent)) begin
+            if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan
+                || i_lookup.rcl.msg_sent)) begin
               res = DRES_WAIT;
             end
           end
@@ -287,7 +291,8 @@ module rpf_dir_decide
           if (recall) begin
             // A claim without its entry has no entry to complete into, so the update waits
             // until the claim is handed to the tracker.
-            if (op.req != DREQ_CLEAN_UNIQUE || i_lookup.rcl_fresh || !recall_live) begin
+            if (op.req != DREQ_CLEAN_UNIQUE || i_lookup.rcl_fresh || !recall_live
+                || i_lookup.rcl.orphan) begin
               res = DRES_REPLAY;
             end else begin
               rcl_cmd_valid = 1'b1;
@@ -317,7 +322,8 @@ module rpf_dir_decide
         rcl_cmd_valid = 1'b1;
         if (!op.dirty) begin
           rcl_cmd = RCMD_GONE_CLEAN;
-        end else if (recall_gs == GS_U && !i_lookup.rcl.claimed && !i_lookup.trk.wb_claimed) begin
+        end else if (recall_gs == GS_U && !i_lookup.rcl.claimed && !i_lookup.rcl.orphan
+            && !i_lookup.trk.wb_claimed) begin
           rcl_cmd = RCMD_CLAIM;
         end else begin
           rcl_cmd = RCMD_DISCARD;

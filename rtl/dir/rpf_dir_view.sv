@@ -273,7 +273,8 @@ module rpf_dir_view
           claimed: i_rcl_cam.claimed,
           claim_line: i_rcl_cam.claim_line,
           ue: i_rcl_alloc.ue,
-          live: 1'b1
+          live: 1'b1,
+          orphan: i_rcl_cam.orphan
       };
       rcl_fresh = 1'b1;
     end
@@ -284,16 +285,17 @@ module rpf_dir_view
         )) begin
       if (i_decision.rcl_cmd.cmd == RCMD_RELEASE) begin
         // Hiding the claim here would let a snoop answer I from the directory while the recall
-        // line still holds the dirty data.
+        // line still holds the dirty data. Every claim of the released entry is an orphan now.
         rcl_merged = '{
-            hit: i_rcl_cam.claimed,
+            hit: i_rcl_cam.claimed || i_rcl_cam.orphan,
             entry: '0,
             gstate: GS_I,
             msg_sent: 1'b0,
             claimed: i_rcl_cam.claimed,
             claim_line: i_rcl_cam.claim_line,
             ue: 1'b0,
-            live: 1'b0
+            live: 1'b0,
+            orphan: i_rcl_cam.claimed || i_rcl_cam.orphan
         };
         rcl_fresh = 1'b0;
       end else if (p3_same_granule) begin
@@ -313,7 +315,10 @@ module rpf_dir_view
           RCMD_CLAIM_BY_WB: rcl_merged.gstate = GS_I;
           RCMD_DISCARD: rcl_merged.msg_sent = 1'b0;
           RCMD_SET_UNIQUE: rcl_merged.gstate = GS_U;
-          RCMD_TAKEN: rcl_merged.claimed = 1'b0;
+          RCMD_TAKEN: begin
+            rcl_merged.claimed = 1'b0;
+            rcl_merged.orphan  = 1'b0;
+          end
           default: begin
           end
         endcase

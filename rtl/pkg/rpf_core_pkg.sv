@@ -247,6 +247,7 @@ package rpf_core_pkg;
     line_id_t claim_line;
     logic ue;
     logic live;  // a recall entry holds the region, not only a claim that outlived its entry
+    logic orphan;  // the granule's claim, held or leaving, outlived its recall entry
   } rcl_cam_t;
 
   // DIRECTORY P3 SIDE EFFECTS

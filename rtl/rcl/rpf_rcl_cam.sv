@@ -15,6 +15,7 @@ module rpf_rcl_cam
     input  logic     [NUM_DIR_SLICES-1:0]                          i_claimed,
     input  logic     [NUM_DIR_SLICES-1:0]                          i_leaving,
     input  line_id_t [NUM_DIR_SLICES-1:0]                          i_claim_line,
+    input  logic     [NUM_DIR_SLICES-1:0]                          i_orphan,
     // queries
     input  region_t  [NUM_DIR_SLICES-1:0]                          i_cam_region,
     input  gidx_t    [NUM_DIR_SLICES-1:0]                          i_cam_gidx,
@@ -32,7 +33,8 @@ module rpf_rcl_cam
   // as claimed, state I. A claim on its way to the tracker can no longer be taken, so it shows
   // as held S with its message out. Snoops and reads then wait, a writeback finds its data
   // taken, and no rule makes the directory name the released entry. Held U would make a
-  // writeback's check claim for that entry.
+  // writeback's check claim for that entry. Where a new entry holds the region, its own state
+  // is shown, and the orphan flag tells the directory that the claim is not that entry's.
   logic    [E-1:0] hit_vec  [D];
   logic    [G-1:0] cam_cells[D];
   logic    [E-1:0] row_sent [D];
@@ -71,12 +73,13 @@ module rpf_rcl_cam
 
       o_cam[d].hit = hit || i_claimed[d] || i_leaving[d];
       o_cam[d].entry = entry;
-      o_cam[d].gstate = i_leaving[d] ? GS_S : held;
-      o_cam[d].msg_sent = sent || i_leaving[d];
+      o_cam[d].gstate = (i_leaving[d] && !hit) ? GS_S : held;
+      o_cam[d].msg_sent = sent || (i_leaving[d] && !hit);
       o_cam[d].ue = ue;
       o_cam[d].claimed = i_claimed[d];
       o_cam[d].claim_line = i_claim_line[d];
       o_cam[d].live = hit;
+      o_cam[d].orphan = i_orphan[d];
     end
   end
 
@@ -87,7 +90,11 @@ module rpf_rcl_cam
 
     a_claim_not_unique :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_claimed[d] || i_leaving[d] |-> o_cam[d].gstate != GS_U);
+      (i_claimed[d] || i_leaving[d]) && !o_cam[d].orphan |-> o_cam[d].gstate != GS_U);
+
+    a_orphan_is_claim :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_orphan[d] |-> i_claimed[d] || i_leaving[d]);
   end
 
 endmodule

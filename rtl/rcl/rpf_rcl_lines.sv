@@ -37,6 +37,7 @@ module rpf_rcl_lines
     output logic [NUM_DIR_SLICES-1:0] o_cam_claimed,
     output logic [NUM_DIR_SLICES-1:0] o_cam_leaving,
     output line_id_t [NUM_DIR_SLICES-1:0] o_cam_line,
+    output logic [NUM_DIR_SLICES-1:0] o_cam_orphan,
     // crossbar lookup by message id
     input snp_msg_id_t i_line_lookup_id,
     output line_id_t o_line_lookup_line,
@@ -158,6 +159,7 @@ module rpf_rcl_lines
 
     assign o_cam_claimed[d] = |cam_claim[d];
     assign o_cam_leaving[d] = |cam_leave[d];
+    assign o_cam_orphan[d]  = |((cam_claim[d] | cam_leave[d]) & ~live_r);
   end
 
   // TAKEN CLAIMS

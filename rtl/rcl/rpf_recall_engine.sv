@@ -616,6 +616,7 @@ module rpf_recall_engine
   logic     [D-1:0] cam_claimed;
   logic     [D-1:0] cam_leaving;
   line_id_t [D-1:0] cam_line;
+  logic     [D-1:0] cam_orphan;
   granule_t [D-1:0] cam_granule;
 
   always_comb begin
@@ -652,6 +653,7 @@ module rpf_recall_engine
       .o_cam_claimed     (cam_claimed),
       .o_cam_leaving     (cam_leaving),
       .o_cam_line        (cam_line),
+      .o_cam_orphan      (cam_orphan),
       .i_line_lookup_id  (i_line_lookup_id),
       .o_line_lookup_line(o_line_lookup_line),
       .o_wb_valid        (o_wb_valid),
@@ -686,6 +688,7 @@ module rpf_recall_engine
       .i_claimed   (cam_claimed),
       .i_leaving   (cam_leaving),
       .i_claim_line(cam_line),
+      .i_orphan    (cam_orphan),
       .i_cam_region(i_cam_region),
       .i_cam_gidx  (i_cam_gidx),
       .o_cam       (o_cam)
