@@ -6,33 +6,36 @@
 EQUIV_DIR = build/equiv/$(UNIT)
 EQUIV_WALL ?= 1800
 EQUIV_THREADS ?= 2
-EQUIV_SYNTH ?= 1
+EQUIV_BOXES ?=
 EQUIV_LIBS = $(addprefix in/,$(patsubst %.gz,%,$(notdir $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))))
 
 .PHONY: equiv-rev
 
-# The earlier RTL is read whole, with the macros as cells of their libraries. EQUIV_SYNTH=0 reuses
-# the netlist and stages of the last synthesis of the unit with SYNTH_EQUIV=1, which must be of
-# the current RTL. eqcheck refuses inputs in its working folder, so they are copied one folder
-# below it.
+# The earlier RTL is read whole, with the macros as cells of their libraries. Modules named in
+# EQUIV_BOXES, which the change must leave alone, are black boxes on both sides. eqcheck refuses
+# inputs in its working folder, so they are copied one folder below it.
+EQUIV_BOX_FLAGS = $(addprefix --blackbox ,$(EQUIV_BOXES)) $(if $(EQUIV_BOXES),--boxes-by-parameters)
+
 equiv-rev: tools-present
 	@test -n "$(UNIT)" || { echo "equiv-rev: name the unit, as in UNIT=rpf_dir_slice"; exit 1; }
 	@test -n "$(EQUIV_REV)" || { echo "equiv-rev: name the earlier commit, as in EQUIV_REV=HEAD~1"; exit 1; }
 	@command -v eqcheck > /dev/null || { echo "tools: eqcheck is not on PATH"; exit 1; }
+	@for box in $(EQUIV_BOXES); do \
+	  git diff --quiet $(EQUIV_REV) -- $$(grep -l "^module $$box\b" rtl/*/*.sv) \
+	    || { echo "equiv-rev: $$box changed since $(EQUIV_REV), so it cannot be a black box"; exit 1; }; \
+	done
 	@rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/gold $(EQUIV_DIR)/job/in
 	@git archive $(EQUIV_REV) rtl | tar -x -C $(EQUIV_DIR)/gold
 	@echo "equiv $(UNIT): reference of the RTL at $(EQUIV_REV)"
-	@cd $(EQUIV_DIR)/gold && gatesyn ref --top $(UNIT) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) \
+	@cd $(EQUIV_DIR)/gold && gatesyn ref --top $(UNIT) $(addprefix --lib ,$(SYNTH_MACRO_LIBS)) $(EQUIV_BOX_FLAGS) \
 	  -o ../job/in/ref.v --findings ../ref.findings -F rtl/$(notdir $(RTL_LIST)) \
 	  > ../ref.log 2>&1 || { tail -n 20 ../ref.log; echo "equiv-rev: no reference of $(UNIT)"; exit 1; }
-	@if [ "$(EQUIV_SYNTH)" != 0 ]; then \
-	  echo "equiv $(UNIT): synthesis of the current RTL"; \
-	  SYNTH_EQUIV=1 $(MAKE) --no-print-directory synth-unit UNIT=$(UNIT) SYNTH_THREADS=$(EQUIV_THREADS) \
-	    > $(EQUIV_DIR)/synth.log 2>&1 || { tail -n 20 $(EQUIV_DIR)/synth.log; exit 1; }; \
-	fi
-	@test -d $(SYNTH_UNIT_OUT)/stages || { echo "equiv-rev: no synthesis stages in $(SYNTH_UNIT_OUT)"; exit 1; }
-	@cp $(SYNTH_UNIT_OUT)/$(UNIT).v $(EQUIV_DIR)/job/in/net.v
-	@cp -r $(SYNTH_UNIT_OUT)/stages $(EQUIV_DIR)/job/in/stages
+	@echo "equiv $(UNIT): synthesis of the current RTL"
+	@SYNTH_THREADS=$(EQUIV_THREADS) gatesyn tools/equiv.tcl $(UNIT) $(SYNTH_UNIT_SDC) $(EQUIV_DIR)/synth \
+	  "$(EQUIV_BOXES)" $(call synth_unit_files,$(UNIT)) > $(EQUIV_DIR)/synth.log 2>&1 \
+	  || { tail -n 20 $(EQUIV_DIR)/synth.log; echo "equiv-rev: synthesis of $(UNIT) failed"; exit 1; }
+	@cp $(EQUIV_DIR)/synth/$(UNIT).v $(EQUIV_DIR)/job/in/net.v
+	@cp -r $(EQUIV_DIR)/synth/stages $(EQUIV_DIR)/job/in/stages
 	@for lib in $(filter %.gz,$(SYNTH_CELL_LIBS)); do gunzip -c $$lib > $(EQUIV_DIR)/job/in/$$(basename $$lib .gz); done
 	@for lib in $(filter-out %.gz,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)); do cp $$lib $(EQUIV_DIR)/job/in/; done
 	@{ echo "input_paths:"; \
