@@ -125,6 +125,13 @@ same cycle are ordered by index. A request is then served within the limit
 plus 13 cycles (eight snoops and the five other sources), which the ``dir_arb``
 proof of ``make formal`` shows for every limit.
 
+The slice is built from ``rpf_dir_arb`` (P0), ``rpf_dir_view`` (P1 and P2: row
+merge, decode, victim and the table lookups with their P2 merge),
+``rpf_dir_decide`` (the P3 decision), ``rpf_dir_write`` (the P3 row write,
+injection and initialisation writes) and ``rpf_dir_ras`` (uncorrectable ways,
+quarantine and error reports). ``rpf_dir_slice`` holds the RAM, the stage
+registers and the side effects.
+
 Units
 -----
 
@@ -168,7 +175,12 @@ Units
    with dirty beats written to the line that the message's owner names
    through a combinational lookup by message id. Admission offers coherent
    requests only when the tracker shows a free entry of the request's class
-   (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``).
+   (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``). Each port has its
+   ``rpf_xbar_ingress``, ``rpf_xbar_egress`` and ``rpf_xbar_snp_port``.
+   ``rpf_xbar_stamp`` gives the fence stamps, ``rpf_xbar_admit`` admits the
+   queue heads, ``rpf_xbar_lb`` arbitrates the line-buffer allocation, write,
+   read and free ports, and ``rpf_xbar_report`` the done reports, error
+   events, line lookups and engine reports.
 
 ``rpf_req_tracker``
    64 entries, per-granule chains, request checks and completion updates
