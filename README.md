@@ -188,6 +188,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Recall timeouts not built | A slice that never answers a recall message holds its region forever. `ras_recall_timeout` waits in `make test-top-pending`. The plan: five timers per slice port, started when a message is first valid, and a poisoned line for a possibly dirty granule |
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
+| Eleven top-level runs fail on this branch beyond the listed known failures | All 147 runs of `make test-top` were run on a build without coverage: 135 passed. Nine atomic runs (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` and `atomic_random_retry_snoop` on every seed) stop on the tracker's `a_free_exact` assertion, `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 writebacks at the ports, and `random_all` seed 3 sends a ReadUnique to the home before the granule's GPU dirty data left. These match the runs that the shorter read lifetime is noted to break, and the design without this branch's changes was not run to confirm it |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for an orphan claim in that state beside a live entry (snoops and reads wait, a writeback inherits its stamp) are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The slice ready still depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream and a write of a blocked stream with the ready low while other requests pass, so the ready reads the flit's opcode and stream. The crossbar unit run after the split has +266 ps on that path. The whole top was not synthesized again, so its -4 ps is not remeasured |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
