@@ -116,8 +116,22 @@ A region whose last present granule leaves is invalidated at the same P3.
 
 P0 priority: snoop lookups, then the three update sources in round robin,
 then request checks, then recall ops, then scrub. A non-snoop source that has
-waited ``cfg.starve_limit`` cycles raises ``o_starve`` until it is served, and
-the fabric port withholds an RXSNP credit for it.
+waited ``cfg.starve_limit`` cycles (0 counts as 1) raises ``o_starve`` until it
+is served, and the fabric port withholds an RXSNP credit for it. While any
+source starves, the slots that snoops leave go to the starving sources only,
+the one that has waited longest first. An age matrix of the six sources keeps
+that order: a source whose wait counter is zero has just started to wait and
+is younger than every source already waiting, and sources that start in the
+same cycle are ordered by index. A request is then served within the limit
+plus 13 cycles (eight snoops and the five other sources), which the ``dir_arb``
+proof of ``make formal`` shows for every limit.
+
+The slice is built from ``rpf_dir_arb`` (P0), ``rpf_dir_view`` (P1 and P2: row
+merge, decode, victim and the table lookups with their P2 merge),
+``rpf_dir_decide`` (the P3 decision), ``rpf_dir_write`` (the P3 row write,
+injection and initialisation writes) and ``rpf_dir_ras`` (uncorrectable ways,
+quarantine and error reports). ``rpf_dir_slice`` holds the RAM, the stage
+registers and the side effects.
 
 Units
 -----
@@ -162,7 +176,12 @@ Units
    with dirty beats written to the line that the message's owner names
    through a combinational lookup by message id. Admission offers coherent
    requests only when the tracker shows a free entry of the request's class
-   (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``).
+   (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``). Each port has its
+   ``rpf_xbar_ingress``, ``rpf_xbar_egress`` and ``rpf_xbar_snp_port``.
+   ``rpf_xbar_stamp`` gives the fence stamps, ``rpf_xbar_admit`` admits the
+   queue heads, ``rpf_xbar_lb`` arbitrates the line-buffer allocation, write,
+   read and free ports, and ``rpf_xbar_report`` the done reports, error
+   events, line lookups and engine reports.
 
 ``rpf_req_tracker``
    64 entries, per-granule chains, request checks and completion updates
@@ -258,6 +277,12 @@ directory's results.
   completion that meets a claim without a live entry replays, and a snoop
   takes such a claim with ``RCMD_TAKEN``, which the recall engine finds by
   granule.
+- The lookup's ``orphan`` flag marks such a claim, held or on its way to the
+  tracker, also when a new recall entry holds the region again. The state
+  and message flag are then the new entry's own, so a command that names the
+  new entry follows that entry alone. Beside a live entry, an orphan claim
+  makes snoops and reads wait while it is on its way, a writeback inherit its
+  stamp, a dirty recall answer be discarded, and a completion replay.
 - The recall lookup must follow these rules after a command, and the slice
   applies the same rules in its P2 merge:
 

@@ -28,6 +28,9 @@ dir/rpf_dir_arb.sv
 dir/rpf_dir_way_dec.sv
 dir/rpf_dir_way_enc.sv
 dir/rpf_dir_decide.sv
+dir/rpf_dir_view.sv
+dir/rpf_dir_write.sv
+dir/rpf_dir_ras.sv
 dir/rpf_dir_slice.sv
 trk/rpf_trk_pkg.sv
 trk/rpf_trk_issue.sv
@@ -49,6 +52,9 @@ xbar/rpf_xbar_stamp.sv
 xbar/rpf_xbar_ingress.sv
 xbar/rpf_xbar_egress.sv
 xbar/rpf_xbar_snp_port.sv
+xbar/rpf_xbar_admit.sv
+xbar/rpf_xbar_lb.sv
+xbar/rpf_xbar_report.sv
 xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv
