@@ -12,6 +12,18 @@ CLEAN_DIRS := $(RESULTS_DIR)
 # Files named in the synthesis list, as paths from the top folder
 RTL_FILES := $(addprefix rtl/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*-/d' $(RTL_LIST)))
 
+# BUILD JOBS AND COMPILER CACHE
+# The model builds take their job count from the machine. Every Verilated build goes through the
+# compiler cache when it is installed, so the planted-fault copies, which differ from the tree in
+# one line, compile only the file that changed and reuse the simulator's run-time library.
+JOBS ?= $(shell nproc)
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros
+endif
+
 # Modules that nothing in the simulation list instantiates
 LINT_TOPS ?= $(strip $(shell slang -F $(SIM_LIST) 2>/dev/null | sed -n '/^Top level design units:/,/^$$/p' | sed -e '1d' -e '/^$$/d'))
 

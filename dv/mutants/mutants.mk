@@ -6,7 +6,7 @@
 # reasoning in the README's known issues, which no tool has proved.
 MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm rtl/ras \
   rtl/snp
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants mutants-all mutants-equiv mutants-proved
 
