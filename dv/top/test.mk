@@ -73,7 +73,7 @@ TOP_RUNS := $(foreach test,$(TOP_DIRECTED),$(test):1) \
 $(TOP_BUILD)/codec_check: $(TOP_DV)/tb_codec.sv $(TOP_DV)/codec_check.cpp $(TOP_DV)/flits.cpp $(TOP_DV)/flits.h \
 		$(TOP_DV)/waivers.vlt rtl/pkg/rpf_pkg.sv
 	@mkdir -p $(TOP_BUILD)
-	verilator --cc --exe --build -j 2 -Wall --top-module tb_codec --Mdir $(TOP_BUILD)/codec -o ../codec_check \
+	verilator --cc --exe --build -j $(JOBS) -Wall --top-module tb_codec --Mdir $(TOP_BUILD)/codec -o ../codec_check \
 		-CFLAGS "$(TOP_CXXFLAGS) -I$(CURDIR)/$(TOP_DV)" \
 		$(TOP_DV)/waivers.vlt rtl/pkg/rpf_pkg.sv $(TOP_DV)/tb_codec.sv $(abspath $(TOP_DV)/codec_check.cpp $(TOP_DV)/flits.cpp)
 
@@ -107,9 +107,15 @@ TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model
 	19:atomic_port_order 20:atomic_upgrade_lost 21:atomic_acquire_snoop 21:atomic_acquire_retry_snoop \
 	21:atomic_random_retry_snoop 22:perf_atomic_rate 23:fence_snoop_credits
 
-$(TOP_BUILD)/tb_models: $(TOP_CPP) $(TOP_DV)/loop_agent.cpp $(TOP_HDR) $(TOP_DV)/test.mk
-	@mkdir -p $(TOP_BUILD)
-	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -I$(TOP_DV) -o $@ $(TOP_CPP) $(TOP_DV)/loop_agent.cpp
+# One object per harness file, so that make compiles them side by side
+TOP_MODEL_OBJS := $(patsubst $(TOP_DV)/%.cpp,$(TOP_BUILD)/models/%.o,$(TOP_CPP) $(TOP_DV)/loop_agent.cpp)
+
+$(TOP_BUILD)/models/%.o: $(TOP_DV)/%.cpp $(TOP_HDR) $(TOP_DV)/test.mk
+	@mkdir -p $(@D)
+	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -I$(TOP_DV) -c -o $@ $<
+
+$(TOP_BUILD)/tb_models: $(TOP_MODEL_OBJS)
+	$(CXX) $(TOP_CXXFLAGS) -o $@ $^
 
 .PHONY: test-top-models
 test-top-models: $(TOP_BUILD)/tb_models
@@ -129,15 +135,24 @@ test-top-models: $(TOP_BUILD)/tb_models
 TOP_VL_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 TOP_VL_DEFS = -DVM_COVERAGE=$(if $(strip $(COV_VFLAGS)),1,0) -DVM_SC=0 -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -faligned-new
 TOP_VL_INC := -isystem $(TOP_VL_ROOT)/include -isystem $(TOP_VL_ROOT)/include/vltstd
-TOP_VFLAGS := --cc --build -j 2 --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
+TOP_VFLAGS := --cc --build -j $(JOBS) --assert -Wall -Wno-fatal --x-initial unique --x-assign unique
 
 $(TOP_BUILD)/obj/libVrpf_top.a: $(TOP_DV)/waivers.vlt $(TOP_RTL_SOURCES)
 	@mkdir -p $(TOP_BUILD)
 	verilator $(TOP_VFLAGS) $(COV_VFLAGS) --top-module rpf_top --Mdir $(TOP_BUILD)/obj $(TOP_DV)/waivers.vlt $(TOP_RTL_FILES)
 
-$(TOP_BUILD)/Vrpf_top: $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
-	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -DTB_RTL $(TOP_VL_DEFS) -I$(TOP_DV) -I$(TOP_BUILD)/obj $(TOP_VL_INC) \
-		-o $@ $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_BUILD)/obj/libverilated.a -pthread
+# Only the wrapper reads the model's header, so the other harness files compile while the
+# model builds.
+TOP_TB_OBJS := $(patsubst $(TOP_DV)/%.cpp,$(TOP_BUILD)/tb/%.o,$(TOP_CPP) $(TOP_DV)/dut_vl.cpp)
+
+$(TOP_BUILD)/tb/dut_vl.o: $(TOP_BUILD)/obj/libVrpf_top.a
+
+$(TOP_BUILD)/tb/%.o: $(TOP_DV)/%.cpp $(TOP_HDR)
+	@mkdir -p $(@D)
+	$(CXX) $(TOP_CXXFLAGS) -Wall -Wextra -DTB_RTL $(TOP_VL_DEFS) -I$(TOP_DV) -I$(TOP_BUILD)/obj $(TOP_VL_INC) -c -o $@ $<
+
+$(TOP_BUILD)/Vrpf_top: $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_TB_OBJS)
+	$(CXX) $(TOP_CXXFLAGS) -o $@ $(TOP_TB_OBJS) $(TOP_BUILD)/obj/libVrpf_top.a $(TOP_BUILD)/obj/libverilated.a -pthread
 
 .PHONY: test-top test-top-pending
 test-top: $(TOP_BUILD)/Vrpf_top
