@@ -13,9 +13,9 @@ opt_clean
 rename rpf_recall_engine gate
 design -copy-from gold -as gold gold
 
-# Registers become inputs and outputs of equal name, so the miter compares the next state and
+# Registers alone become inputs and outputs of equal name, so the miter compares the next state and
 # the outputs of both copies from any one state. An undefined bit of the original matches anything.
-expose -evert-dff gold gate
+expose -evert-dff gold/t:*ff* gate/t:*ff*
 opt_clean
 miter -equiv -flatten -ignore_gold_x gold gate miter
 hierarchy -top miter
