@@ -1,9 +1,9 @@
 # Planted faults: dv/mutants/mutants.tsv, drawn by dv/mutants/draw.py
 
 # Units whose rows are all caught, waived or proved equivalent; their rows run in CI. The recall
-# engine (M24, M26 and M27 survive) waits for its equivalence proofs, whose scripts are in
-# dv/mutants/equiv and run with mutants-equiv. M24 is equivalent on reachable states by the
-# reasoning in the README's known issues, which no tool has proved.
+# engine stays out while M24 survives. M24 is equivalent on reachable states by the reasoning in
+# the README's known issues, which no tool has proved. M26 and M27 are proved by their scripts in
+# dv/mutants/equiv, which run with mutants-equiv (about 8 CPU minutes and 4.4 GB each).
 MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm rtl/ras \
   rtl/snp
 MUTANT_JOBS ?= $(JOBS)
