@@ -2,7 +2,8 @@
 """Apply each mutant of the table to a copy of the tree and run its test.
 
 A mutant is killed when its test fails at run time, the testbench's cycle
-watchdog included. A mutant that does not build, or whose line has changed,
+watchdog included, and the same test passes on an unchanged copy, which runs
+first. A mutant that does not build, or whose line has changed,
 is reported as such and counts as neither. A wall-clock time-out is no kill.
 The run fails when any mutant survives without a waiver, or cannot be run.
 """
@@ -14,6 +15,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -25,7 +27,9 @@ COPIED = ["Makefile", "rtl", "dv", "tools", ".rules.verible_lint"]
 BUILD_ERROR = re.compile(
     r"%Error: Exiting due to|%Error-[A-Z]|: error: |Cannot find file|Can't write file|No such file or directory"
 )
-WALL_LIMIT_S = 600
+# A test's build and run together. The directory slice's test took over 600 s on two
+# loaded cores.
+WALL_LIMIT_S = 1800
 EQUIV_LIMIT_S = 3600
 
 
@@ -65,8 +69,8 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - row["line"]))
 
 
-def prepare(row):
-    copy = WORK / row["id"]
+def copy_tree(name):
+    copy = WORK / name
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -78,6 +82,11 @@ def prepare(row):
             shutil.copytree(source, copy / name)
         elif source.exists():
             shutil.copy2(source, copy / name)
+    return copy
+
+
+def prepare(row):
+    copy = copy_tree(row["id"])
     target = copy / row["file"]
     lines = target.read_text().split("\n")
     number = locate(lines, row)
@@ -91,23 +100,48 @@ def prepare(row):
     return copy
 
 
+def run_test(copy, test):
+    """Exit status and output of one test in a copy, or None past the wall-clock limit."""
+    start = time.monotonic()
+    try:
+        result = subprocess.run(
+            # Planted faults need no coverage counts, and the builds are quicker without them.
+            ["make", "--no-print-directory", "-C", str(copy), test, "COV_VFLAGS="],
+            capture_output=True,
+            text=True,
+            timeout=WALL_LIMIT_S,
+        )
+    except subprocess.TimeoutExpired:
+        return None
+    seconds = time.monotonic() - start
+    print(f"{copy.name}\t{test}\t{seconds:.0f} s", file=sys.stderr, flush=True)
+    return result.returncode, result.stdout + result.stderr
+
+
+def run_base(test):
+    """The test on an unchanged copy. Its build also fills the compiler cache for the faults."""
+    copy = copy_tree("base-" + test)
+    outcome = run_test(copy, test)
+    if outcome is None:
+        return test, "wall-timeout"
+    code, log = outcome
+    if code != 0:
+        (WORK / f"base-{test}.log").write_text(log)
+        return test, "no-build" if BUILD_ERROR.search(log) else "fails"
+    shutil.rmtree(copy)
+    return test, "passes"
+
+
 def run_one(row):
     copy = prepare(row)
     if copy is None:
         return row, "line-gone", ""
     for test in row["tests"]:
-        try:
-            result = subprocess.run(
-                # Planted faults need no coverage counts, and the builds are quicker without them.
-                ["make", "--no-print-directory", "-C", str(copy), test, "COV_VFLAGS="],
-                capture_output=True,
-                text=True,
-                timeout=WALL_LIMIT_S,
-            )
-        except subprocess.TimeoutExpired:
+        outcome = run_test(copy, test)
+        if outcome is None:
             return row, "wall-timeout", test
-        if result.returncode != 0:
-            log = result.stdout + result.stderr
+        code, log = outcome
+        if code != 0:
             return row, "no-build" if BUILD_ERROR.search(log) else "killed", test
     return row, "survived", ""
 
@@ -170,9 +204,23 @@ def main():
         print(f"{len(rows) - failures} passed, {failures} failed")
         return 1 if failures or not rows else 0
 
+    # A fault counts as killed only by a test that passes on the unchanged design.
     failures = 0
+    tests = sorted({test for row in rows for test in row["tests"]})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, test in pool.map(run_one, rows):
+        base = dict(pool.map(run_base, tests))
+    for test in tests:
+        if base[test] != "passes":
+            failures += 1
+            print(f"base\t{test}\t{base[test]} on the unchanged design (log in build/mutants/base-{test}.log)")
+    rows_run = [row for row in rows if all(base[test] == "passes" for test in row["tests"])]
+    for row in rows:
+        if row not in rows_run:
+            failures += 1
+            print(f"{row['id']}\t{row['file']}:{row['line']}\tnot-run\tits test fails on the unchanged design")
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome, test in pool.map(run_one, rows_run):
             note = ""
             if outcome == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
@@ -181,7 +229,7 @@ def main():
             elif outcome != "killed":
                 failures += 1
             print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{test}{note}")
-    print(f"{len(rows) - failures} passed, {failures} failed")
+    print(f"{len(rows) + len(tests) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
 
