@@ -72,6 +72,55 @@ cores. `make coverage` runs no simulation of its own. It merges the counts that 
 wrote under `build/cov/data`, and it fails when a counted test left none or when they are older
 than the RTL, so it must follow `make test`.
 
+### CI run time
+
+CI must finish within 120 minutes and should take about half an hour, on a machine that may
+have only two cores. On eight cores `.ci/run` took 31.5 minutes before the changes below, most
+of it in `make test` (19.4 minutes) and `make mutants` (8.5 minutes). The Verilated top with
+coverage was then built with two jobs whatever the machine, so its C++ took one compile of
+about 10 minutes on one core.
+
+We measured the expensive steps again pinned to two cores of a machine that other builds kept
+busy. Wall times there were two to three times the CPU times, so the table gives CPU seconds,
+from which a quiet two-core machine's time follows.
+
+| step (make target) | CPU on two cores | on a quiet two-core machine |
+|---|---|---|
+| Verilated top with coverage (`make test`) | Verilator 65 s, then C++ groups of 618 s and 457 s at `-Os` and 41 s and 67 s at `-O0` | about 12 minutes |
+| harness of the top, 14 files at `-O2` (`make test`) | 88 s | 1.5 minutes before, now compiled beside the model |
+| 147 top-level runs (`make test-top`, `TOP_JOBS=2`) | 1,506 s | about 12.5 minutes with two jobs |
+| `make formal` | 155 s | under 3 minutes |
+| `make mutants`, `MUTANT_JOBS=2` | 1,407 s for 10 unchanged copies and 19 faulty ones, with two copies stopped at 600 s | about 12 minutes for that part; the 8 rows of the directory slice, crossbar and tracker did not run |
+
+The changes keep every test, seed and check:
+
+- The Verilated top and the flit check build with as many jobs as the machine has cores
+  (`JOBS`, by default `nproc`), and Verilator groups the model's C++ into as many files. On
+  eight cores this splits the 10-minute compile eight ways, and on two cores it is unchanged.
+- The optimisation levels stay at Verilator's defaults (`-Os` for the model's run-time code,
+  no flag for its set-up code). On the largest model file `-O0` compiled 2.7 times faster than
+  `-Os`, `-O1` 16% slower and `-O2` seven times slower. The levels stay, because what `-O0` would
+  cost the 1,506 CPU seconds of runs was not measured.
+- The harness files compile as one object each, side by side and while the model builds.
+- Every Verilated build goes through ccache (`.ci/run` installs it, the cache is
+  `build/ccache`). `make mutants` first runs each test on an unchanged copy, which fills the
+  cache, so a planted-fault copy compiles only the module its fault changed and takes the
+  simulator's run-time library and the other modules from the cache. On the same loaded cores
+  a faulty copy took 30 to 65% less time than its unchanged copy (snoop engine 73 s against
+  110 s, RAS unit 38 s against 93 s), the fabric port's one copy excepted. The unchanged copies
+  cost one more build per test, so for the 19 rows that ran the time summed over copies fell
+  only from about 2,760 s to 2,470 s. Their worth is that a test already failing can no
+  longer catch the faults it is named for.
+- The planted faults and the top-level runs use as many jobs as cores, as `.ci/run` already
+  passed `-j$(nproc)`, `MUTANT_JOBS` and `TOP_JOBS`.
+
+Coverage is still counted in the runs of `make test`, so the top is built once with coverage.
+Summed, we estimate a quiet two-core machine at about an hour for `.ci/run`: inside the 120
+minutes, but twice the half hour aimed at. The top's model build and its 147 runs alone take
+about 25 minutes, and on two cores neither shrinks without dropping coverage or slowing the
+runs. This estimate was not checked by a run of `.ci/run` on two cores, and the eight-core
+figures were not measured again.
+
 
 ## Features that work
 
@@ -128,13 +177,19 @@ than the RTL, so it must follow `make test`.
 
 `make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
 failures (F5, R8 and R10 of the top-level known-failures note). `make test` runs 21 targets,
-all passing, and `make coverage` measured 98.9% of lines and 98.1% of branches over 180 runs,
-with 78 of the 80 cover points hit and two waived. The deliberate test bugs of
-`dv/mutants/mutants.tsv` number 32 across eleven unit folders. M13 in the snoop engine is
-proved equivalent to the original design (`dv/mutants/proved.tsv`, proof run again by
-`make formal`), M16 and M33 are waived with their reasons, and M24, M26 and M27 in the recall
-engine survive. CI runs the rows of the folders in `MUTANT_UNITS`, which include the snoop
-engine, and the recall engine's rows run with `make mutants-all`.
+all passing on an earlier run (`test-recall-engine` now fails on seed 2, see known issues), and
+`make coverage` measured 98.9% of lines and 98.1% of branches over 180 runs, with 78 of the 80
+cover points hit and two waived. The deliberate test bugs of
+`dv/mutants/mutants.tsv` number 32 across eleven unit folders. A fault counts as caught only
+when its test fails at run time and the same test passes on an unchanged copy, which
+`make mutants` runs first. M13 in the snoop engine and M26 and M27 in the recall engine are
+proved equivalent to the original design (`dv/mutants/proved.tsv`, `make mutants-equiv`),
+M16 and M33 are waived with their reasons, and M24 in the recall engine survives (known
+issues). CI runs the rows of the folders in `MUTANT_UNITS`, and `make formal` runs again the
+proofs of those folders, M13 among them. The recall engine is not in that list yet, so its rows
+run with `make mutants-all` and the proofs of M26 and M27 with `make mutants-equiv`. M03 is
+caught by the snoop engine testbench's own checks from cycle 12, long before its cycle
+watchdog, and its copy built and ran in 17 seconds.
 
 ## Formal proofs
 
@@ -188,7 +243,10 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
 | Clock missed on the unbuffered netlist of the whole top | The worst paths run from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
-| Planted faults M24, M26 and M27 in the recall engine survive | M26 and M27 are loop bounds one past the end that only write past their arrays. Their equivalence scripts (`make mutants-equiv`) found a differing state that was not analysed. M24 differs only on unreachable states. The recall engine's rows stay out of CI. M13 in the snoop engine is proved equivalent (`dv/mutants/proved.tsv`). M16 and M33 hold the two waivers |
+| Planted fault M24 in the recall engine survives | M24 sets the held state U on every granule a command names. The commands that end a granule set it to I afterwards, and `RCMD_SET_UNIQUE` sets U anyway, so only `RCMD_RELEASE` behaves differently, and it frees the entry in the same cycle. The lookups and the message issue read the held states of live entries only, and an allocation rewrites every granule's held state, so no test can see the change. The equivalence script starts from every register state and cannot show this, and no inductive proof was written. The recall engine's rows therefore stay out of CI. M16 and M33 hold the two waivers |
+| `test-req-tracker` fails on the design as merged | Seed 7 (claims) ends with "case not reached: stamp moved into a claimed writeback at a check". Seen in the build without coverage that `make mutants` uses, on an unchanged copy; the coverage build of `make test` was not run. `make mutants` therefore reports M19, M20 and M25 as not run and fails |
+| The unchanged copies of `test-dir-slice` and `test-slice-xbar` passed the 600 s limit in `make mutants` | On two cores that other builds kept busy. The limit for one test, build included, is now 1,800 s, which was not run again, so M01, M05, M09, M11 and M18 were not run on this branch |
+| `test-recall-engine` fails on seed 2 of the design as merged | The testbench reports "message while a snoop is at the slice" at cycle 4274 and then stops on its assertion at line 1031. Seeds 1 and 3 pass. The recall issue now asks the snoop engine at S2, in the cycle of the commit, while the testbench's rule still expects a snoop seen at S1 to hold the message for two more cycles. Whether the testbench or the design is wrong was not traced. The same failure stops `make mutants` on the recall engine's rows, because the test must pass on an unchanged copy first |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
 | Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines), crossbar (about 980), directory slice (about 940) and tracker (about 900) are not split. The atomic unit is split |
