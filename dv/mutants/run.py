@@ -69,8 +69,8 @@ def locate(lines, row):
     return min(matches, key=lambda number: abs(number - row["line"]))
 
 
-def copy_tree(name):
-    copy = WORK / name
+def copy_tree(folder):
+    copy = WORK / folder
     if copy.exists():
         shutil.rmtree(copy)
     copy.mkdir(parents=True)
@@ -212,7 +212,8 @@ def main():
     for test in tests:
         if base[test] != "passes":
             failures += 1
-            print(f"base\t{test}\t{base[test]} on the unchanged design (log in build/mutants/base-{test}.log)")
+            log = "" if base[test] == "wall-timeout" else f" (log in build/mutants/base-{test}.log)"
+            print(f"base\t{test}\t{base[test]} on the unchanged design{log}")
     rows_run = [row for row in rows if all(base[test] == "passes" for test in row["tests"])]
     for row in rows:
         if row not in rows_run:
