@@ -89,6 +89,8 @@ from which a quiet two-core machine's time follows.
 | Verilated top with coverage (`make test`) | Verilator 65 s, then C++ groups of 618 s and 457 s at `-Os` and 41 s and 67 s at `-O0` | about 12 minutes |
 | harness of the top, 14 files at `-O2` (`make test`) | 88 s | 1.5 minutes before, now compiled beside the model |
 | 147 top-level runs (`make test-top`, `TOP_JOBS=2`) | 1,506 s | about 12.5 minutes with two jobs |
+| `make lint` | 62 s | about 1 minute |
+| `make elab` | 10 s | 12 s |
 | `make formal` | 155 s | under 3 minutes |
 | `make mutants`, `MUTANT_JOBS=2` | 1,407 s for 10 unchanged copies and 19 faulty ones, with two copies stopped at 600 s | about 12 minutes for that part; the 8 rows of the directory slice, crossbar and tracker did not run |
 
