@@ -92,7 +92,7 @@ from which a quiet two-core machine's time follows.
 | `make lint` | 62 s | about 1 minute |
 | `make elab` | 10 s | 12 s |
 | `make formal` | 155 s | under 3 minutes |
-| `make mutants`, `MUTANT_JOBS=2` | 1,407 s for 10 unchanged copies and 19 faulty ones, with two copies stopped at 600 s | about 12 minutes for that part; the 8 rows of the directory slice, crossbar and tracker did not run |
+| `make mutants`, `MUTANT_JOBS=2` | 1,407 s for 10 unchanged copies and 19 faulty ones, with two copies stopped at the old 600 s limit, then 1,643 s for the directory slice's and crossbar's 2 unchanged and 5 faulty copies | about 25 minutes, the tracker's three rows (not run) included by estimate |
 
 The changes keep every test, seed and check:
 
@@ -247,7 +247,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
 | Planted fault M24 in the recall engine survives | M24 sets the held state U on every granule a command names. The commands that end a granule set it to I afterwards, and `RCMD_SET_UNIQUE` sets U anyway, so only `RCMD_RELEASE` behaves differently, and it frees the entry in the same cycle. The lookups and the message issue read the held states of live entries only, and an allocation rewrites every granule's held state, so no test can see the change. The equivalence script starts from every register state and cannot show this, and no inductive proof was written. The recall engine's rows therefore stay out of CI. M16 and M33 hold the two waivers |
 | `test-req-tracker` fails on the design as merged | Seed 7 (claims) ends with "case not reached: stamp moved into a claimed writeback at a check". Seen in the build without coverage that `make mutants` uses, on an unchanged copy; the coverage build of `make test` was not run. `make mutants` therefore reports M19, M20 and M25 as not run and fails |
-| The unchanged copies of `test-dir-slice` and `test-slice-xbar` passed the 600 s limit in `make mutants` | On two cores that other builds kept busy. The limit for one test, build included, is now 1,800 s, which was not run again, so M01, M05, M09, M11 and M18 were not run on this branch |
+| The crossbar's faulty copies take 8 to 9 minutes each in `make mutants` on two busy cores | The limit for one test, build included, was 600 s, and the unchanged copies of `test-dir-slice` and `test-slice-xbar` passed it on those cores. It is now 1,800 s. With it, `make mutants MUTANT_UNITS="rtl/dir rtl/xbar"` passed: both unchanged copies passed their tests (141 s and 156 s) and M01, M05, M09, M11 and M18 were caught |
 | `test-recall-engine` fails on seed 2 of the design as merged | The testbench reports "message while a snoop is at the slice" at cycle 4274 and then stops on its assertion at line 1031. Seeds 1 and 3 pass. The recall issue now asks the snoop engine at S2, in the cycle of the commit, while the testbench's rule still expects a snoop seen at S1 to hold the message for two more cycles. Whether the testbench or the design is wrong was not traced. The same failure stops `make mutants` on the recall engine's rows, because the test must pass on an unchanged copy first |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
