@@ -246,6 +246,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Clock missed on the unbuffered netlist of the whole top | The worst paths run from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
 | Planted fault M24 in the recall engine survives | M24 sets the held state U on every granule a command names. The commands that end a granule set it to I afterwards, and `RCMD_SET_UNIQUE` sets U anyway, so only `RCMD_RELEASE` behaves differently, and it frees the entry in the same cycle. The lookups and the message issue read the held states of live entries only, and an allocation rewrites every granule's held state, so no test can see the change. The equivalence script starts from every register state and cannot show this, and no inductive proof was written. The recall engine's rows therefore stay out of CI. M16 and M33 hold the two waivers |
+| `make test-top` on the design as merged: 135 pass, 11 new failures and R10 | Nine atomic runs stop on the tracker entry's `a_free_exact` assertion (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` seeds 1 to 3, `atomic_random_retry_snoop` seeds 1 to 3), `random_all` seed 3 sends a ReadUnique to the home before the GPU dirty data left, and `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 at the ports. The same runs fail in the suite's log of the merged tree before the build changes here |
 | `test-req-tracker` fails on the design as merged | Seed 7 (claims) ends with "case not reached: stamp moved into a claimed writeback at a check". Seen in the build without coverage that `make mutants` uses, on an unchanged copy; the coverage build of `make test` was not run. `make mutants` therefore reports M19, M20 and M25 as not run and fails |
 | The crossbar's faulty copies take 8 to 9 minutes each in `make mutants` on two busy cores | The limit for one test, build included, was 600 s, and the unchanged copies of `test-dir-slice` and `test-slice-xbar` passed it on those cores. It is now 1,800 s. With it, `make mutants MUTANT_UNITS="rtl/dir rtl/xbar"` passed: both unchanged copies passed their tests (141 s and 156 s) and M01, M05, M09, M11 and M18 were caught |
 | `test-recall-engine` fails on seed 2 of the design as merged | The testbench reports "message while a snoop is at the slice" at cycle 4274 and then stops on its assertion at line 1031. Seeds 1 and 3 pass. The recall issue now asks the snoop engine at S2, in the cycle of the commit, while the testbench's rule still expects a snoop seen at S1 to hold the message for two more cycles. Whether the testbench or the design is wrong was not traced. The same failure stops `make mutants` on the recall engine's rows, because the test must pass on an unchanged copy first |
