@@ -128,7 +128,8 @@ pnr-gates:
 	@$(if $(PNR_TEST_$(UNIT)),$(MAKE) --no-print-directory pnr-gates-test UNIT=$(UNIT),echo "pnr $(UNIT): no testbench")
 
 # One seed of the unit's own testbench on the routed netlist. The copy drops parameter overrides
-# that equal the defaults, and fails on any other.
+# that equal the defaults, and fails on any other. A bench parameter named in PNR_TEST_SHIPPED is
+# set to the unit's default first, so the netlist is tested at the size that is shipped.
 PNR_TEST_PACKAGES := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv
 PNR_TEST_rpf_line_buffer := dv/line_buffer/rpf_line_buffer_tb.sv
 PNR_TEST_PACKAGES_rpf_line_buffer := rtl/lb/rpf_lb_pkg.sv
@@ -139,13 +140,15 @@ PNR_TEST_TOP_rpf_ras := tb_ras
 PNR_TEST_rpf_fence_engine := dv/fence_engine/tb_fence_engine.sv
 PNR_TEST_TOP_rpf_fence_engine := tb_fence_engine
 PNR_TEST_ARGS_rpf_fence_engine := +seed=1
+PNR_TEST_SHIPPED_rpf_fence_engine := COUNT_W
 PNR_TEST_rpf_regs := dv/regs/tb_regs.sv
 PNR_TEST_PACKAGES_rpf_regs := rtl/regs/rpf_regs_pkg.sv
 PNR_TEST_TOP_rpf_regs := tb_regs
 
 pnr-gates-test:
 	@echo "pnr $(UNIT): $(PNR_TEST_TOP_$(UNIT)) on the routed netlist"
-	@python3 dv/gates/netlist_bench.py $(PNR_TEST_$(UNIT)) $(wildcard rtl/*/$(UNIT).sv) $(UNIT) $(PNR_GATES)/bench.sv
+	@python3 dv/gates/netlist_bench.py $(PNR_TEST_$(UNIT)) $(wildcard rtl/*/$(UNIT).sv) $(UNIT) $(PNR_GATES)/bench.sv \
+	  $(PNR_TEST_SHIPPED_$(UNIT))
 	@nice poppy sim -nospecify -D RPF_NETLIST $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_TEST_PACKAGES) \
 	  $(PNR_TEST_PACKAGES_$(UNIT)) $(PNR_GATES)/bench.sv --top $(PNR_TEST_TOP_$(UNIT)) --seed 1 $(PNR_TEST_ARGS_$(UNIT)) \
 	  > $(PNR_GATES)/test.log 2>&1 \
