@@ -19,7 +19,7 @@ SYNTH_TOP := rpf_top
 SYNTH_TOP_SDC := syn/rpf_top.sdc
 SYNTH_UNIT_SDC := syn/rpf_unit.sdc
 SYNTH_UNITS ?= rpf_fabric_port rpf_line_buffer rpf_dir_slice rpf_req_tracker rpf_snoop_engine \
-  rpf_recall_engine rpf_slice_xbar rpf_regs rpf_ras
+  rpf_recall_engine rpf_slice_xbar rpf_regs rpf_ras rpf_fence_engine rpf_atomic_unit
 
 # A run with a raised memory limit is exploration and keeps its own folder.
 SYNTH_MEMORY_MAX_BITS ?=
