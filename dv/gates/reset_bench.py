@@ -68,10 +68,12 @@ def resolve(type_node, aliases):
     return None
 
 
-def control_mask(name, width, type_node, aliases):
+def control_mask(name, width, type_node, aliases, qualified_ports):
     """Bit mask of the control bits of one output, as an integer."""
     if width == 1 or CONTROL_NAME.search(name):
         return (1 << width) - 1
+    if name in qualified_ports:
+        return 0
     count = 1
     element = type_node
     if isinstance(type_node, dict) and type_node.get("kind") == "PackedArrayType":
@@ -106,13 +108,16 @@ def main():
     for needed in ("i_clk", "i_rst_n"):
         if needed not in names:
             sys.exit(f"reset_bench: {top} has no port {needed}")
+    # A port with a valid port of its own beside it is payload that the flag qualifies.
+    qualified_ports = {name for kind, name, _ in port_list
+                       if kind == "output" and name + "_valid" in names}
     outputs = []
     for kind, name, width in port_list:
         if kind != "output":
             continue
         if name not in rtl_ports:
             sys.exit(f"reset_bench: output {name} of the netlist is not a port of the RTL")
-        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases)))
+        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases, qualified_ports)))
     if not any(mask for _, _, mask in outputs):
         sys.exit(f"reset_bench: no control output found on {top}")
 
