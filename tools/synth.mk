@@ -67,3 +67,25 @@ synth-units:
 	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed"; exit 1; fi
+
+# GATE LEVEL
+# The netlist of the last top run from X through reset, with the same models and bench as the
+# reset step of the layout runs.
+SYNTH_GATES = $(SYNTH_TOP_OUT)/gates
+SYNTH_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+.PHONY: synth-gates
+
+synth-gates:
+	@test -f $(SYNTH_TOP_OUT)/$(SYNTH_TOP).v || { echo "synth-gates: no netlist in $(SYNTH_TOP_OUT), run make synth first"; exit 1; }
+	@rm -rf $(SYNTH_GATES) && mkdir -p $(SYNTH_GATES)
+	@slang -q $(RTL_FILES) $(MACRO_MODELS) --top $(SYNTH_TOP) --ast-json $(SYNTH_GATES)/ast.json \
+	  --ast-json-detailed-types > $(SYNTH_GATES)/slang.log 2>&1 || { cat $(SYNTH_GATES)/slang.log; exit 1; }
+	@python3 dv/gates/reset_bench.py $(SYNTH_TOP_OUT)/$(SYNTH_TOP).v $(SYNTH_GATES)/ast.json $(SYNTH_TOP) \
+	  $(SYNTH_GATES)/tb_reset.sv
+	@nice poppy sim -nospecify $(SYNTH_CELL_MODELS) $(MACRO_MODELS) $(SYNTH_TOP_OUT)/$(SYNTH_TOP).v \
+	  $(SYNTH_GATES)/tb_reset.sv --top tb_reset_$(SYNTH_TOP) --seed 1 > $(SYNTH_GATES)/reset.log 2>&1 \
+	  || { tail -n 30 $(SYNTH_GATES)/reset.log; echo "synth-gates: $(SYNTH_TOP) netlist does not leave reset with known outputs"; exit 1; }
+	@grep -q "^every control output of $(SYNTH_TOP) known" $(SYNTH_GATES)/reset.log \
+	  || { tail -n 30 $(SYNTH_GATES)/reset.log; echo "synth-gates: reset run ended without its verdict"; exit 1; }
+	@tail -n 1 $(SYNTH_GATES)/reset.log
