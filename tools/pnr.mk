@@ -3,7 +3,7 @@
 
 PNR_DIR := build/pnr
 CLEAN_DIRS += $(PNR_DIR)
-PNR_UNITS ?= rpf_regs rpf_ras rpf_fence_engine rpf_line_buffer
+PNR_UNITS ?= rpf_regs rpf_ras rpf_fence_engine rpf_line_buffer rpf_fabric_port rpf_snoop_engine rpf_dir_slice
 PNR_CONFIG := syn/layout.mk
 PNR_SDC := syn/layout.sdc
 PNR_REPORT := syn/layout_report.tcl
@@ -141,6 +141,12 @@ PNR_TEST_rpf_fence_engine := dv/fence_engine/tb_fence_engine.sv
 PNR_TEST_TOP_rpf_fence_engine := tb_fence_engine
 PNR_TEST_ARGS_rpf_fence_engine := +seed=1
 PNR_TEST_SHIPPED_rpf_fence_engine := COUNT_W
+PNR_TEST_rpf_fabric_port := dv/fabric_port/rpf_fabric_port_tb.sv
+PNR_TEST_TOP_rpf_fabric_port := rpf_fabric_port_tb
+PNR_TEST_ARGS_rpf_fabric_port := +seed=1
+PNR_TEST_rpf_snoop_engine := dv/snoop_engine/tb_snoop_engine.sv
+PNR_TEST_TOP_rpf_snoop_engine := tb_snoop_engine
+PNR_TEST_ARGS_rpf_snoop_engine := +seed=1
 PNR_TEST_rpf_regs := dv/regs/tb_regs.sv
 PNR_TEST_PACKAGES_rpf_regs := rtl/regs/rpf_regs_pkg.sv
 PNR_TEST_TOP_rpf_regs := tb_regs
