@@ -30,32 +30,36 @@ if {$count > 0} {
 
   # TRACK ALIGNMENT
   # The pins are 24 nm stubs on M4 with the macro's wide M4 blockage 76 nm inside them. A via
-  # dropped on a pin reaches within the 72 nm that wide metal needs, and all the pins of one
-  # edge then share one M5 track, so the router left hundreds of spacing faults and shorts
-  # there. Each macro is placed with its pins midway between two M5 tracks, so they are reached
-  # on M4 from outside, and with its bottom edge on a multiple of the row height and of the M4
-  # pitch, which keeps the pins on M4 tracks.
-  set m5_pitch 0.048
-  set m5_offset 0.012
+  # dropped on a pin from an M3 or M5 track reaches within the 72 nm that wide metal needs, and
+  # the router left hundreds of spacing faults and shorts there. The M3 and M5 tracks repeat
+  # every 144 nm, and a pin centred 132 nm into that period is crossed by neither, so it is
+  # reached on M4 from outside. The bottom edge sits on a multiple of the row height and of the
+  # M4 pitch, which keeps the pins on M4 tracks.
+  set track_period 0.144
+  set pin_phase 0.132
   set pin_half 0.012
   set y_step 2.16
 
+  # The blockages of a pair's backs are wide metal on M1 to M4, so they either touch or keep
+  # the 72 nm that wide metal needs. Touching is off the pin period, so they keep the gap.
+  set back_gap 0.072
+
   # PLACEMENT
   # The left macro of a pair keeps its pins on the left, the right one is mirrored and sits
-  # at the first aligned place past the back of the left one.
+  # at the first aligned place clear of the back of the left one.
   for {set index 0} {$index < $count} {incr index} {
     set pair [expr {$index / 2}]
     set center_x [expr {$core_lx + ($pair % $columns + 0.5) * $cell_w}]
     set center_y [expr {$core_ly + ($pair / $columns + 0.5) * $cell_h}]
     set y [expr {round(($center_y - $macro_h / 2) / $y_step) * $y_step}]
     if {$index % 2 == 0} {
-      set shift [expr {$m5_offset - $pin_half + $m5_pitch / 2}]
-      set x [expr {round(($center_x - $macro_w - $shift) / $m5_pitch) * $m5_pitch + $shift}]
+      set shift [expr {$pin_phase - $pin_half}]
+      set x [expr {round(($center_x - $macro_w - $shift) / $track_period) * $track_period + $shift}]
       set orientation R0
       set back [expr {$x + $macro_w}]
     } else {
-      set shift [expr {$m5_offset + $pin_half + $m5_pitch / 2 - $macro_w}]
-      set x [expr {ceil(($back - $shift) / $m5_pitch - 1e-6) * $m5_pitch + $shift}]
+      set shift [expr {$pin_phase + $pin_half - $macro_w}]
+      set x [expr {ceil(($back + $back_gap - $shift) / $track_period - 1e-6) * $track_period + $shift}]
       set orientation MY
     }
     place_macro -macro_name [[lindex $macros $index] getName] -location [list $x $y] \
