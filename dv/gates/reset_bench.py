@@ -108,9 +108,14 @@ def main():
     for needed in ("i_clk", "i_rst_n"):
         if needed not in names:
             sys.exit(f"reset_bench: {top} has no port {needed}")
-    # A port with a valid port of its own beside it is payload that the flag qualifies.
-    qualified_ports = {name for kind, name, _ in port_list
-                       if kind == "output" and name + "_valid" in names}
+    # A port with a valid port of its own beside it is payload that the flag qualifies, and so is
+    # a bus shared by several flags named after it (o_res beside o_snp_res_valid).
+    qualified_ports = set()
+    for kind, name, _ in port_list:
+        stem = name[2:] if name.startswith("o_") else name
+        flag = re.compile(r"^(%s|o_\w+_%s)_valid$" % (re.escape(name), re.escape(stem)))
+        if kind == "output" and any(flag.match(other) for other in names):
+            qualified_ports.add(name)
     outputs = []
     for kind, name, width in port_list:
         if kind != "output":
