@@ -29,3 +29,10 @@ export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 5
 export PLACE_DENSITY ?= 0.60
+
+# HOLD
+# The directory slice's 19 macros sit deep in its clock tree. Hold repaired to zero before
+# routing came out 30 ps short at WC and 0.5 ps at BC after it, so that unit repairs with a margin.
+ifeq ($(PNR_UNIT),rpf_dir_slice)
+export HOLD_SLACK_MARGIN = 40
+endif
