@@ -123,8 +123,8 @@ than the RTL, so it must follow `make test`.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 87.3% (miss) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 111 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | whole top: +12 ps by the layout estimate, -286 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit; eight of eleven units met on both figures, the tracker, directory slice and atomic unit missed on the netlist; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
-| 320 MHz on ASAP7 after layout, slow and fast corners | registers, RAS unit, fence engine, line buffer, fabric port and snoop engine laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst: snoop engine setup +157 ps at WC, line buffer hold +0.8 ps at BC), each routed netlist proved equal to its RTL and passing its gate-level run; directory slice in `syn/README.rst`; the tracker, recall engine, crossbar and atomic unit not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
+| 320 MHz on ASAP7 | Whole top +12 ps by the layout estimate and -286 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit. Eight of eleven units meet on both figures, and the tracker, the directory slice and the atomic unit miss on the netlist. Per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
+| 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
 `make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
@@ -189,7 +189,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
 | Clock missed on the unbuffered netlist of the whole top (-286 ps, 1,299 endpoints) | The worst paths run inside the atomic unit from its line states (354 endpoints, -286 ps), into the tracker's fence parking from the fabric port's RXRSP register (496, -157 ps), into the tracker's entries and TXREQ from the atomic unit and the crossbar (311, -156 ps), inside the recall engine's candidate registers (13, -135 ps), from `i_paddr` into the registers' error counters (122, -41 ps) and from `i_sreq` into the crossbar's fence stamps (3, -93 ps). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
 | Unit runs that miss on the netlist | The tracker misses by 391 ps from `i_rxrsp` into its fence parking, the atomic unit by 259 ps from `i_far_lookup_line` to `o_far_lookup`, and the directory slice by 113 ps from `i_rcl_slot_avail` to `o_ras`, a through path with unbuffered fan-outs of 104 and 150. `make synth-units` fails on the atomic unit, which stops on its queue slots without the raised limit |
-| Four units are not laid out | The tracker, the recall engine, the crossbar and the atomic unit are over 40,000 cells and were not laid out, not even at reduced sizes. `make pnr` was not run in one call |
+| Four units are not laid out | The tracker, the recall engine, the crossbar and the atomic unit are over 40,000 cells and were not laid out, not even at reduced sizes. `make pnr` was not run in one call. The directory slice's testbench sets `DSLICE` to 1 and does not run on its netlist, and the line buffer's hold slack at BC is only 0.8 ps |
 | No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known, but the top-level harness has not been built on it |
 | Planted faults M24, M26 and M27 in the recall engine survive | M26 and M27 are loop bounds one past the end that only write past their arrays. Their equivalence scripts (`make mutants-equiv`) found a differing state that was not analysed. M24 differs only on unreachable states. The recall engine's rows stay out of CI. M13 in the snoop engine is proved equivalent (`dv/mutants/proved.tsv`). M16 and M33 hold the two waivers |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
