@@ -21,6 +21,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
 export MACRO_PLACE_HALO = 6 6
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # FLOORPLAN AND PLACEMENT
@@ -28,3 +29,10 @@ export CORE_UTILIZATION ?= 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 5
 export PLACE_DENSITY ?= 0.60
+
+# HOLD
+# The directory slice's 19 macros sit deep in its clock tree. Hold repaired to zero before
+# routing came out 30 ps short at WC and 0.5 ps at BC after it, so that unit repairs with a margin.
+ifeq ($(PNR_UNIT),rpf_dir_slice)
+export HOLD_SLACK_MARGIN = 40
+endif

@@ -68,10 +68,12 @@ def resolve(type_node, aliases):
     return None
 
 
-def control_mask(name, width, type_node, aliases):
+def control_mask(name, width, type_node, aliases, qualified_ports):
     """Bit mask of the control bits of one output, as an integer."""
     if width == 1 or CONTROL_NAME.search(name):
         return (1 << width) - 1
+    if name in qualified_ports:
+        return 0
     count = 1
     element = type_node
     if isinstance(type_node, dict) and type_node.get("kind") == "PackedArrayType":
@@ -106,13 +108,21 @@ def main():
     for needed in ("i_clk", "i_rst_n"):
         if needed not in names:
             sys.exit(f"reset_bench: {top} has no port {needed}")
+    # A port with a valid port of its own beside it is payload that the flag qualifies, and so is
+    # a bus shared by several flags named after it (o_res beside o_snp_res_valid).
+    qualified_ports = set()
+    for kind, name, _ in port_list:
+        stem = name[2:] if name.startswith("o_") else name
+        flag = re.compile(r"^(%s|o_\w+_%s)_valid$" % (re.escape(name), re.escape(stem)))
+        if kind == "output" and any(flag.match(other) for other in names):
+            qualified_ports.add(name)
     outputs = []
     for kind, name, width in port_list:
         if kind != "output":
             continue
         if name not in rtl_ports:
             sys.exit(f"reset_bench: output {name} of the netlist is not a port of the RTL")
-        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases)))
+        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases, qualified_ports)))
     if not any(mask for _, _, mask in outputs):
         sys.exit(f"reset_bench: no control output found on {top}")
 

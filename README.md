@@ -179,8 +179,9 @@ figures were not measured again.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 105 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-unit` |
-| 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr-unit UNIT=...` for each of the four units (`make pnr` was not run in one call) |
+| 320 MHz on ASAP7 | Whole top +12 ps by the layout estimate and -286 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit. Eight of eleven units meet on both figures, and the tracker, the directory slice and the atomic unit miss on the netlist. Per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
+| 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
 `make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
 failures (F5, R8 and R10 of the top-level known-failures note). `make test` runs 21 targets,
@@ -253,13 +254,15 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for an orphan claim in that state beside a live entry (snoops and reads wait, a writeback inherits its stamp) are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The slice ready still depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream and a write of a blocked stream with the ready low while other requests pass, so the ready reads the flit's opcode and stream. The crossbar unit run after the split has +266 ps on that path. The whole top was not synthesized again, so its -4 ps is not remeasured |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
-| Clock missed on the unbuffered netlist of the whole top | The worst paths run from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
-| Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
 | Planted fault M24 in the recall engine survives | M24 sets the held state U on every granule a command names. The commands that end a granule set it to I afterwards, and `RCMD_SET_UNIQUE` sets U anyway, so only `RCMD_RELEASE` behaves differently, and it frees the entry in the same cycle. The lookups and the message issue read the held states of live entries only, and an allocation rewrites every granule's held state, so no test can see the change. The equivalence script starts from every register state and cannot show this, and no inductive proof was written. The recall engine's rows therefore stay out of CI. M16 and M33 hold the two waivers |
 | `make test-top` on the design as merged: 135 pass, 11 new failures and R10 | Nine atomic runs stop on the tracker entry's `a_free_exact` assertion (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` seeds 1 to 3, `atomic_random_retry_snoop` seeds 1 to 3), `random_all` seed 3 sends a ReadUnique to the home before the GPU dirty data left, and `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 at the ports. The same runs fail in the suite's log of the merged tree before the build changes here |
 | `test-req-tracker` fails on the design as merged | Seed 7 (claims) ends with "case not reached: stamp moved into a claimed writeback at a check". Seen in the build without coverage that `make mutants` uses, on an unchanged copy; the coverage build of `make test` was not run. `make mutants` therefore reports M19, M20 and M25 as not run and fails |
 | The crossbar's faulty copies take 8 to 9 minutes each in `make mutants` on two busy cores | The limit for one test, build included, was 600 s, and the unchanged copies of `test-dir-slice` and `test-slice-xbar` passed it on those cores. It is now 1,800 s. With it, `make mutants MUTANT_UNITS="rtl/dir rtl/xbar"` passed: both unchanged copies passed their tests (141 s and 156 s) and M01, M05, M09, M11 and M18 were caught |
 | `test-recall-engine` fails on seed 2 of the design as merged | The testbench reports "message while a snoop is at the slice" at cycle 4274 and then stops on its assertion at line 1031. Seeds 1 and 3 pass. The recall issue now asks the snoop engine at S2, in the cycle of the commit, while the testbench's rule still expects a snoop seen at S1 to hold the message for two more cycles. Whether the testbench or the design is wrong was not traced. The same failure stops `make mutants` on the recall engine's rows, because the test must pass on an unchanged copy first |
+| Clock missed on the unbuffered netlist of the whole top (-286 ps, 1,299 endpoints) | The worst paths run inside the atomic unit from its line states (354 endpoints, -286 ps), into the tracker's fence parking from the fabric port's RXRSP register (496, -157 ps), into the tracker's entries and TXREQ from the atomic unit and the crossbar (311, -156 ps), inside the recall engine's candidate registers (13, -135 ps), from `i_paddr` into the registers' error counters (122, -41 ps) and from `i_sreq` into the crossbar's fence stamps (3, -93 ps). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
+| Unit runs that miss on the netlist | The tracker misses by 391 ps from `i_rxrsp` into its fence parking, the atomic unit by 259 ps from `i_far_lookup_line` to `o_far_lookup`, and the directory slice by 113 ps from `i_rcl_slot_avail` to `o_ras`, a through path with unbuffered fan-outs of 104 and 150. `make synth-units` fails on the atomic unit, which stops on its queue slots without the raised limit |
+| Four units are not laid out | The tracker, the recall engine, the crossbar and the atomic unit are over 40,000 cells and were not laid out, not even at reduced sizes. `make pnr` was not run in one call. The directory slice's testbench sets `DSLICE` to 1 and does not run on its netlist, and the line buffer's hold slack at BC is only 0.8 ps |
+| No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known, but the top-level harness has not been built on it |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
 | Formal proofs cover the FIFO, the round-robin arbiter, the directory slice arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
 | Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines) and tracker (about 900) are not split. The atomic unit, the crossbar and the directory slice are split. `make equiv-rev` proved the split directory slice equal to the unsplit one, with its arbiter, decision and RAM wrapper (files the split left alone) as black boxes, and the crossbar likewise with its per-port modules and fence stamps as black boxes. Both checks end EQUIVALENT (exit 0) in mode replace from a reset of one cycle |
