@@ -90,6 +90,7 @@ module rpf_fabric_port_tb;
   logic                            o_lb_free_valid;
   line_id_t                        o_lb_free_line;
   err_event_t                      o_err;
+  err_event_t                      o_err_pair;
   logic                            o_evt_parity;
   logic                            o_evt_poison;
   logic                            o_fence_perf_valid;
@@ -165,6 +166,7 @@ module rpf_fabric_port_tb;
       .o_err              (o_err),
       .o_evt_parity       (o_evt_parity),
       .o_evt_poison       (o_evt_poison),
+      .o_err_pair         (o_err_pair),
       .i_snp_dat_stamp_valid(1'b0),
       .i_snp_dat_stamp      ('0),
       .o_fence_perf_valid   (o_fence_perf_valid),
@@ -885,6 +887,17 @@ module rpf_fabric_port_tb;
         end
         default: fail($sformatf("unexpected error type %0d", o_err.err));
       endcase
+    end
+    // Poison of a beat with a parity error comes beside that error, in the same cycle
+    if (o_err_pair.valid) begin
+      seen_poison_records++;
+      if (!o_err.valid || o_err.err != ERR_DATA_PARITY || o_err_pair.err != ERR_POISON
+          || o_err_pair.addr != o_err.addr) begin
+        fail("paired poison record without the data parity record of its beat");
+      end
+      if (o_err_pair.syndrome[5:4] != 2'd0 || o_err_pair.syndrome[3:0] == '0) begin
+        fail($sformatf("paired poison record syndrome %h", o_err_pair.syndrome));
+      end
     end
     seen_parity_events += 32'(o_evt_parity);
   endfunction

@@ -457,6 +457,25 @@ module tb_regs;
                 (32'd7 << 24) | (32'd1 << 28), "captured fatal tag error");
     expect_read(12'h05C, 32'h0000_6C35, "syndromes of both tag copies");
     wr(12'h050, 32'h1);
+    // the tracker reports a second request as the crossbar's, with the port in the way field
+    pulse_err(ERR_SRC_TRACKER, make_event(ERR_PROTOCOL, UNIT_XBAR, 48'h0123_4540, 8'h06, '0, 3'd5));
+    idle(1);
+    expect_read(12'h050, 32'h1 | (32'd8 << 4) | (32'd1 << 8) | (32'd5 << 12),
+                "second request: crossbar unit and port instance");
+    expect_read(12'h05C, 32'h6, "second request code");
+    wr(12'h050, 32'h1);
+    // parity and poison of one beat arrive together: parity is captured, both raise their bits
+    wr(12'h040, 32'h3FF);
+    err[ERR_SRC_FABRIC] = make_event(ERR_DATA_PARITY, UNIT_FABRIC, 48'h0901_b080, 8'h01, '0, '0);
+    err[ERR_SRC_FABRIC_PAIR] = make_event(ERR_POISON, UNIT_FABRIC, 48'h0901_b080, 8'h02, '0, '0);
+    @(negedge clk);
+    err = '0;
+    idle(1);
+    expect_read(12'h050, 32'h1 | (32'd9 << 4), "data parity before poison of the same beat");
+    expect_read(12'h05C, 32'h1, "syndrome of the data parity error");
+    expect_read(12'h048, 32'h30, "IRQ_RAW of a beat with parity and poison");
+    wr(12'h040, 32'h3FF);
+    wr(12'h050, 32'h1);
   endtask
 
   task automatic test_interrupts();
@@ -710,6 +729,10 @@ module tb_regs;
     endcase
   endfunction
 
+  function automatic bit is_dir_source(int source);
+    return source >= int'(ERR_SRC_DIR) && source < int'(ERR_SRC_DIR + NUM_DIR_SLICES);
+  endfunction
+
   // Unit and instance that each source reports for
   function automatic err_event_t source_event(int unsigned source);
     err_type_e kinds_dir[3] = '{ERR_DIR_CE, ERR_DIR_UE, ERR_DIR_FATAL};
@@ -732,6 +755,8 @@ module tb_regs;
       ERR_SRC_RECALL:
       event_out = make_event(($urandom_range(1) == 1) ? ERR_SNP_TIMEOUT : ERR_PROTOCOL, UNIT_RECALL, addr,
                              8'($urandom), '0, '0);
+      ERR_SRC_FABRIC_PAIR:
+      event_out = make_event(ERR_POISON, UNIT_FABRIC, addr, 8'($urandom_range(15)), '0, '0);
       default:
       event_out = make_event(kinds_dir[$urandom_range(2)], UNIT_DIR, addr, 8'($urandom),
                              7'($urandom), 3'($urandom));
@@ -757,7 +782,7 @@ module tb_regs;
           longint key;
           int unsigned instance_id;
           events[source] = source_event(source);
-          instance_id = source >= ERR_SRC_DIR ? source - ERR_SRC_DIR
+          instance_id = is_dir_source(source) ? source - ERR_SRC_DIR
               : (source == ERR_SRC_XBAR ? int'(events[source].way) : 0);
           key = (longint'(spec_type(events[source].err, events[source].unit)) << 16)
               | (longint'(events[source].unit) << 8) | longint'(instance_id);
@@ -786,7 +811,7 @@ module tb_regs;
         logic [31:0] want;
         logic [15:0] want_syndrome;
         bit directory;
-        directory = best >= ERR_SRC_DIR;
+        directory = is_dir_source(best);
         want = 32'h1 | (32'(best_key >> 16) << 4) | (32'((best_key >> 8) & 15) << 8)
             | (32'(best_key & 7) << 12);
         want_syndrome = events[best].syndrome;

@@ -8,7 +8,8 @@ module rpf_fab_err
     input  logic                             i_rst_n,
     input  err_event_t [NUM_ERR_SOURCES-1:0] i_err,
     output err_event_t                       o_err,
-    output logic                             o_evt_parity
+    output logic                             o_evt_parity,
+    output err_event_t                       o_err_pair
 );
 
   // Each source counts its waiting errors and keeps the oldest and the newest
@@ -39,10 +40,25 @@ module rpf_fab_err
       .o_grant_valid(grant_valid)
   );
 
+  // PAIRED POISON
+  // Poison and a word parity error of one RXDAT beat arrive together. The poison record then rides
+  // with the parity record, so both reach the register file in the same cycle.
+  logic       pair_arrive;
+  err_event_t pair_in;
+  err_event_t pair_oldest_r;
+  err_event_t pair_newest_r;
+
+  assign pair_arrive = i_err[ESRC_DAT_WORD].valid && i_err[ESRC_DAT_POISON].valid;
+  assign pair_in = pair_arrive ? i_err[ESRC_DAT_POISON] : '0;
+
   for (genvar source = 0; source < NUM_ERR_SOURCES; source++) begin : g_source
     logic arrive;
 
-    assign arrive = i_err[source].valid;
+    if (source == ESRC_DAT_POISON) begin : g_poison
+      assign arrive = i_err[source].valid && !pair_arrive;
+    end else begin : g_other
+      assign arrive = i_err[source].valid;
+    end
     assign pending[source] = count_r[source] != '0;
     assign last_one[source] = count_r[source] == ERR_COUNT_W'(1);
     assign lost[source] = arrive && !grant[source] && (count_r[source] == ERR_COUNT_MAX);
@@ -67,9 +83,22 @@ module rpf_fab_err
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (grant[ESRC_DAT_WORD] && count_r[ESRC_DAT_WORD] > ERR_COUNT_W'(1)) begin
+      pair_oldest_r <= pair_newest_r;
+    end else if (i_err[ESRC_DAT_WORD].valid && (!pending[ESRC_DAT_WORD] ||
+                 (last_one[ESRC_DAT_WORD] && grant[ESRC_DAT_WORD]))) begin
+      pair_oldest_r <= pair_in;
+    end
+    if (i_err[ESRC_DAT_WORD].valid) begin
+      pair_newest_r <= pair_in;
+    end
+  end
+
   // REPORT
   // The record is selected by the one-hot grant, so no index can run past the six sources.
   err_event_t err_r;
+  err_event_t pair_r;
   err_event_t granted;
 
   always_comb begin
@@ -81,13 +110,16 @@ module rpf_fab_err
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      err_r <= '0;
+      err_r  <= '0;
+      pair_r <= '0;
     end else begin
-      err_r <= granted;
+      err_r  <= granted;
+      pair_r <= grant[ESRC_DAT_WORD] ? pair_oldest_r : '0;
     end
   end
 
   assign o_err = err_r;
+  assign o_err_pair = pair_r;
   assign o_evt_parity = err_r.valid && (err_r.err inside {ERR_HDR_PARITY, ERR_DATA_PARITY});
 
   // ASSERTIONS
@@ -97,6 +129,10 @@ module rpf_fab_err
   a_grant_matches_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       grant == (grant_valid ? NUM_ERR_SOURCES'(1) << grant_idx : '0));
+
+  a_pair_with_parity :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pair_r.valid |-> err_r.valid && (err_r.err == ERR_DATA_PARITY) && (pair_r.err == ERR_POISON));
 
   a_nothing_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost == '0)

@@ -83,6 +83,7 @@ module rpf_fabric_port
     output err_event_t                      o_err,
     output logic                            o_evt_parity,
     output logic                            o_evt_poison,
+    output err_event_t                      o_err_pair,
     // FENCE STAMPS
     input  logic                            i_snp_dat_stamp_valid,
     input  fence_stamp_t                    i_snp_dat_stamp,
@@ -274,7 +275,8 @@ module rpf_fabric_port
       .i_rst_n     (i_rst_n),
       .i_err       (err_new),
       .o_err       (o_err),
-      .o_evt_parity(o_evt_parity)
+      .o_evt_parity(o_evt_parity),
+      .o_err_pair  (o_err_pair)
   );
 
   // ASSERTIONS

@@ -167,10 +167,14 @@ module rpf_regs
       err_key[source].type_code = type_code(i_err[source].err, i_err[source].unit);
       err_key[source].unit = i_err[source].unit;
       case (source)
-        ERR_SRC_FABRIC, ERR_SRC_TRACKER, ERR_SRC_SNOOP, ERR_SRC_RECALL:
+        ERR_SRC_FABRIC, ERR_SRC_SNOOP, ERR_SRC_RECALL, ERR_SRC_FABRIC_PAIR:
         err_key[source].instance_id = '0;
-        // The crossbar names its slice port in the way field.
+        // The crossbar names its slice port in the way field, and so does the tracker for the
+        // second-request check that it makes for the crossbar.
         ERR_SRC_XBAR: err_key[source].instance_id = i_err[source].way;
+        ERR_SRC_TRACKER: begin
+          err_key[source].instance_id = (i_err[source].unit == UNIT_XBAR) ? i_err[source].way : '0;
+        end
         default: err_key[source].instance_id = 3'(source - ERR_SRC_DIR);
       endcase
       if (err_valid[source]) begin
@@ -243,11 +247,11 @@ module rpf_regs
       event_record[source].set = '0;
       event_record[source].way = '0;
       event_record[source].codeword = '0;
-      if (source >= ERR_SRC_DIR) begin
-        event_record[source].syndrome[15:8] = i_err_ext[source-ERR_SRC_DIR].syndrome_hi;
+      if (source_is_dir(source)) begin
+        event_record[source].syndrome[15:8] = i_err_ext[DSLICE_W'(source - ERR_SRC_DIR)].syndrome_hi;
         event_record[source].set = i_err[source].set;
         event_record[source].way = i_err[source].way;
-        event_record[source].codeword = i_err_ext[source-ERR_SRC_DIR].codeword;
+        event_record[source].codeword = i_err_ext[DSLICE_W'(source - ERR_SRC_DIR)].codeword;
       end
     end
   end

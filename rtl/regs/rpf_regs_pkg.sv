@@ -6,14 +6,20 @@ package rpf_regs_pkg;
 
   // ERROR SOURCES
   // Index into i_err: fabric port, slice crossbar, tracker, snoop engine,
-  // recall engine, then directory slices 0 to 3.
+  // recall engine, directory slices 0 to 3, then the fabric port's poison
+  // record that goes with a data parity error of the same beat.
   localparam int unsigned ERR_SRC_FABRIC = 0;
   localparam int unsigned ERR_SRC_XBAR = 1;
   localparam int unsigned ERR_SRC_TRACKER = 2;
   localparam int unsigned ERR_SRC_SNOOP = 3;
   localparam int unsigned ERR_SRC_RECALL = 4;
   localparam int unsigned ERR_SRC_DIR = 5;
-  localparam int unsigned NUM_ERR_SOURCES = ERR_SRC_DIR + NUM_DIR_SLICES;  // 9
+  localparam int unsigned ERR_SRC_FABRIC_PAIR = ERR_SRC_DIR + NUM_DIR_SLICES;
+  localparam int unsigned NUM_ERR_SOURCES = ERR_SRC_FABRIC_PAIR + 1;  // 10
+
+  function automatic logic source_is_dir(int unsigned source);
+    return (source >= ERR_SRC_DIR) && (source < ERR_SRC_DIR + NUM_DIR_SLICES);
+  endfunction
 
   // IDENTIFICATION
   localparam logic [31:0] ID_VALUE = 32'h0052_5046;  // "RPF"

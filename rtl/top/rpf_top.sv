@@ -215,6 +215,7 @@ module rpf_top
   logic xbar_evt_protocol;
   /* verilator lint_on UNUSEDSIGNAL */
   err_event_t fab_err;
+  err_event_t fab_err_pair;
   logic fab_evt_parity;
   logic fab_evt_poison;
 
@@ -499,6 +500,7 @@ module rpf_top
       .o_err              (fab_err),
       .o_evt_parity       (fab_evt_parity),
       .o_evt_poison       (fab_evt_poison),
+      .o_err_pair         (fab_err_pair),
       .i_snp_dat_stamp_valid(snp_txdat_stamp_valid),
       .i_snp_dat_stamp      (snp_txdat_stamp),
       .o_fence_perf_valid   (fab_fence_perf_valid),
@@ -893,7 +895,7 @@ module rpf_top
       .i_inj_done        (inj_done),
       .i_ue_busy         (ue_busy),
       .i_ue_done         (ue_done),
-      .i_err             ({dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err}),
+      .i_err             ({fab_err_pair, dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err}),
       .i_err_ext         (dir_err_ext),
       .i_evt_dir_ce      (dir_evt_ce),
       .i_evt_dir_ue      (dir_evt_ue),
@@ -916,7 +918,7 @@ module rpf_top
   err_event_t [rpf_regs_pkg::NUM_ERR_SOURCES-1:0] err_all;
   logic [NUM_ERR_TYPES:1] error_seen;  // error type codes raised this cycle
 
-  assign err_all = {dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err};
+  assign err_all = {fab_err_pair, dir_err, rcl_err, snp_err, trk_err, xbar_err, fab_err};
 
   always_comb begin
     error_seen = '0;
