@@ -43,6 +43,7 @@ rcl/rpf_rcl_lines.sv
 rcl/rpf_rcl_issue.sv
 rcl/rpf_rcl_slots.sv
 rcl/rpf_rcl_cam.sv
+rcl/rpf_rcl_timers.sv
 rcl/rpf_recall_engine.sv
 xbar/rpf_xbar_pkg.sv
 xbar/rpf_xbar_stamp.sv

@@ -3,6 +3,7 @@ module tb_recall_engine;
 
   import rpf_pkg::*;
   import rpf_core_pkg::*;
+  import rpf_rcl_pkg::RCL_TIMERS_PER_PORT;
 
   localparam int unsigned D = NUM_DIR_SLICES;
   localparam int unsigned G = GRANULES_PER_REGION;
@@ -61,6 +62,13 @@ module tb_recall_engine;
   rcl_wb_t                wb;
   err_event_t             err;
   logic                   evt_recall;
+  logic      [NUM_SLICES-1:0] pin_msg_valid;
+  ssnp_t     [NUM_SLICES-1:0] pin_msg;
+  logic      [NUM_SLICES-1:0] pin_rsp_valid;
+  ssnp_rsp_t [NUM_SLICES-1:0] pin_rsp;
+  logic                       lb_wr_valid;
+  logic                       lb_wr_ready;
+  lb_wr_t                     lb_wr;
 
   rpf_recall_engine u_dut (
       .i_clk             (clk),
@@ -105,7 +113,14 @@ module tb_recall_engine;
       .i_wb_ready        (wb_ready),
       .o_wb              (wb),
       .o_err             (err),
-      .o_evt_recall      (evt_recall)
+      .o_evt_recall      (evt_recall),
+      .i_pin_msg_valid   (pin_msg_valid),
+      .i_pin_msg         (pin_msg),
+      .i_pin_rsp_valid   (pin_rsp_valid),
+      .i_pin_rsp         (pin_rsp),
+      .o_lb_wr_valid     (lb_wr_valid),
+      .i_lb_wr_ready     (lb_wr_ready),
+      .o_lb_wr           (lb_wr)
   );
 
   // KNOBS
@@ -119,6 +134,8 @@ module tb_recall_engine;
   int unsigned hold_pct;
   int unsigned foreign_pct;
   int unsigned taken_pct;
+  int unsigned late_pct;  // answers held far past the recall timeout
+  int unsigned wr_ready_pct;
 
   // REGION MODEL
   // Hold windows are in cycles. A hold is active while cyc is at most its end.
@@ -158,6 +175,15 @@ module tb_recall_engine;
   int g_claim_end[NREG][G];  // TAKEN or hand-off
   bit g_taken[NREG][G];
   bit g_handed[NREG][G];
+  // Recall timeouts, from the pins as the crossbar shows them
+  int g_pin_valid_cyc[NREG][G];
+  int g_pin_ans_cyc[NREG][G];
+  bit g_maybe_dirty[NREG][G];
+  line_id_t g_rsv_line[NREG][G];
+  bit g_rsv_known[NREG][G];
+  bit g_fired[NREG][G];
+  int g_fire_cyc[NREG][G];
+  bit g_poisoned[NREG][G];
   int entry_owner[int];  // recall entry to region, while allocated
 
   // LINE BUFFER MODEL
@@ -178,12 +204,32 @@ module tb_recall_engine;
   p3_t p3_q[D][$];
 
   // SLICE ANSWERS
+  // A message is valid at the pins a cycle or more after the crossbar takes it. An answer
+  // reaches the pins first and is reported to the engine three cycles later.
   typedef struct {
     int due;
     int region;
     int gidx;
   } ans_t;
   ans_t ans_q[$];
+  ans_t pin_q[$];
+  ans_t rpt_q[$];
+  int pin_last[NUM_SLICES];
+  int port_held[NUM_SLICES];  // taken by the crossbar, answer not yet at the pins
+  int rsp_region;
+  int rsp_gidx;
+
+  // RECALL TIMEOUT MODEL
+  bit tmo_phase;
+  int unsigned tmo_units;
+  bit bucket_known;
+  line_id_t bucket_line;
+  bit alloc_prev;
+  line_id_t alloc_line_prev;
+  logic [1:0] poison_beats[NUM_LINES];
+  int fires_clean;
+  int fires_dirty;
+  int late_discards;
 
   // TAKEN CANDIDATES FROM THE LAST LOOKUP
   bit taken_cand[D];
@@ -319,6 +365,14 @@ module tb_recall_engine;
       g_claim_end[r][g] = NEVER;
       g_taken[r][g] = 0;
       g_handed[r][g] = 0;
+      g_pin_valid_cyc[r][g] = NEVER;
+      g_pin_ans_cyc[r][g] = NEVER;
+      g_maybe_dirty[r][g] = 0;
+      g_rsv_line[r][g] = '0;
+      g_rsv_known[r][g] = 0;
+      g_fired[r][g] = 0;
+      g_fire_cyc[r][g] = NEVER;
+      g_poisoned[r][g] = 0;
       if (g_present[r][g] && !ue && pct(hold_pct)) begin
         case ($urandom % 4)
           0: g_rsp_until[r][g] = 5 + int'($urandom % 40);
@@ -439,6 +493,11 @@ module tb_recall_engine;
     end
   endfunction
 
+  // A message needs a line when the granule may be dirty at the slice
+  function automatic bit g_maybe_dirty_now(int r, int g);
+    return rg_ue[r] || g_state[r][g] == GS_U;
+  endfunction
+
   // MODELS
   always @(posedge clk) begin
     cyc <= cyc + 1;
@@ -448,6 +507,62 @@ module tb_recall_engine;
       res_valid <= '0;
       msg_rsp_valid <= 1'b0;
     end else begin
+      // Recall timeouts reported in this cycle. The record follows the firing by a cycle.
+      if (err.valid) begin
+        int entry;
+        int r;
+        int g;
+        entry = int'(err.syndrome[3:0]);
+        g = int'(err.syndrome[8:4]);
+        r = entry_owner.exists(entry) ? entry_owner[entry] : -1;
+        if (!(tmo_phase && err.err == ERR_SNP_TIMEOUT && err.unit == UNIT_RECALL)) begin
+          fail($sformatf("unexpected error %0d code %0d", err.err, err.syndrome));
+        end else if (r < 0) begin
+          fail($sformatf("recall timeout for entry %0d, which holds no region", entry));
+        end else begin
+          int elapsed;
+          elapsed = cyc - 1 - g_pin_valid_cyc[r][g];
+          if (err.addr != {rg[r], 11'd0}) fail("recall timeout address is not the region's");
+          if (err.syndrome[15:9] != '0) fail("recall timeout syndrome bits above the granule");
+          if (g_fired[r][g]) fail("second recall timeout for one message");
+          if (g_pin_valid_cyc[r][g] == NEVER) fail("recall timeout before the message was valid");
+          if (g_pin_ans_cyc[r][g] < cyc - 1) fail("recall timeout after the answer reached the pins");
+          if (elapsed < 16 * int'(tmo_units) - 16 || elapsed > 16 * int'(tmo_units) + 16)
+            fail($sformatf("recall timeout %0d cycles after the message, threshold %0d units",
+                           elapsed, tmo_units));
+          g_fired[r][g] = 1;
+          g_fire_cyc[r][g] = cyc - 1;
+          if (g_maybe_dirty[r][g]) begin
+            fires_dirty++;
+          end else begin
+            fires_clean++;
+            if (g_finish_cyc[r][g] >= cyc - 1) begin
+              g_ans_cyc[r][g] = cyc - 1;
+              g_ans_dirty[r][g] = 0;
+            end
+          end
+        end
+      end
+
+      // A reserved line is taken with the message that the register shows in the next cycle.
+      // Any other line taken is the bucket for late answers.
+      if (alloc_prev) begin
+        int r;
+        int g;
+        r = msg_valid ? region_index(region_of_granule(msg.msg.granule)) : -1;
+        g = int'(gidx_of_granule(msg.msg.granule));
+        if (r >= 0 && g_msg_valid_cyc[r][g] == NEVER && g_maybe_dirty_now(r, g)) begin
+          g_rsv_line[r][g]  = alloc_line_prev;
+          g_rsv_known[r][g] = 1;
+        end else begin
+          if (!tmo_phase || bucket_known) fail("line taken without a message that needs it");
+          bucket_known = 1;
+          bucket_line  = alloc_line_prev;
+        end
+      end
+      alloc_prev = lb_alloc;
+      alloc_line_prev = lb_alloc_line;
+
       // Lookups seen in this cycle
       for (int d = 0; d < D; d++) begin
         int r;
@@ -491,7 +606,8 @@ module tb_recall_engine;
       end
 
       // Messages
-      // A hold seen at S1 in cycle c lets the message be valid from c + 2 at the earliest.
+      // A hold seen at S1 in cycle c lets the message be valid from c + 2 at the earliest. The
+      // snoop engine is asked at S2 in the cycle of the commit, so its hold ends a cycle sooner.
       if (msg_valid) begin
         int r;
         int g;
@@ -499,10 +615,11 @@ module tb_recall_engine;
         g = int'(gidx_of_granule(msg.msg.granule));
         if (r >= 0 && g_msg_valid_cyc[r][g] == NEVER) begin
           g_msg_valid_cyc[r][g] = cyc;
+          g_maybe_dirty[r][g] = g_maybe_dirty_now(r, g);
           if (cyc <= g_rsp_until[r][g] + 2) fail("message while a response waits at the slice");
           if (cyc <= g_home_until[r][g] + 2) fail("message while an upgrade is at the home");
           if (cyc <= g_unsent_until[r][g] + 2) fail("message before the upgrade was marked lost");
-          if (cyc <= g_snp_until[r][g] + 2) fail("message while a snoop is at the slice");
+          if (cyc <= g_snp_until[r][g] + 1) fail("message while a snoop is at the slice");
           if (g_finish_cyc[r][g] < cyc - 1) fail("message for a granule already ended");
         end
       end
@@ -533,7 +650,20 @@ module tb_recall_engine;
           g_msg_cyc[r][g] = cyc;
           begin
             ans_t a;
+            ans_t v;
+            int port;
+            port = int'(msg.port);
+            port_held[port]++;
+            v.due = cyc + 1 + int'($urandom % 3);
+            if (v.due <= pin_last[port]) v.due = pin_last[port] + 1;
+            pin_last[port] = v.due;
+            v.region = r;
+            v.gidx = g;
+            pin_q.push_back(v);
             a.due = cyc + 1 + int'($urandom % slice_lat_max);
+            if (a.due <= v.due) a.due = v.due + 1;
+            if (tmo_phase && pct(late_pct)) a.due = v.due + 16 * int'(tmo_units) + 40 +
+                int'($urandom % 200);
             a.region = r;
             a.gidx = g;
             ans_q.push_back(a);
@@ -568,11 +698,16 @@ module tb_recall_engine;
       end
 
       // Answers in this cycle, with the crossbar's line lookup for dirty data
-      if (msg_rsp_valid) begin
+      if (msg_rsp_valid && g_fired[rsp_region][rsp_gidx]) begin
+        // A late answer after a timeout is discarded, and its data goes to the bucket line
+        late_discards++;
+        if (msg_rsp.dirty && (!bucket_known || line_lookup_line != bucket_line))
+          fail($sformatf("late dirty answer names line %0d, not the bucket", line_lookup_line));
+      end else if (msg_rsp_valid) begin
         int r;
         int g;
-        r = entry_owner[int'(msg_rsp.id[GIDX_W+:RCL_ID_W])];
-        g = int'(msg_rsp.id[GIDX_W-1:0]);
+        r = rsp_region;
+        g = rsp_gidx;
         g_ans_cyc[r][g] = cyc;
         g_ans_dirty[r][g] = msg_rsp.dirty;
         if (g_finish_cyc[r][g] < cyc) late_answers++;
@@ -750,6 +885,38 @@ module tb_recall_engine;
         end
       end
 
+      // Poisoned data of timed-out granules, after this cycle's commands
+      if (lb_wr_valid && lb_wr_ready) begin
+        int l;
+        l = int'(lb_wr.line);
+        if (!tmo_phase) fail("line write outside the timeout phase");
+        if (l >= NUM_LINES || line_free[l]) fail($sformatf("poisoned write to line %0d not held", l));
+        if (lb_wr.poison != '1 || lb_wr.data != '0) fail("poisoned write without full poison");
+        if (lb_wr.beat && !poison_beats[l][0]) fail("poisoned beat 1 before beat 0");
+        poison_beats[l][lb_wr.beat] = 1'b1;
+        if (lb_wr.beat) begin
+          bit found;
+          found = 0;
+          for (int r = 0; r < nreg; r++) begin
+            for (int g = 0; g < G; g++) begin
+              if (g_fired[r][g] && !g_poisoned[r][g] && g_rsv_known[r][g] && g_rsv_line[r][g] == l)
+              begin
+                found = 1;
+                g_poisoned[r][g] = 1;
+                if (g_finish_cyc[r][g] > cyc) begin
+                  g_ans_cyc[r][g] = cyc;
+                  g_ans_dirty[r][g] = 1;
+                  g_line[r][g] = line_id_t'(l);
+                  g_line_known[r][g] = 1;
+                end
+              end
+            end
+          end
+          if (!found) fail($sformatf("poisoned data in line %0d, reserved for no timed-out granule", l));
+          poison_beats[l] = '0;
+        end
+      end
+
       // Drive the next cycle: P3 results first, then a TAKEN, then other commands
       for (int d = 0; d < D; d++) begin
         bit used;
@@ -821,8 +988,27 @@ module tb_recall_engine;
         end
       end
 
-      // Slice answers
-      msg_rsp_valid <= 1'b0;
+      // Messages at the pins
+      pin_msg_valid <= '0;
+      for (int i = pin_q.size() - 1; i >= 0; i--) begin
+        if (pin_q[i].due == cyc + 1) begin
+          int r;
+          int g;
+          int port;
+          r = pin_q[i].region;
+          g = pin_q[i].gidx;
+          port = int'(l2_slice_of_granule(granule_join(rg[r], gidx_t'(g))));
+          pin_msg_valid[port] <= 1'b1;
+          pin_msg[port].op <= SSNP_RECALL;
+          pin_msg[port].id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
+          pin_msg[port].granule <= granule_join(rg[r], gidx_t'(g));
+          g_pin_valid_cyc[r][g] = cyc + 1;
+          pin_q.delete(i);
+        end
+      end
+
+      // Slice answers at the pins, one a cycle
+      pin_rsp_valid <= '0;
       begin
         int pick;
         pick = -1;
@@ -832,15 +1018,46 @@ module tb_recall_engine;
         if (pick >= 0) begin
           int r;
           int g;
+          int port;
+          ans_t a;
           r = ans_q[pick].region;
           g = ans_q[pick].gidx;
+          port = int'(l2_slice_of_granule(granule_join(rg[r], gidx_t'(g))));
+          pin_rsp_valid[port] <= 1'b1;
+          port_held[port]--;
+          pin_rsp[port] <= '0;
+          pin_rsp[port].id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
+          g_pin_ans_cyc[r][g] = cyc + 1;
+          a.due = cyc + 4;
+          a.region = r;
+          a.gidx = g;
+          rpt_q.push_back(a);
+          ans_q.delete(pick);
+        end
+      end
+
+      // Answer reports to the engine
+      msg_rsp_valid <= 1'b0;
+      begin
+        int pick;
+        pick = -1;
+        for (int i = 0; i < rpt_q.size(); i++) begin
+          if (rpt_q[i].due <= cyc + 1 && pick < 0) pick = i;
+        end
+        if (pick >= 0) begin
+          int r;
+          int g;
+          r = rpt_q[pick].region;
+          g = rpt_q[pick].gidx;
+          rsp_region = r;
+          rsp_gidx = g;
           msg_rsp_valid <= 1'b1;
           msg_rsp.id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
           msg_rsp.state <= GS_I;
           msg_rsp.dirty <= g_dirty[r][g] && (g_state[r][g] == GS_U);
           msg_rsp.poisoned <= 1'b0;
           line_lookup_id <= msg_id_of_recall(rcl_id_t'(rg_entry[r]), gidx_t'(g));
-          ans_q.delete(pick);
+          rpt_q.delete(pick);
         end
       end
 
@@ -901,8 +1118,14 @@ module tb_recall_engine;
       end
       msg_ready <= pct(msg_ready_pct);
       wb_ready  <= pct(wb_ready_pct);
+      lb_wr_ready <= pct(wr_ready_pct);
 
-      if (err.valid) fail($sformatf("unexpected error %0d code %0d", err.err, err.syndrome));
+      // Messages a port holds between commit and answer: the register, the crossbar and the
+      // slice. The model counts from the crossbar's handshake, so it sees no more than the bound.
+      for (int port = 0; port < NUM_SLICES; port++) begin
+        if (port_held[port] > int'(RCL_TIMERS_PER_PORT))
+          fail($sformatf("port %0d holds %0d recall messages", port, port_held[port]));
+      end
     end
   end
 
@@ -924,7 +1147,8 @@ module tb_recall_engine;
     end while (busy && cyc - start < limit);
     repeat (20) @(posedge clk);
     if (busy) fail($sformatf("%s: not drained after %0d cycles", name, limit));
-    if (lines_out != 0) fail($sformatf("%s: %0d lines not returned", name, lines_out));
+    if (lines_out != (bucket_known ? 1 : 0))
+      fail($sformatf("%s: %0d lines not returned", name, lines_out));
   endtask
 
   initial begin
@@ -947,6 +1171,29 @@ module tb_recall_engine;
     released_claim_views = 0;
     live_claim_views = 0;
     lines_out = 0;
+    tmo_phase = 0;
+    tmo_units = 0;
+    bucket_known = 0;
+    bucket_line = '0;
+    alloc_prev = 0;
+    alloc_line_prev = '0;
+    fires_clean = 0;
+    fires_dirty = 0;
+    late_discards = 0;
+    late_pct = 0;
+    wr_ready_pct = 100;
+    rsp_region = 0;
+    rsp_gidx = 0;
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      pin_last[port]  = 0;
+      port_held[port] = 0;
+    end
+    pin_msg_valid = '0;
+    pin_msg = '0;
+    pin_rsp_valid = '0;
+    pin_rsp = '0;
+    lb_wr_ready = 1'b1;
+    for (int l = 0; l < NUM_LINES; l++) poison_beats[l] = '0;
     for (int l = 0; l < NUM_LINES; l++) line_free[l] = 1;
     for (int d = 0; d < D; d++) taken_cand[d] = 0;
     cfg = '0;
@@ -1004,6 +1251,23 @@ module tb_recall_engine;
     repeat (4000) @(posedge clk);
     alloc_pct = 0;
     drain("mixed recalls", 20000);
+
+    // Recall timeouts: a threshold of three units, and one answer in five held far past it
+    tmo_units = 3;
+    cfg.snp_timeout = 16'(tmo_units);
+    tmo_phase = 1;
+    late_pct = 20;
+    wr_ready_pct = 60;
+    alloc_pct = 6;
+    repeat (4000) @(posedge clk);
+    alloc_pct = 0;
+    drain("recall timeouts", 20000);
+    repeat (600) @(posedge clk);
+    if (ans_q.size() != 0 || rpt_q.size() != 0) fail("late answers still waiting at the end");
+    $display("timeouts: %0d clean, %0d dirty, %0d late answers discarded", fires_clean, fires_dirty,
+             late_discards);
+    if (fires_clean == 0 || fires_dirty == 0 || late_discards == 0)
+      fail("the timeout phase reached no clean or no dirty timeout, or no late answer");
 
     // Totals
     if (evt_count != messages) fail("recall events differ from messages");

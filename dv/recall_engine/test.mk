@@ -13,6 +13,7 @@ RECALL_ENGINE_SOURCES := \
 	rtl/rcl/rpf_rcl_issue.sv \
 	rtl/rcl/rpf_rcl_slots.sv \
 	rtl/rcl/rpf_rcl_cam.sv \
+	rtl/rcl/rpf_rcl_timers.sv \
 	rtl/rcl/rpf_recall_engine.sv \
 	dv/recall_engine/tb_recall_engine.sv
 

@@ -32,7 +32,9 @@ module rpf_rcl_issue
     output rcl_id_t                                              o_send_entry,
     output gidx_t                                                o_send_gidx,
     output granule_t                                             o_send_granule,
-    output logic                                                 o_evt_recall
+    output logic                                                 o_evt_recall,
+    // recall timeouts
+    input  logic                                                 i_timer_hold
 );
 
   localparam int unsigned E = NUM_RECALL;
@@ -172,7 +174,7 @@ module rpf_rcl_issue
   trk_id_t    lost_entry_r;
 
   assign s2_pend = s2_valid_r && i_pend[s2_entry_r][s2_gidx_r];
-  assign s2_hold = s2_rsp_unaccepted_r || s2_upgrade_at_home_r || i_snp_cam_hit;
+  assign s2_hold = s2_rsp_unaccepted_r || s2_upgrade_at_home_r || i_snp_cam_hit || i_timer_hold;
   assign s2_need_line = i_maybe_dirty[s2_entry_r][s2_gidx_r];
   assign s2_lost = s2_pend && s2_upgrade_unsent_r;
   assign s2_go = s2_pend && !s2_upgrade_unsent_r && !s2_hold && (!s2_need_line || i_lb_alloc_ready);

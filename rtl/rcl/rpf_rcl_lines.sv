@@ -48,7 +48,11 @@ module rpf_rcl_lines
     output logic o_lb_free_valid,
     output line_id_t o_lb_free_line,
     // held lines per entry, for the release check
-    output logic [NUM_RECALL-1:0] o_entry_holds
+    output logic [NUM_RECALL-1:0] o_entry_holds,
+    // reserved line of a timed-out message, poisoned data written
+    input logic i_poison_valid,
+    input line_id_t i_poison_line,
+    input logic i_poison_keep
 );
 
   localparam int unsigned L = NUM_LINES;
@@ -314,6 +318,9 @@ module rpf_rcl_lines
       if (answer_vec[l]) begin
         state_nxt[l] = i_answer_dirty ? LN_DATA : LN_FREE;
       end
+      if (i_poison_valid && (i_poison_line == LINE_ID_W'(l))) begin
+        state_nxt[l] = i_poison_keep ? LN_DATA : LN_FREE;
+      end
       for (int unsigned k = 0; k <= D; k++) begin
         if (drop_vec[k][l]) begin
           state_nxt[l] = LN_FREE;
@@ -454,6 +461,11 @@ module rpf_rcl_lines
     a_drop_single :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(drop_vec[k]));
   end
+
+  a_poison_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_poison_valid |-> (state_r[i_poison_line] == LN_WAIT) && live_r[i_poison_line] &&
+    !answer_vec[i_poison_line]);
 
   a_lookup_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_vec));

@@ -34,4 +34,19 @@ package rpf_rcl_pkg;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_BAD_STATE = 16'd8;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_DIRTY_NO_LINE = 16'd10;
 
+  // RECALL TIMEOUTS
+  // A port holds at most this many recall messages between the issue stage's commit and the first
+  // flit of their answer, fired ones included.
+  localparam int unsigned RCL_TIMERS_PER_PORT = 5;
+  localparam int unsigned TIMEOUT_FIELD_W = 16;
+
+  typedef enum logic [2:0] {
+    TM_FREE         = 3'd0,
+    TM_QUEUED       = 3'd1,  // committed, not yet valid at the pins
+    TM_RUN          = 3'd2,
+    TM_FIRED_PIN    = 3'd3,  // timed out, late answer not yet at the pins
+    TM_FIRED_REPORT = 3'd4,  // late answer at the pins, its report to discard
+    TM_FIRED_DONE   = 3'd5   // late answer discarded, poisoned data still being written
+  } timer_state_e;
+
 endpackage

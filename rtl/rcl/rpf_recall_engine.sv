@@ -7,7 +7,7 @@ module rpf_recall_engine
     input  logic                                i_clk,
     input  logic                                i_rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // No configuration field concerns the recall engine yet.
+    // Only the snoop and recall timeout is read.
     input  cfg_t                                i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // allocation and commands from P3
@@ -63,7 +63,15 @@ module rpf_recall_engine
     output rcl_wb_t                             o_wb,
     // errors and events
     output err_event_t                          o_err,
-    output logic                                o_evt_recall
+    output logic                                o_evt_recall,
+    // recall timeouts: the slice pins, and the poisoned data
+    input  logic           [    NUM_SLICES-1:0] i_pin_msg_valid,
+    input  ssnp_t          [    NUM_SLICES-1:0] i_pin_msg,
+    input  logic           [    NUM_SLICES-1:0] i_pin_rsp_valid,
+    input  ssnp_rsp_t      [    NUM_SLICES-1:0] i_pin_rsp,
+    output logic                                o_lb_wr_valid,
+    input  logic                                i_lb_wr_ready,
+    output lb_wr_t                              o_lb_wr
 );
 
   localparam int unsigned E = NUM_RECALL;
@@ -135,6 +143,10 @@ module rpf_recall_engine
   rcl_id_t                 send_entry;
   gidx_t                   send_gidx;
   granule_t                send_granule;
+  logic                    issue_lb_alloc;
+  logic                    tmo_hold;
+  logic                    tmo_lb_want;
+  logic                    tmo_lb_alloc;
 
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
@@ -159,8 +171,8 @@ module rpf_recall_engine
       .i_snp_cam_hit    (i_snp_cam_hit),
       .o_trk_lost_valid (o_trk_lost_valid),
       .o_trk_lost_entry (o_trk_lost_entry),
-      .i_lb_alloc_ready (i_lb_alloc_ready),
-      .o_lb_alloc       (o_lb_alloc),
+      .i_lb_alloc_ready (i_lb_alloc_ready && !tmo_lb_want),
+      .o_lb_alloc       (issue_lb_alloc),
       .o_msg_valid      (o_msg_valid),
       .i_msg_ready      (i_msg_ready),
       .o_msg            (o_msg),
@@ -168,8 +180,11 @@ module rpf_recall_engine
       .o_send_entry     (send_entry),
       .o_send_gidx      (send_gidx),
       .o_send_granule   (send_granule),
-      .o_evt_recall     (o_evt_recall)
+      .o_evt_recall     (o_evt_recall),
+      .i_timer_hold     (tmo_hold)
   );
+
+  assign o_lb_alloc = issue_lb_alloc || tmo_lb_alloc;
 
   // OUTCOME ISSUE
   // An answered granule is chosen a cycle ahead into a candidate register, from registers
@@ -418,6 +433,86 @@ module rpf_recall_engine
     end
   end
 
+  // RECALL TIMEOUTS
+  // A timed-out granule counts as answered I, or as dirty once its reserved line holds poisoned
+  // data. Its late answer is discarded, and its data goes to the timers' bucket line.
+  logic              tmo_discard;
+  logic              tmo_lookup_bucket;
+  line_id_t          tmo_bucket_line;
+  line_id_t          lines_lookup_line;
+  logic              tmo_fire_allowed;
+  logic              tmo_fire;
+  rcl_id_t           tmo_fire_entry;
+  gidx_t             tmo_fire_gidx;
+  logic              tmo_fire_lined;
+  logic              tmo_poison_done;
+  rcl_id_t           tmo_poison_entry;
+  gidx_t             tmo_poison_gidx;
+  line_id_t          tmo_poison_line;
+  logic              tmo_poison_keep;
+  logic              tmo_poison_killed;
+  logic    [E-1:0]   fire_here;
+  logic    [G-1:0]   fire_cells;
+  logic    [E-1:0]   poison_here;
+  logic    [G-1:0]   poison_cells;
+  err_event_t        tmo_err_r;
+
+  rpf_rcl_timers u_timers (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_threshold     (i_cfg.snp_timeout),
+      .i_send_valid    (send_valid),
+      .i_send_entry    (send_entry),
+      .i_send_gidx     (send_gidx),
+      .i_send_granule  (send_granule),
+      .i_send_lined    (issue_lb_alloc),
+      .i_send_line     (i_lb_alloc_line),
+      .o_send_hold     (tmo_hold),
+      .i_pin_msg_valid (i_pin_msg_valid),
+      .i_pin_msg       (i_pin_msg),
+      .i_pin_rsp_valid (i_pin_rsp_valid),
+      .i_pin_rsp       (i_pin_rsp),
+      .i_answer_valid  (i_msg_rsp_valid && msg_is_recall(i_msg_rsp.id)),
+      .i_answer_id     (i_msg_rsp.id),
+      .o_answer_discard(tmo_discard),
+      .i_lookup_id     (i_line_lookup_id),
+      .o_lookup_bucket (tmo_lookup_bucket),
+      .o_bucket_line   (tmo_bucket_line),
+      .i_fire_allowed  (tmo_fire_allowed),
+      .o_fire_valid    (tmo_fire),
+      .o_fire_entry    (tmo_fire_entry),
+      .o_fire_gidx     (tmo_fire_gidx),
+      .o_fire_lined    (tmo_fire_lined),
+      .o_poison_done   (tmo_poison_done),
+      .o_poison_entry  (tmo_poison_entry),
+      .o_poison_gidx   (tmo_poison_gidx),
+      .o_poison_line   (tmo_poison_line),
+      .i_lb_alloc_ready(i_lb_alloc_ready),
+      .i_lb_alloc_line (i_lb_alloc_line),
+      .o_lb_want       (tmo_lb_want),
+      .o_lb_alloc      (tmo_lb_alloc),
+      .o_lb_wr_valid   (o_lb_wr_valid),
+      .i_lb_wr_ready   (i_lb_wr_ready),
+      .o_lb_wr         (o_lb_wr)
+  );
+
+  assign fire_cells   = G'(1) << tmo_fire_gidx;
+  assign poison_cells = G'(1) << tmo_poison_gidx;
+
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      fire_here[e]   = tmo_fire && !tmo_fire_lined && (tmo_fire_entry == RCL_ID_W'(e));
+      poison_here[e] = tmo_poison_done && (tmo_poison_entry == RCL_ID_W'(e));
+    end
+  end
+
+  // The poisoned line is kept as data only if the granule is still waiting for its answer after
+  // this cycle's commands, as the granule next state decides.
+  assign tmo_poison_killed = cmd_cells[tmo_poison_entry][tmo_poison_gidx] &&
+      entry_kill[tmo_poison_entry] && (entry_own[tmo_poison_entry] || entry_gone[tmo_poison_entry]);
+  assign tmo_poison_keep = (gs_r[tmo_poison_entry][tmo_poison_gidx] == GR_SLICE) &&
+      !tmo_poison_killed;
+
   // ONE-HOT EVENTS
   // Each event of the cycle is decoded to its entry and then to its granule, so that no
   // granule's next state reads another granule's.
@@ -433,7 +528,7 @@ module rpf_recall_engine
   assign send_cells = G'(1) << send_gidx;
   assign ans_entry  = i_msg_rsp.id[GIDX_W+:RCL_ID_W];
   assign ans_gidx   = i_msg_rsp.id[GIDX_W-1:0];
-  assign ans_valid  = i_msg_rsp_valid && msg_is_recall(i_msg_rsp.id);
+  assign ans_valid  = i_msg_rsp_valid && msg_is_recall(i_msg_rsp.id) && !tmo_discard;
   assign ans_cells  = G'(1) << ans_gidx;
 
   always_comb begin
@@ -464,7 +559,7 @@ module rpf_recall_engine
 
         if (send_here[e] && send_cells[g]) begin
           state = GR_SLICE;
-          lined = o_lb_alloc;
+          lined = issue_lb_alloc;
         end
         if (up_cells[e][g]) begin
           state = GR_UPDATE;
@@ -486,6 +581,22 @@ module rpf_recall_engine
               endcase
             end
           end
+        end
+
+        if (fire_here[e] && fire_cells[g]) begin
+          case (state)
+            GR_SLICE: state = GR_CLEAN;
+            GR_LATE:  state = GR_IDLE;
+            default:  ;
+          endcase
+        end
+        if (poison_here[e] && poison_cells[g]) begin
+          case (state)
+            GR_SLICE: state = GR_DIRTY;
+            GR_LATE:  state = GR_IDLE;
+            default:  ;
+          endcase
+          lined = 1'b0;
         end
 
         if (ans_here[e] && ans_cells[g] &&
@@ -531,7 +642,7 @@ module rpf_recall_engine
   assign ans_id_ok = msg_is_recall(
       i_msg_rsp.id
   ) && valid_r[ans_entry] && ((ans_state == GR_SLICE) || (ans_state == GR_LATE));
-  assign ans_ok = i_msg_rsp_valid && ans_id_ok;
+  assign ans_ok = i_msg_rsp_valid && ans_id_ok && !tmo_discard;
 
   always_comb begin
     ans_made_late = 1'b0;
@@ -627,7 +738,7 @@ module rpf_recall_engine
   rpf_rcl_lines u_lines (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_reserve_valid   (o_lb_alloc),
+      .i_reserve_valid   (issue_lb_alloc),
       .i_reserve_line    (i_lb_alloc_line),
       .i_reserve_entry   (send_entry),
       .i_reserve_gidx    (send_gidx),
@@ -653,14 +764,19 @@ module rpf_recall_engine
       .o_cam_leaving     (cam_leaving),
       .o_cam_line        (cam_line),
       .i_line_lookup_id  (i_line_lookup_id),
-      .o_line_lookup_line(o_line_lookup_line),
+      .o_line_lookup_line(lines_lookup_line),
       .o_wb_valid        (o_wb_valid),
       .i_wb_ready        (i_wb_ready),
       .o_wb              (o_wb),
       .o_lb_free_valid   (o_lb_free_valid),
       .o_lb_free_line    (o_lb_free_line),
-      .o_entry_holds     (entry_holds)
+      .o_entry_holds     (entry_holds),
+      .i_poison_valid    (tmo_poison_done),
+      .i_poison_line     (tmo_poison_line),
+      .i_poison_keep     (tmo_poison_keep)
   );
+
+  assign o_line_lookup_line = tmo_lookup_bucket ? tmo_bucket_line : lines_lookup_line;
 
   // DIRECTORY LOOKUPS
   logic    [E-1:0][G-1:0] sent_cells;
@@ -705,7 +821,7 @@ module rpf_recall_engine
       err_r <= '0;
     end else begin
       err_r <= '0;
-      if (i_msg_rsp_valid && (!ans_id_ok || ans_bad_state || ans_dirty_no_line)) begin
+      if (i_msg_rsp_valid && !tmo_discard && (!ans_id_ok || ans_bad_state || ans_dirty_no_line)) begin
         err_r.valid <= 1'b1;
         err_r.err   <= ERR_PROTOCOL;
         err_r.unit  <= UNIT_RECALL;
@@ -719,7 +835,26 @@ module rpf_recall_engine
     end
   end
 
-  assign o_err = err_r;
+  assign o_err = err_r.valid ? err_r : tmo_err_r;
+
+  // Timeout records wait while an answer's error is reported.
+  assign tmo_fire_allowed = !tmo_err_r.valid || !err_r.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tmo_err_r <= '0;
+    end else if (tmo_fire) begin
+      tmo_err_r.valid <= 1'b1;
+      tmo_err_r.err <= ERR_SNP_TIMEOUT;
+      tmo_err_r.unit <= UNIT_RECALL;
+      tmo_err_r.addr <= {granule_join(region_r[tmo_fire_entry], '0), GRANULE_OFFSET'(0)};
+      tmo_err_r.syndrome <= ERR_SYNDROME_W'({tmo_fire_gidx, tmo_fire_entry});
+      tmo_err_r.set <= '0;
+      tmo_err_r.way <= '0;
+    end else if (!err_r.valid) begin
+      tmo_err_r <= '0;
+    end
+  end
 
   // ASSERTIONS
   a_alloc_distinct :
@@ -732,6 +867,28 @@ module rpf_recall_engine
   a_send_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     send_valid |-> gs_r[send_entry][send_gidx] == GR_PEND);
+
+  a_fire_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tmo_fire |-> valid_r[tmo_fire_entry] && ((gs_r[tmo_fire_entry][tmo_fire_gidx] == GR_SLICE) ||
+    (gs_r[tmo_fire_entry][tmo_fire_gidx] == GR_LATE)));
+
+  a_fire_lined_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tmo_fire |-> tmo_fire_lined == lined_r[tmo_fire_entry][tmo_fire_gidx]);
+
+  a_poison_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tmo_poison_done |-> valid_r[tmo_poison_entry] &&
+    ((gs_r[tmo_poison_entry][tmo_poison_gidx] == GR_SLICE) ||
+    (gs_r[tmo_poison_entry][tmo_poison_gidx] == GR_LATE)));
+
+  a_discard_not_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tmo_discard |-> !ans_here[ans_entry]);
+
+  a_err_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tmo_fire && tmo_err_r.valid && err_r.valid));
 
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_alloc_routed :

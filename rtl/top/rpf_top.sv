@@ -276,6 +276,10 @@ module rpf_top
   logic rcl_wb_out_ready;
   logic lb_wr_xbar_wait_r;  // crossbar write offered, not taken
   logic lb_wr_pick_atm;
+  logic rcl_lb_wr_valid;
+  lb_wr_t rcl_lb_wr;
+  logic lb_wr_rcl_wait_r;  // recall engine's poisoned write offered, not taken
+  logic lb_wr_pick_rcl;
   logic rcl_wb_atm_wait_r;  // atomic-unit writeback offered, not taken
   logic rcl_wb_pick_rcl;
 
@@ -293,8 +297,8 @@ module rpf_top
   assign adm = (atm_acq_valid || atm_far_valid) ? acq_adm : xbar_adm;
   assign lb_alloc[LCLASS_WB] = xbar_lb_alloc || atm_lb_wb_alloc;
   assign lb_alloc[LCLASS_SNOOP] = snp_lb_alloc || atm_lb_snp_alloc;
-  assign lb_wr_valid[LB_PORT_XBAR] = lb_wr_pick_atm || xbar_lb_wr_valid;
-  assign lb_wr[LB_PORT_XBAR] = lb_wr_pick_atm ? atm_lb_wr : xbar_lb_wr;
+  assign lb_wr_valid[LB_PORT_XBAR] = lb_wr_pick_atm || lb_wr_pick_rcl || xbar_lb_wr_valid;
+  assign lb_wr[LB_PORT_XBAR] = lb_wr_pick_rcl ? rcl_lb_wr : lb_wr_pick_atm ? atm_lb_wr : xbar_lb_wr;
   assign rcl_wb_valid = rcl_wb_pick_rcl || atm_wb_valid;
   assign rcl_wb = rcl_wb_pick_rcl ? rcl_wb_out : atm_wb;
   assign rcl_wb_out_ready = rcl_wb_ready && rcl_wb_pick_rcl;
@@ -304,15 +308,22 @@ module rpf_top
   // A write or claimed writeback that was offered and not taken keeps its port
   // until it transfers, because the sources hold their payload while they wait
   // and a switch to the other source would change it under a valid.
-  assign lb_wr_pick_atm = atm_lb_wr_valid && !lb_wr_xbar_wait_r;
+  assign lb_wr_pick_atm = atm_lb_wr_valid && !lb_wr_xbar_wait_r && !lb_wr_rcl_wait_r;
+
+  // The recall engine's poisoned data after a recall timeout takes the port only when it is idle.
+  assign lb_wr_pick_rcl = rcl_lb_wr_valid &&
+      (lb_wr_rcl_wait_r || (!atm_lb_wr_valid && !xbar_lb_wr_valid));
   assign rcl_wb_pick_rcl = rcl_wb_out_valid && !rcl_wb_atm_wait_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lb_wr_xbar_wait_r <= 1'b0;
       rcl_wb_atm_wait_r <= 1'b0;
+      lb_wr_rcl_wait_r  <= 1'b0;
     end else begin
-      lb_wr_xbar_wait_r <= !lb_wr_pick_atm && xbar_lb_wr_valid && !lb_wr_ready[LB_PORT_XBAR];
+      lb_wr_xbar_wait_r <= !lb_wr_pick_atm && !lb_wr_pick_rcl && xbar_lb_wr_valid &&
+          !lb_wr_ready[LB_PORT_XBAR];
+      lb_wr_rcl_wait_r  <= lb_wr_pick_rcl && !lb_wr_ready[LB_PORT_XBAR];
       rcl_wb_atm_wait_r <= !rcl_wb_pick_rcl && atm_wb_valid && !rcl_wb_ready;
     end
   end
@@ -416,7 +427,7 @@ module rpf_top
       .i_lb_alloc_line       (lb_alloc_line[LCLASS_WB]),
       .o_lb_alloc            (xbar_lb_alloc),
       .o_lb_wr_valid         (xbar_lb_wr_valid),
-      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !lb_wr_pick_atm),
+      .i_lb_wr_ready         (lb_wr_ready[LB_PORT_XBAR] && !lb_wr_pick_atm && !lb_wr_pick_rcl),
       .o_lb_wr               (xbar_lb_wr),
       .o_lb_rd_valid         (lb_rd_valid[LB_PORT_XBAR]),
       .i_lb_rd_ready         (lb_rd_ready[LB_PORT_XBAR]),
@@ -737,7 +748,14 @@ module rpf_top
       .i_wb_ready        (rcl_wb_out_ready),
       .o_wb              (rcl_wb_out),
       .o_err             (rcl_err),
-      .o_evt_recall      (rcl_evt_recall)
+      .o_evt_recall      (rcl_evt_recall),
+      .i_pin_msg_valid   (o_ssnp_valid),
+      .i_pin_msg         (o_ssnp),
+      .i_pin_rsp_valid   (i_ssnp_rsp_valid & o_ssnp_rsp_ready),
+      .i_pin_rsp         (i_ssnp_rsp),
+      .o_lb_wr_valid     (rcl_lb_wr_valid),
+      .i_lb_wr_ready     (lb_wr_ready[LB_PORT_XBAR] && lb_wr_pick_rcl),
+      .o_lb_wr           (rcl_lb_wr)
   );
 
   // DIRECTORY SLICES
