@@ -318,6 +318,9 @@ module rpf_req_tracker
   localparam int unsigned S = NUM_RSP_SLOTS;
 
   logic      [S-1:0] slot_valid_r;
+  logic      [S-1:0] slot_holds_r;  // not an SRSP_ERROR, so snoop and recall messages wait
+  logic      [S-1:0] slot_holding;
+  logic              rsp_load_holds;
   granule_t          slot_granule_r[S];
   rsp_slot_t         slot_pick;
   logic              slot_avail;
@@ -708,6 +711,21 @@ module rpf_req_tracker
     end
   end
 
+  always_comb begin
+    rsp_load_holds = 1'b0;
+    for (int unsigned index = 0; index < N; index++) begin
+      rsp_load_holds = rsp_load_holds | (rsp_load[index] && !entry[index].proto_err);
+    end
+  end
+
+  assign slot_holding = slot_valid_r & slot_holds_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_loaded) begin
+      slot_holds_r[slot_pick] <= rsp_load_holds;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rsp_loaded) begin
       slot_granule_r[slot_pick] <= rsp_load_granule;
@@ -849,6 +867,14 @@ module rpf_req_tracker
       ) : unexpected_syndrome(
           fab_txn_t'(unknown_dat_entry_r), 3'(FDAT_COMP_DATA), RX_CHAN_DAT
       );
+    end else if (report_timeout && entry[err_idx].proto_err) begin
+      // Logged as the crossbar's, with the slice port in the way field.
+      err_nxt.valid = 1'b1;
+      err_nxt.err = ERR_PROTOCOL;
+      err_nxt.unit = UNIT_XBAR;
+      err_nxt.addr = {entry[err_idx].granule, GRANULE_OFFSET'(0)};
+      err_nxt.syndrome = ERR_SYNDROME_W'(PROTO_SECOND_REQUEST);
+      err_nxt.way = way_t'(entry[err_idx].port);
     end else if (report_timeout) begin
       err_nxt.valid = 1'b1;
       err_nxt.err = ERR_TRK_TIMEOUT;
@@ -988,7 +1014,7 @@ module rpf_req_tracker
         .i_upgrade_unsent (upgrade_unsent),
         .i_upgrade_at_home(upgrade_at_home),
         .i_rsp_unaccepted (rsp_unaccepted),
-        .i_slot_valid     (slot_valid_r),
+        .i_slot_valid     (slot_holding),
         .i_slot_granule   (slot_granule_r),
         .o_match          (cam_match),
         .o_cam            (o_cam[slice])
@@ -1007,7 +1033,7 @@ module rpf_req_tracker
       .i_upgrade_unsent (upgrade_unsent),
       .i_upgrade_at_home(upgrade_at_home),
       .i_rsp_unaccepted (rsp_unaccepted),
-      .i_slot_valid     (slot_valid_r),
+      .i_slot_valid     (slot_holding),
       .i_slot_granule   (slot_granule_r),
       .o_match          (rcl_cam_match),
       .o_cam            (o_rcl_cam)

@@ -197,6 +197,24 @@ module rpf_trk_admit
   assign adm_tail_stays = adm_tail_found && !i_free[adm_tail_idx];
   assign rcl_head_leaves = rcl_head_found && i_free[rcl_head_idx];
 
+  // SECOND REQUEST FOR A GRANULE
+  // Coherent requests for a granule all arrive on its owning slice's port, so any entry of the
+  // granule whose requester has not yet accepted its response makes a new one a protocol error.
+  // The flag only goes into the new entry, and the request joins the chain as usual, which keeps
+  // the compare off the direct check.
+  logic [N-1:0] dup_hit;
+  logic         adm_dup;
+
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      dup_hit[index] = busy[index] && (i_entry[index].granule == i_adm.granule)
+          && !(i_entry[index].kind inside {KIND_CLAIMED_WB, KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR})
+          && (i_entry[index].rsp != RSP_DONE);
+    end
+  end
+
+  assign adm_dup = (i_adm.op != SREQ_ATOMIC) && (|dup_hit);
+
   trk_alloc_t adm_info;
   trk_alloc_t rcl_info;
   dslice_id_t adm_dslice;
@@ -214,6 +232,7 @@ module rpf_trk_admit
     adm_info.prev = adm_tail_stays ? adm_tail_idx : rcl_slot;
     adm_info.is_tail = 1'b1;
     adm_info.check_issued = |i_check_taken;
+    adm_info.proto_err = adm_dup;
 
     rcl_info.kind = KIND_CLAIMED_WB;
     rcl_info.port = '0;
@@ -226,6 +245,7 @@ module rpf_trk_admit
     rcl_info.is_tail = !same_granule
         && (!rcl_head_found || (i_entry[rcl_head_idx].is_tail && rcl_head_leaves));
     rcl_info.check_issued = 1'b0;
+    rcl_info.proto_err = 1'b0;
   end
 
   // DIRECT CHECK
@@ -282,8 +302,9 @@ module rpf_trk_admit
       evt_read_r <= 1'b0;
       evt_writeback_r <= 1'b0;
     end else begin
-      evt_read_r <= adm_fire && (i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE});
-      evt_writeback_r <= (adm_fire && (i_adm.op == SREQ_WRITEBACK)) || rcl_fire;
+      evt_read_r <= adm_fire && !adm_dup
+          && (i_adm.op inside {SREQ_READ_SHARED, SREQ_READ_UNIQUE});
+      evt_writeback_r <= (adm_fire && !adm_dup && (i_adm.op == SREQ_WRITEBACK)) || rcl_fire;
     end
   end
 
@@ -326,6 +347,11 @@ module rpf_trk_admit
   a_far_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_valid && i_adm_far |-> i_adm.op == SREQ_ATOMIC);
+
+  // The first request is still in the granule's chain, so a second one is never checked directly.
+  a_dup_chained :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adm_fire && adm_dup |-> adm_info.has_prev && (adm_check_offer == '0));
 
   a_direct_check_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_check_taken));

@@ -423,7 +423,16 @@ module rpf_trk_entry
       entry_nxt.has_prev = i_alloc_info.has_prev;
       entry_nxt.prev = i_alloc_info.prev;
       entry_nxt.is_tail = i_alloc_info.is_tail;
-      if (i_alloc_info.kind == KIND_CLAIMED_WB) begin
+      entry_nxt.proto_err = i_alloc_info.proto_err;
+      if (i_alloc_info.proto_err) begin
+        // Answered SRSP_ERROR at once. Its line goes back, and the entry leaves once it is the
+        // head of its chain and the error is reported.
+        entry_nxt.phase = PH_DONE;
+        entry_nxt.rsp = RSP_WANT;
+        entry_nxt.err_pend = 1'b1;
+        entry_nxt.line_free = kind_is_read_class(i_alloc_info.kind)
+            || (i_alloc_info.kind == KIND_WRITEBACK);
+      end else if (i_alloc_info.kind == KIND_CLAIMED_WB) begin
         entry_nxt.phase = PH_SEND;
       end else if (i_alloc_info.check_issued) begin
         entry_nxt.phase = PH_CHECK;
@@ -493,7 +502,9 @@ module rpf_trk_entry
     endcase
 
     o_view.rsp_state = GS_I;
-    if (entry_r.kind == KIND_WRITEBACK) begin
+    if (entry_r.proto_err) begin
+      o_view.rsp_op = SRSP_ERROR;
+    end else if (entry_r.kind == KIND_WRITEBACK) begin
       o_view.rsp_op = SRSP_WB_COMP;
     end else if (entry_r.kind == KIND_EVICT) begin
       o_view.rsp_op = SRSP_COMP;
@@ -531,8 +542,10 @@ module rpf_trk_entry
         && ((((entry_r.phase == PH_TXQ) || (entry_r.phase == PH_HOME)) && !entry_r.lost)
             || (entry_r.phase == PH_UPDATE) || (entry_r.phase == PH_UPDATING));
     // CompAck still owed counts too, so a recall claim never reaches the home ahead of it
-    o_view.rsp_unaccepted = entry_r.busy && ((entry_r.rsp inside {RSP_WANT, RSP_QUEUED, RSP_OUT})
-        || (entry_r.phase inside {PH_ACK, PH_ACK_Q, PH_ACK_OUT}));
+    // SRSP_ERROR holds no snoop or recall message.
+    o_view.rsp_unaccepted = entry_r.busy && !entry_r.proto_err
+        && ((entry_r.rsp inside {RSP_WANT, RSP_QUEUED, RSP_OUT})
+            || (entry_r.phase inside {PH_ACK, PH_ACK_Q, PH_ACK_OUT}));
     o_view.read_class = entry_r.busy && read_kind;
   end
 
@@ -602,6 +615,12 @@ module rpf_trk_entry
 
   a_wb_taken_claimed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wb_taken |-> o_view.wb_claimed);
+
+  // An entry answered SRSP_ERROR makes no check, update or request.
+  a_proto_err_inert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    entry_r.busy && entry_r.proto_err |-> (entry_r.phase == PH_DONE) && !o_want.check
+        && !o_want.update && !o_want.tx && !o_want.ack && !o_want.wdata && !i_res_valid);
 
   a_send_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_load |-> head);

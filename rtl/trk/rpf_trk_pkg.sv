@@ -89,6 +89,7 @@ package rpf_trk_pkg;
     fab_txn_t dbid;
     trk_wait_t waited;  // cycles spent waiting on the home
     logic beat_in;  // first CompData beat in the line, timer stopped
+    logic proto_err;  // second request for the granule from its slice, answered SRSP_ERROR
   } trk_entry_t;
 
   typedef struct packed {
@@ -102,6 +103,7 @@ package rpf_trk_pkg;
     trk_id_t prev;
     logic is_tail;
     logic check_issued;  // check taken straight into its output register
+    logic proto_err;
   } trk_alloc_t;
 
   // CompAck toward the fabric port, which names the entry again when the flit leaves
@@ -181,5 +183,8 @@ package rpf_trk_pkg;
   function automatic logic [7:0] tag_of_entry(trk_id_t entry);
     return 8'(entry);
   endfunction
+
+  // SLICE PROTOCOL ERRORS
+  localparam int unsigned PROTO_SECOND_REQUEST = 6;
 
 endpackage
