@@ -258,6 +258,72 @@ the record with an AND-OR mux, instead of the serial search that missed the
 clock. Error counters add the events of a cycle as a registered step, so
 several slices reporting together are all counted.
 
+A data parity error and poison on one RXDAT beat are one cycle's events. The
+fabric port's error queue keeps the poison record of such a beat beside its
+parity record, and both leave in the same cycle, the poison record on a
+second output that the register file takes as a tenth source. The capture
+then takes the parity error by the lowest-type rule.
+
+Recall timers
+~~~~~~~~~~~~~
+
+The recall engine keeps five timers per slice port (``rpf_rcl_timers``). A
+timer is taken when the issue stage commits a message, so a port never holds
+more than five recall messages between commit and the first flit of their
+answer. A sixth message for the port waits at S2 like any other hold, and
+the issue stage picks another granule meanwhile.
+
+- The engine watches the slice pins, registered. A timer starts counting in
+  the cycle after its message is first valid at ``o_ssnp``, and stops when
+  the first flit of an answer with its ID reaches ``i_ssnp_rsp``. Matching is
+  a compare of the five timers of one port, never a search of a RAM.
+- Each timer counts 16-cycle ticks with a 4-bit prescaler of its own, so an
+  expired timer is exactly ``16 * SNP_TIMEOUT`` cycles old. One expired timer
+  fires a cycle, chosen round robin. An answer registered in the same cycle
+  wins, so the crossbar's line lookup for an answer, two cycles after the
+  pins at the earliest, always finds the timer either stopped or fired.
+- A clean granule (state S) counts as answered I when its timer fires.
+- A possibly dirty granule already has its reserved line. A small writer
+  fills it with zero data and every poison bit set, one granule at a time,
+  on the crossbar's line-buffer write port, which it takes only when the
+  crossbar and the atomic unit leave it idle. The granule stays
+  ``GR_SLICE`` until beat 1 is written, then turns ``GR_DIRTY`` with that
+  line, and the outcome, claim and writeback go on as for a dirty answer.
+  If a command ended the granule meanwhile, the line is freed instead.
+- A fired timer is kept until its late answer has passed the crossbar. The
+  line lookup for a fired ID returns the bucket line, one recall-class line
+  taken at the first expiry and kept until reset, which nobody reads, so a
+  late dirty answer never writes the poisoned line. The report of the late
+  answer is dropped by the engine without an error.
+- While a fired timer holds an ID, a new message with that ID waits, because
+  the crossbar would then hold two answer slots with one ID and the engine
+  could not tell their reports apart. If the slice never answers, the recall
+  entry that next wants that granule position never finishes. The
+  specification accepts this, since a reset follows any recall timeout.
+
+The timeout record (type 6, the region address, entry and granule index)
+waits in a register of its own while an answer's protocol error takes the
+engine's error output, and firing pauses while both are full.
+
+Second request check
+~~~~~~~~~~~~~~~~~~~~
+
+Slice protocol error 6 is checked at tracker admission, against the entries
+of the granule (slice requests only) whose response has not yet been handed
+to the crossbar. Such a request cannot have been answered, so the check
+never flags a request that the slice sent after accepting the earlier
+response. A hit puts the request in an entry that joins the granule's
+chain, answers ``SRSP_ERROR`` at once, returns its line, reports the error
+as the crossbar's with the port in the way field, and leaves when it reaches
+the head. The ``SRSP_ERROR`` takes a response slot, which is marked as
+holding no message.
+
+Once the earlier response is handed over, only its slot knows the granule,
+and the crossbar reports the slice's acceptance a few cycles late, so a
+request arriving then is not checked. Closing that window exactly would need
+the crossbar to stamp each request with its port's count of accepted
+responses, which we left out to keep the crossbar unchanged.
+
 Fences
 ------
 

@@ -187,7 +187,11 @@ Units
    P3 (always accepted while ``o_slot_avail`` of that slice is high),
    commands from P3, outcome updates and releases toward the directory
    slices, recall messages, recall-class lines, claims handed to the
-   tracker, and lookup ports (``rcl_cam_t``) for the directory slices.
+   tracker, and lookup ports (``rcl_cam_t``) for the directory slices. For
+   recall timeouts it watches the slice snoop and snoop-response pins, and
+   writes poisoned data into the reserved line of a timed-out granule on the
+   crossbar's line-buffer write port, behind the crossbar and the atomic
+   unit.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
@@ -214,7 +218,8 @@ Units
    counters. It takes one ``err_event_t`` per reporting unit and directory
    slice, an ``err_ext_t`` per slice with the codeword and the second tag
    syndrome, and counter pulses, with one pulse per slice for the
-   directory counters.
+   directory counters. The fabric port's poison record that goes with a data
+   parity error of the same beat arrives as a tenth ``err_event_t``.
 
 Directory slice details
 -----------------------

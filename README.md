@@ -94,7 +94,14 @@ than the RTL, so it must follow `make test`.
   injection followed by a read of the set, and a queue of eight regions under
   uncorrectable-error recovery shared by the slices, with `UE_BUSY` and `UE_DONE`.
 - APB4 registers, first-error capture with the full record, counters that count every slice
-  reporting in a cycle, and interrupt.
+  reporting in a cycle, and interrupt. A data parity error and poison on one RXDAT beat are
+  reported in one cycle, so the capture takes the parity error.
+- Recall timeouts: five timers per slice port, started when the message is first valid at the
+  pins and stopped by the first flit of its answer. A timed-out granule counts as answered I,
+  or as dirty with a line of poisoned data that the home receives as a poisoned WriteBackFull.
+  The late answer is discarded, and its data goes to a line kept for the purpose.
+- Slice protocol error 6 (a second coherent request for a granule from its port), checked at
+  tracker admission without false errors, with the window stated in the specification.
 - The atomic unit, near mode: 64 unique lines, all ten operations in both sizes with poison,
   per-line queues in admission order, one atomic per cycle on a held line with result
   forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
@@ -166,10 +173,11 @@ on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branc
 run merged 180 runs (every unit run and all 147 top-level runs) and measured 98.9% of lines
 (3,964 of 4,008) and 98.1% of branches (1,279 of 1,304). Every file is at 90% or more of both.
 The 13 rows of `dv/cov/exclusions.tsv` take out 116 lines, each with its reason. Of the 80 cover
-points of the test plan, 78 were hit, and the two others are waived with their reasons in
-`dv/cov/cover_waivers.tsv`: recall timeouts, which are not built, and both tag copies
-uncorrectable, which no top-level test injects. The figures per file are printed by the target
-and written to `build/cov/report.txt`, and the lines and branches that no run reached to
+points of the test plan, 78 were hit, and the two others were waived: recall timeouts, which
+were not built then, and both tag copies uncorrectable, which no top-level test injects. Recall
+timeouts are built since and their waiver is gone, but `make coverage` has not been run on the
+recall timers or the tracker's second-request check. The figures per file are printed by the
+target and written to `build/cov/report.txt`, and the lines and branches that no run reached to
 `build/cov/missed.txt`.
 
 ## Known issues
@@ -180,9 +188,10 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Forwarded snoops are not held while their slice has an unaccepted `SRSP_DATA`, `SRSP_COMP` or `SRSP_WB_COMP` for the granule | The hold comes with the read-lifetime change above. The specification states it as a rule, and `fence_random_snoop` seed 2 shows a snoop message in the cycle an Evict's `SRSP_COMP` is taken (known failure V1) |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice (known failure R8, `ras_ue_dirty`) | The recall engine samples the snoop engine a cycle or more before it commits. The fix (design review R3-5) is on the read-lifetime branch |
 | `random_all` seed 1 sends a ReadShared to the home before the granule's GPU dirty data has left (known failure V2) | Not traced. The same first error shows on seed 3 on the read-lifetime branch |
-| Poison is captured ahead of a data parity error of the same flit (known failure R10, `ras_error_sources`) | The first-error rule captures the lowest type of one cycle. Whether both errors of one flit belong to one cycle is a reading of the specification the ports cannot confirm |
-| Recall timeouts not built | A slice that never answers a recall message holds its region forever. `ras_recall_timeout` waits in `make test-top-pending`. The plan: five timers per slice port, started when a message is first valid, and a poisoned line for a possibly dirty granule |
-| Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
+| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it | The tracker learns of the acceptance a few cycles late, so it checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors). Closing it would need the crossbar to stamp each request with its port's count of accepted responses |
+| A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
+| After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it. The recall reserve is one line smaller until the reset that the specification expects after a timeout |
+| The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
