@@ -4,48 +4,48 @@ module rpf_rcl_timers
   import rpf_core_pkg::*;
   import rpf_rcl_pkg::*;
 (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic        [   TIMEOUT_FIELD_W-1:0] i_threshold,
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic        [TIMEOUT_FIELD_W-1:0] i_threshold,
     // message at the issue stage's decision
-    input  logic                                  i_send_valid,
-    input  rcl_id_t                               i_send_entry,
-    input  gidx_t                                 i_send_gidx,
-    input  granule_t                              i_send_granule,
-    input  logic                                  i_send_lined,
-    input  line_id_t                              i_send_line,
-    output logic                                  o_send_hold,
+    input  logic                              i_send_valid,
+    input  rcl_id_t                           i_send_entry,
+    input  gidx_t                             i_send_gidx,
+    input  granule_t                          i_send_granule,
+    input  logic                              i_send_lined,
+    input  line_id_t                          i_send_line,
+    output logic                              o_send_hold,
     // slice pins
-    input  logic        [        NUM_SLICES-1:0] i_pin_msg_valid,
-    input  ssnp_t       [        NUM_SLICES-1:0] i_pin_msg,
-    input  logic        [        NUM_SLICES-1:0] i_pin_rsp_valid,
-    input  ssnp_rsp_t   [        NUM_SLICES-1:0] i_pin_rsp,
+    input  logic        [     NUM_SLICES-1:0] i_pin_msg_valid,
+    input  ssnp_t       [     NUM_SLICES-1:0] i_pin_msg,
+    input  logic        [     NUM_SLICES-1:0] i_pin_rsp_valid,
+    input  ssnp_rsp_t   [     NUM_SLICES-1:0] i_pin_rsp,
     // answers reported to the engine
-    input  logic                                  i_answer_valid,
-    input  snp_msg_id_t                           i_answer_id,
-    output logic                                  o_answer_discard,
+    input  logic                              i_answer_valid,
+    input  snp_msg_id_t                       i_answer_id,
+    output logic                              o_answer_discard,
     // crossbar line lookup
-    input  snp_msg_id_t                           i_lookup_id,
-    output logic                                  o_lookup_bucket,
-    output line_id_t                              o_bucket_line,
+    input  snp_msg_id_t                       i_lookup_id,
+    output logic                              o_lookup_bucket,
+    output line_id_t                          o_bucket_line,
     // timeouts
-    input  logic                                  i_fire_allowed,
-    output logic                                  o_fire_valid,
-    output rcl_id_t                               o_fire_entry,
-    output gidx_t                                 o_fire_gidx,
-    output logic                                  o_fire_lined,
-    output logic                                  o_poison_done,
-    output rcl_id_t                               o_poison_entry,
-    output gidx_t                                 o_poison_gidx,
-    output line_id_t                              o_poison_line,
+    input  logic                              i_fire_allowed,
+    output logic                              o_fire_valid,
+    output rcl_id_t                           o_fire_entry,
+    output gidx_t                             o_fire_gidx,
+    output logic                              o_fire_lined,
+    output logic                              o_poison_done,
+    output rcl_id_t                           o_poison_entry,
+    output gidx_t                             o_poison_gidx,
+    output line_id_t                          o_poison_line,
     // line buffer
-    input  logic                                  i_lb_alloc_ready,
-    input  line_id_t                              i_lb_alloc_line,
-    output logic                                  o_lb_want,
-    output logic                                  o_lb_alloc,
-    output logic                                  o_lb_wr_valid,
-    input  logic                                  i_lb_wr_ready,
-    output lb_wr_t                                o_lb_wr
+    input  logic                              i_lb_alloc_ready,
+    input  line_id_t                          i_lb_alloc_line,
+    output logic                              o_lb_want,
+    output logic                              o_lb_alloc,
+    output logic                              o_lb_wr_valid,
+    input  logic                              i_lb_wr_ready,
+    output lb_wr_t                            o_lb_wr
 );
 
   localparam int unsigned P = NUM_SLICES;
@@ -60,16 +60,16 @@ module rpf_rcl_timers
   // from the first cycle the message is valid at the pins, and is given back when the answer's
   // first flit reaches the pins. A fired timer stays until its late answer has passed the
   // crossbar, so the message ID and the crossbar's line lookup stay accounted for.
-  timer_state_e                          state_r  [T];
-  timer_state_e                          state_nxt[T];
-  rcl_id_t                               entry_r  [T];
-  gidx_t                                 gidx_r   [T];
-  logic         [                 T-1:0] lined_r;
-  line_id_t                              line_r   [T];
-  logic         [            TICK_W-1:0] tick_r   [T];
-  logic         [   TIMEOUT_FIELD_W-1:0] count_r  [T];
-  logic         [                 T-1:0] poison_r;  // poisoned data still to write
-  logic         [                 T-1:0] poison_nxt;
+  timer_state_e                       state_r                                   [T];
+  timer_state_e                       state_nxt                                 [T];
+  rcl_id_t                            entry_r                                   [T];
+  gidx_t                              gidx_r                                    [T];
+  logic         [              T-1:0] lined_r;
+  line_id_t                           line_r                                    [T];
+  logic         [         TICK_W-1:0] tick_r                                    [T];
+  logic         [TIMEOUT_FIELD_W-1:0] count_r                                   [T];
+  logic         [              T-1:0] poison_r;  // poisoned data still to write
+  logic         [              T-1:0] poison_nxt;
 
   function automatic snp_msg_id_t timer_id(logic [T_W-1:0] index);
     return msg_id_of_recall(entry_r[index], gidx_r[index]);
@@ -79,10 +79,10 @@ module rpf_rcl_timers
   // Both pin channels are registered, so a message starts its timer, and an answer stops it, one
   // cycle after the pins. The crossbar looks up an answer's line two cycles after the pins at
   // the earliest, by when the timer has either stopped or fired.
-  logic      [P-1:0] pin_msg_valid_r;
-  snp_msg_id_t       pin_msg_id_r   [P];
-  logic      [P-1:0] pin_rsp_valid_r;
-  snp_msg_id_t       pin_rsp_id_r   [P];
+  logic        [P-1:0] pin_msg_valid_r;
+  snp_msg_id_t         pin_msg_id_r    [P];
+  logic        [P-1:0] pin_rsp_valid_r;
+  snp_msg_id_t         pin_rsp_id_r    [P];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -113,7 +113,7 @@ module rpf_rcl_timers
   logic [T-1:0] lookup_vec;
   logic [T-1:0] id_fired_vec;
   logic [T-1:0] id_busy_vec;
-  snp_msg_id_t  send_id;
+  snp_msg_id_t send_id;
 
   assign send_id = msg_id_of_recall(i_send_entry, i_send_gidx);
 
@@ -143,11 +143,11 @@ module rpf_rcl_timers
   // ALLOCATION AND HOLD
   // A message waits while its port has no free timer, or while a fired message with its ID is
   // still outstanding, because the slice would then hold two messages with one ID.
-  slice_id_t               send_port;
-  logic      [    K-1:0]   port_free   [P];
-  logic      [    K_W-1:0] free_idx    [P];
-  logic      [    P-1:0]   free_any;
-  logic      [    T-1:0]   alloc_vec;
+  slice_id_t           send_port;
+  logic      [  K-1:0] port_free [P];
+  logic      [K_W-1:0] free_idx  [P];
+  logic      [  P-1:0] free_any;
+  logic      [  T-1:0] alloc_vec;
 
   assign send_port = l2_slice_of_granule(i_send_granule);
 
@@ -233,14 +233,14 @@ module rpf_rcl_timers
   // POISONED DATA
   // The line reserved for a timed-out message gets zero data with every word poisoned, one
   // granule at a time. The granule counts as answered once both beats are written.
-  logic     [T-1:0] write_vec;
-  logic     [T_W-1:0] write_pick;
-  logic             write_any;
-  logic             writing_r;
-  logic             beat_r;
-  logic     [T_W-1:0] write_idx_r;
-  logic             beat_done;
-  logic             write_done;
+  logic [  T-1:0] write_vec;
+  logic [T_W-1:0] write_pick;
+  logic           write_any;
+  logic           writing_r;
+  logic           beat_r;
+  logic [T_W-1:0] write_idx_r;
+  logic           beat_done;
+  logic           write_done;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
@@ -294,7 +294,7 @@ module rpf_rcl_timers
       state_nxt[t]  = state_r[t];
       poison_nxt[t] = poison_r[t];
       case (state_r[t])
-        TM_FREE:   if (alloc_vec[t]) state_nxt[t] = TM_QUEUED;
+        TM_FREE: if (alloc_vec[t]) state_nxt[t] = TM_QUEUED;
         TM_QUEUED: if (started[t]) state_nxt[t] = TM_RUN;
         TM_RUN: begin
           if (answered[t]) begin

@@ -821,7 +821,8 @@ module rpf_recall_engine
       err_r <= '0;
     end else begin
       err_r <= '0;
-      if (i_msg_rsp_valid && !tmo_discard && (!ans_id_ok || ans_bad_state || ans_dirty_no_line)) begin
+      if (i_msg_rsp_valid && !tmo_discard &&
+          (!ans_id_ok || ans_bad_state || ans_dirty_no_line)) begin
         err_r.valid <= 1'b1;
         err_r.err   <= ERR_PROTOCOL;
         err_r.unit  <= UNIT_RECALL;
@@ -888,7 +889,8 @@ module rpf_recall_engine
     tmo_discard |-> !ans_here[ans_entry]);
 
   a_err_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tmo_fire && tmo_err_r.valid && err_r.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(tmo_fire && tmo_err_r.valid && err_r.valid));
 
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_alloc_routed :

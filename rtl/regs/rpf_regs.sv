@@ -248,7 +248,8 @@ module rpf_regs
       event_record[source].way = '0;
       event_record[source].codeword = '0;
       if (source_is_dir(source)) begin
-        event_record[source].syndrome[15:8] = i_err_ext[DSLICE_W'(source - ERR_SRC_DIR)].syndrome_hi;
+        event_record[source].syndrome[15:8] =
+            i_err_ext[DSLICE_W'(source - ERR_SRC_DIR)].syndrome_hi;
         event_record[source].set = i_err[source].set;
         event_record[source].way = i_err[source].way;
         event_record[source].codeword = i_err_ext[DSLICE_W'(source - ERR_SRC_DIR)].codeword;
