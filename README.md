@@ -133,8 +133,12 @@ than the RTL, so it must follow `make test`.
 | 320 MHz on ASAP7 | whole top: +7 ps by the layout estimate, -617 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit; per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-unit` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | registers +681 / +29 ps (WC setup / hold) and +782 / +6 ps (BC), RAS unit +430 / +16 and +661 / +6, fence engine +1,045 / +23 and +1,496 / +6, line buffer +423 / +20 and +655 / +11 but with 228 router DRC violations; other units not laid out, see `syn/README.rst` | `make pnr-unit UNIT=...` for each of the four units (`make pnr` was not run in one call) |
 
-`make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
-failures (F5, R8 and R10 of the top-level known-failures note). `make test` runs 21 targets,
+`make test-top` has 149 runs. On this branch, run with the suite's script on a build without
+coverage counters, 138 pass and 11 fail: nine far-atomic runs on the tracker's free assertion,
+`ras_perf_counters` on `PERF_WRITEBACK` and `random_all` seed 3 on a ReadUnique sent before the
+granule's GPU dirty data left. All 11 fail the same way on the base of the branch (see Known
+issues), where `ras_error_sources`, `ras_recall_timeout` and `ras_repeat_request` fail and here
+pass. The figures that follow are from the merged design before these changes. `make test` runs 21 targets,
 all passing, and `make coverage` measured 98.9% of lines and 98.1% of branches over 180 runs,
 with 78 of the 80 cover points hit and two waived. The deliberate test bugs of
 `dv/mutants/mutants.tsv` number 32 across eleven unit folders. M13 in the snoop engine is
@@ -188,6 +192,7 @@ target and written to `build/cov/report.txt`, and the lines and branches that no
 | Forwarded snoops are not held while their slice has an unaccepted `SRSP_DATA`, `SRSP_COMP` or `SRSP_WB_COMP` for the granule | The hold comes with the read-lifetime change above. The specification states it as a rule, and `fence_random_snoop` seed 2 shows a snoop message in the cycle an Evict's `SRSP_COMP` is taken (known failure V1) |
 | In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice (known failure R8, `ras_ue_dirty`) | The recall engine samples the snoop engine a cycle or more before it commits. The fix (design review R3-5) is on the read-lifetime branch |
 | `random_all` seed 1 sends a ReadShared to the home before the granule's GPU dirty data has left (known failure V2) | Not traced. The same first error shows on seed 3 on the read-lifetime branch |
+| Nine far-atomic runs (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` and `atomic_random_retry_snoop` seeds 1 to 3) stop on the tracker entry's free assertion, `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 at the ports, and `random_all` seed 3 sends a ReadUnique before the granule's GPU dirty data left | All fail at the same cycle on the base of this branch, the main branch merged with the shorter read lifetime, and come with that change. They are not in `dv/top/known_issues.tsv`, so `make test-top` fails on them |
 | Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it | The tracker learns of the acceptance a few cycles late, so it checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors). Closing it would need the crossbar to stamp each request with its port's count of accepted responses |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it. The recall reserve is one line smaller until the reset that the specification expects after a timeout |
