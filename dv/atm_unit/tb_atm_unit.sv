@@ -175,6 +175,10 @@ module tb_atm_unit;
   } far_t;
 
   far_t fars[$];
+  bit        far_taken = 1'b0;
+  atm_line_t far_taken_line;
+  granule_t  far_taken_granule;
+  int        far_taken_due;
   int far_sent = 0;
   int far_skipped = 0;
   int takes_in_row[granule_t];  // snoops that took a line with atomics outstanding
@@ -495,29 +499,38 @@ module tb_atm_unit;
       end
 
       // The home executes a far atomic on its own copy, which equals the model's memory once
-      // every earlier result is in.
-      if (far_valid && far_ready) begin
-        automatic granule_t granule = granule_of(far.addr);
+      // every earlier result is in. The unit's lookup is registered, so the flit's fields are
+      // read in the cycle after the offer is taken.
+      if (far_taken) begin
+        automatic granule_t granule = granule_of(far_lookup.addr);
         automatic op_t op;
         automatic far_t entry;
         automatic logic [63:0] old;
         automatic bit old_poison;
-        op.word = int'(far.addr[5:3]);
-        op.high = far.addr[2];
-        op.aop = far.aop;
-        op.asize = far.asize;
-        op.operand = far.operand;
-        op.compare = far.compare;
+        op.word = int'(far_lookup.addr[5:3]);
+        op.high = far_lookup.addr[2];
+        op.aop = far_lookup.aop;
+        op.asize = far_lookup.asize;
+        op.operand = far_lookup.operand;
+        op.compare = far_lookup.compare;
         op.operand_poison = 1'b0;
         op.compare_poison = 1'b0;
+        if (far_lookup.line != far_taken_line) fail("far lookup names another line");
+        if (granule != far_taken_granule) fail("far lookup names another granule than the offer");
         if (!home.exists(granule)) fail("far atomic to a granule no atomic named");
         home[granule] = apply(home[granule], op, old, old_poison);
-        entry.line = far.line;
+        entry.line = far_lookup.line;
         entry.result = old;
         entry.poison = old_poison;
-        entry.due = cycle + $urandom_range(2, 30);
+        entry.due = far_taken_due;
         fars.push_back(entry);
         far_sent++;
+      end
+      far_taken = far_valid && far_ready;
+      if (far_taken) begin
+        far_taken_line = far.line;
+        far_taken_granule = granule_of(far.addr);
+        far_taken_due = cycle + $urandom_range(2, 30);
       end
 
       if (exec_valid) begin

@@ -453,7 +453,25 @@ module tb_atomic_unit;
   bit tmo_due;
 
   // TRANSFERS OF THE CYCLE
+  // The far flit's fields are read through the unit's registered lookup, whose line is given a
+  // cycle ahead, so they are checked in the cycle after the offer is taken.
+  bit   far_check_due = 1'b0;
+  op_t  far_check_op;
+  int   far_check_index;
+
   function automatic void observe();
+    if (far_check_due) begin
+      logic [63:0] mask;
+      mask = far_check_op.asize ? '1 : 64'hFFFF_FFFF;
+      if (o_far_lookup.addr != far_check_op.addr || o_far_lookup.aop != atomic_op_e'(far_check_op.aop)
+          || o_far_lookup.asize != atomic_size_e'(far_check_op.asize)
+          || o_far_lookup.operand != (far_check_op.operand & mask)
+          || o_far_lookup.compare != (far_check_op.aop == 4'd9 ? far_check_op.compare & mask : 64'd0))
+        fail($sformatf("far atomic to granule %0d does not carry the oldest atomic's fields",
+                       far_check_index));
+      far_check_due = 1'b0;
+    end
+
     // Admission
     if (i_adm_valid && o_adm_ready) begin
       op_t op;
@@ -645,7 +663,6 @@ module tb_atomic_unit;
         fail($sformatf("far atomic to granule %0d with no atomic pending", index));
       end else begin
         op_t op;
-        logic [63:0] mask;
         far_exit_open[index] = 1'b0;
         // Poisoned atomics ahead of this one were answered without going to the home.
         while (pending[index].size() > 1
@@ -660,12 +677,9 @@ module tb_atomic_unit;
           count_far_answers++;
         end
         op = pending[index][0];
-        mask = op.asize ? '1 : 64'hFFFF_FFFF;
-        if (o_far.addr != op.addr || o_far.aop != atomic_op_e'(op.aop)
-            || o_far.asize != atomic_size_e'(op.asize) || o_far.operand != (op.operand & mask)
-            || o_far.compare != (op.aop == 4'd9 ? op.compare & mask : 64'd0))
-          fail($sformatf("far atomic to granule %0d does not carry the oldest atomic's fields",
-                         index));
+        far_check_due = 1'b1;
+        far_check_op = op;
+        far_check_index = index;
         if (op.operand_poison || op.compare_poison)
           fail($sformatf("far atomic to granule %0d with a poisoned operand", index));
         if (far_inflight[index] != 0)

@@ -30,8 +30,10 @@ module rpf_atm_acq
     input  line_id_t  i_acq_fill_line,
     output logic      o_far_valid,
     input  logic      i_far_ready,
+    output atm_far_t  o_far,
     output atm_line_t o_far_line,
-    output logic      o_offer_busy,
+    input  logic      i_pending_next,  // admission or line state asking for an offer next cycle
+    output logic      o_pending,
     output logic      o_wb_valid,
     input  logic      i_wb_ready,
     output rcl_wb_t   o_wb,
@@ -54,6 +56,8 @@ module rpf_atm_acq
   logic      acq_valid_r;
   logic      acq_far_r;
   atm_line_t acq_line_r;
+  granule_t  acq_granule_r;
+  logic      pending_r;
   atm_line_t acq_pick;
   logic      acq_pick_valid;
   logic      acq_pick_far;
@@ -92,16 +96,34 @@ module rpf_atm_acq
   always_ff @(posedge i_clk) begin
     if (acq_load) begin
       acq_line_r <= acq_pick;
-      acq_far_r  <= acq_pick_far;
+      acq_far_r <= acq_pick_far;
+      acq_granule_r <= i_granule[acq_pick];
+    end
+  end
+
+  // Offers and the pending flag leave from registers, because the tracker decodes them in the
+  // cycle it admits them. Pending is set a cycle ahead from the next line states.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+    end else begin
+      pending_r <= i_pending_next || acq_load || (acq_valid_r && !acq_fire);
     end
   end
 
   assign o_acq_valid = acq_valid_r && !acq_far_r;
   assign o_acq.line = acq_line_r;
-  assign o_acq.granule = i_granule[acq_line_r];
+  assign o_acq.granule = acq_granule_r;
   assign o_far_valid = acq_valid_r && acq_far_r;
   assign o_far_line = acq_line_r;
-  assign o_offer_busy = acq_valid_r;
+  assign o_pending = pending_r;
+
+  // The tracker admits a far atomic by line and granule and reads the rest through its lookup.
+  always_comb begin
+    o_far = '0;
+    o_far.line = acq_line_r;
+    o_far.addr = {acq_granule_r, GRANULE_OFFSET'(0)};
+  end
 
   // FILL CAPTURE
   // Beats are matched by their line-buffer line, which maps back to the acquiring line.

@@ -14,9 +14,13 @@ module rpf_atm_pipe
     input  logic      [L-1:0] i_issue_req,
     output logic              o_issue,
     output atm_line_t         o_issue_line,
-    input  atm_op_t           i_issue_op,
+    input  atm_ctl_t          i_issue_ctl,
+    input  logic [OPERAND_W-1:0] i_issue_result,
+    input  logic              i_issue_result_poison,
     input  logic              i_issue_flush,
     input  logic              i_issue_far,
+    input  logic [OPERAND_W-1:0] i_s1_operand,
+    input  logic [OPERAND_W-1:0] i_s1_compare,
 
     // EXECUTION
     input  logic      [WORDS-1:0] i_poison      [L],
@@ -109,7 +113,10 @@ module rpf_atm_pipe
   // PIPELINE REGISTERS
   // S1 has the RAM word and runs the ALU, S2 writes the new word, S3 remembers the row written
   // last, which a RAM read in the same cycle did not see.
+  atm_ctl_t                   s1_ctl;
   atm_op_t                    s1_op;
+  logic      [ OPERAND_W-1:0] s1_result;
+  logic                       s1_result_poison;
   logic                       s1_flush;
   logic                       s1_far;  // far result from the slot, nothing to write
   logic                       s1_fwd2;
@@ -128,7 +135,7 @@ module rpf_atm_pipe
   word_key_t s2_key;
 
   // The slot's line is the issuing line, which is known earlier.
-  assign issue_key = {issue_line, i_issue_op.beat, i_issue_op.word};
+  assign issue_key = {issue_line, i_issue_ctl.beat, i_issue_ctl.word};
   assign s1_key = {s1_op.line, s1_op.beat, s1_op.word};
   assign s2_key = {s2_line, s2_beat, s2_word_sel};
 
@@ -144,7 +151,9 @@ module rpf_atm_pipe
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      s1_op <= i_issue_op;
+      s1_ctl <= i_issue_ctl;
+      s1_result <= i_issue_result;
+      s1_result_poison <= i_issue_result_poison;
       s1_flush <= i_issue_flush;
       s1_far <= i_issue_far;
       s1_fwd2 <= s1_valid && !s1_flush && !s1_far && (s1_key == issue_key);
@@ -154,6 +163,25 @@ module rpf_atm_pipe
     s2_beat <= s1_op.beat;
     s2_word_sel <= s1_op.word;
     s3_word <= s2_word;
+  end
+
+  // The operand and compare value come from the queue's RAM, read at issue.
+  always_comb begin
+    s1_op = '{
+        port: s1_ctl.port,
+        txn: s1_ctl.txn,
+        line: s1_ctl.line,
+        beat: s1_ctl.beat,
+        word: s1_ctl.word,
+        high: s1_ctl.high,
+        aop: s1_ctl.aop,
+        asize: s1_ctl.asize,
+        operand: i_s1_operand,
+        compare: i_s1_compare,
+        operand_poison: s1_ctl.operand_poison,
+        compare_poison: s1_ctl.compare_poison,
+        stamp: s1_ctl.stamp
+    };
   end
 
   // RAM
@@ -185,7 +213,7 @@ module rpf_atm_pipe
       ram_wmask[s2_word_sel*WORD_W+:WORD_W] = '1;
     end
     ram_re = issue || copy_reading;
-    ram_raddr = copy_reading ? copy_row : row_of(issue_line, i_issue_op.beat);
+    ram_raddr = copy_reading ? copy_row : row_of(issue_line, i_issue_ctl.beat);
   end
 
   rpf_ram_1r1w #(
@@ -235,7 +263,6 @@ module rpf_atm_pipe
       || ((s1_op.aop == AOP_CAS) && s1_op.compare_poison);
 
   // RESULTS
-  // A far result was written over the operand of its slot.
   srsp_short_t rsp_push;
   logic        rsp_push_ready;
 
@@ -243,8 +270,8 @@ module rpf_atm_pipe
     rsp_push.port = s1_op.port;
     rsp_push.op = SRSP_ATOMIC;
     rsp_push.txn = s1_op.txn;
-    rsp_push.data = s1_flush ? '0 : s1_far ? s1_op.operand : s1_old;
-    rsp_push.poison = s1_flush || (s1_far ? s1_op.operand_poison : s1_word_poison);
+    rsp_push.data = s1_flush ? '0 : s1_far ? s1_result : s1_old;
+    rsp_push.poison = s1_flush || (s1_far ? s1_result_poison : s1_word_poison);
   end
 
   rpf_fifo #(
@@ -418,7 +445,7 @@ module rpf_atm_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> o_fill_ready);
 
   a_issue_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_issue_op.line == issue_line);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_issue_ctl.line == issue_line);
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,6 +43,21 @@ package rpf_atm_pkg;
     fence_stamp_t stamp;
   } atm_op_t;
 
+  // Slot fields kept in flops. The operand and compare value of a slot sit in the operand RAMs.
+  typedef struct packed {
+    slice_id_t port;
+    logic [SLICE_TXN_W-1:0] txn;
+    atm_line_t line;
+    logic beat;
+    logic [WORD_SEL_W-1:0] word;
+    logic high;
+    atomic_op_e aop;
+    atomic_size_e asize;
+    logic operand_poison;
+    logic compare_poison;
+    fence_stamp_t stamp;
+  } atm_ctl_t;
+
   localparam int unsigned RANK_W = ATM_LINE_W;
 
   typedef logic [RANK_W-1:0] rank_t;

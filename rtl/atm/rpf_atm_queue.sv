@@ -30,16 +30,18 @@ module rpf_atm_queue
     output qcount_t           o_count_nxt[L],
 
     // ISSUE
-    input  logic      i_issue,
-    input  atm_line_t i_issue_line,
-    output atm_op_t   o_issue_op,
+    input  logic                 i_issue,
+    input  atm_line_t            i_issue_line,
+    output atm_ctl_t             o_issue_ctl,
+    output logic [OPERAND_W-1:0] o_issue_result,
+    output logic                 o_issue_result_poison,
+    output logic [OPERAND_W-1:0] o_s1_operand,  // the issued slot, a cycle after issue
+    output logic [OPERAND_W-1:0] o_s1_compare,
 
     // FAR ATOMICS
     input  atm_line_t     i_pick_line,
     output logic          o_pick_poisoned,
-    input  atm_line_t     i_far_line,
-    output atm_far_t      o_far,
-    input  atm_line_t     i_lookup_line,
+    input  atm_line_t     i_lookup_line,  // line of the far flit in TXREQ next cycle
     output atm_far_t      o_lookup,
     input  logic          i_comp_valid,
     input  atm_far_comp_t i_comp,
@@ -182,7 +184,7 @@ module rpf_atm_queue
   qcount_t           count_r       [L];
   atm_slot_t         head_r        [L];
   atm_slot_t         tail_r        [L];
-  atm_op_t           slot_op_r     [S];
+  atm_ctl_t          slot_ctl_r    [S];
   atm_slot_t         slot_next_r   [S];
   qcount_t           count_nxt     [L];
   atm_slot_t         head_nxt      [L];
@@ -191,7 +193,7 @@ module rpf_atm_queue
   atm_slot_t         issue_slot;
 
   assign issue_slot = head_r[i_issue_line];
-  assign o_issue_op = slot_op_r[issue_slot];
+  assign o_issue_ctl = slot_ctl_r[issue_slot];
 
   always_comb begin
     slot_busy_nxt = slot_busy_r;
@@ -234,14 +236,13 @@ module rpf_atm_queue
   assign o_count = count_r;
   assign o_count_nxt = count_nxt;
 
-  // A far result is written over the operand of the line's head, which the pipeline then returns.
   always_ff @(posedge i_clk) begin
     for (int unsigned line = 0; line < L; line++) begin
       head_r[line] <= head_nxt[line];
       tail_r[line] <= tail_nxt[line];
     end
     if (enq) begin
-      slot_op_r[adm_slot] <= '{
+      slot_ctl_r[adm_slot] <= '{
           port: adm_r.port,
           txn: adm_r.txn,
           line: adm_line,
@@ -250,8 +251,6 @@ module rpf_atm_queue
           high: adm_r.high,
           aop: adm_r.aop,
           asize: adm_r.asize,
-          operand: adm_r.operand,
-          compare: adm_r.compare,
           operand_poison: adm_r.operand_poison,
           compare_poison: adm_r.compare_poison,
           stamp: adm_r.stamp
@@ -260,49 +259,109 @@ module rpf_atm_queue
         slot_next_r[tail_r[adm_line]] <= adm_slot;
       end
     end
+  end
 
+  // OPERAND RAMS
+  // Operand and compare value are written once, at the enqueue, and read at issue and by the far
+  // lookup. Each reader has its own copy, so neither waits for the other.
+  typedef logic [2*OPERAND_W-1:0] operands_t;
+
+  operands_t adm_operands;
+  operands_t issue_operands;
+  operands_t far_operands;
+  atm_slot_t lookup_slot;
+
+  assign adm_operands = {adm_r.compare, adm_r.operand};
+  assign lookup_slot  = head_r[i_lookup_line];
+
+  rpf_ram_1r1w #(
+      .DEPTH(S),
+      .WIDTH(2 * OPERAND_W)
+  ) u_issue_ram (
+      .i_clk  (i_clk),
+      .i_we   (enq),
+      .i_waddr(adm_slot),
+      .i_wdata(adm_operands),
+      .i_wmask('1),
+      .i_re   (i_issue),
+      .i_raddr(issue_slot),
+      .o_rdata(issue_operands)
+  );
+
+  rpf_ram_1r1w #(
+      .DEPTH(S),
+      .WIDTH(2 * OPERAND_W)
+  ) u_far_ram (
+      .i_clk  (i_clk),
+      .i_we   (enq),
+      .i_waddr(adm_slot),
+      .i_wdata(adm_operands),
+      .i_wmask('1),
+      .i_re   (1'b1),
+      .i_raddr(lookup_slot),
+      .o_rdata(far_operands)
+  );
+
+  assign o_s1_operand = issue_operands[OPERAND_W-1:0];
+  assign o_s1_compare = issue_operands[2*OPERAND_W-1:OPERAND_W];
+
+  // FAR RESULTS
+  // The home's old value, or zero with poison for a timed-out or skipped head, waits here until
+  // the head passes through S1.
+  logic [OPERAND_W-1:0] result_r       [S];
+  logic [        S-1:0] result_poison_r;
+
+  always_ff @(posedge i_clk) begin
     if (i_comp_valid) begin
-      slot_op_r[head_r[i_comp.line]].operand <= i_comp.result;
-      slot_op_r[head_r[i_comp.line]].operand_poison <= i_comp.poison;
+      result_r[head_r[i_comp.line]] <= i_comp.result;
+      result_poison_r[head_r[i_comp.line]] <= i_comp.poison;
     end
     if (i_tmo_valid) begin
-      slot_op_r[head_r[i_tmo_line]].operand <= '0;
-      slot_op_r[head_r[i_tmo_line]].operand_poison <= 1'b1;
+      result_r[head_r[i_tmo_line]] <= '0;
+      result_poison_r[head_r[i_tmo_line]] <= 1'b1;
     end
     if (i_skip_valid) begin
-      slot_op_r[head_r[i_pick_line]].operand <= '0;
-      slot_op_r[head_r[i_pick_line]].operand_poison <= 1'b1;
+      result_r[head_r[i_pick_line]] <= '0;
+      result_poison_r[head_r[i_pick_line]] <= 1'b1;
     end
   end
+
+  assign o_issue_result = result_r[issue_slot];
+  assign o_issue_result_poison = result_poison_r[issue_slot];
 
   // FAR FIELDS
   atm_slot_t pick_head;
 
   assign pick_head = head_r[i_pick_line];
-  assign o_pick_poisoned = slot_op_r[pick_head].operand_poison
-      || slot_op_r[pick_head].compare_poison;
-  assign o_far = far_of(i_far_line);
-  assign o_lookup = far_of(i_lookup_line);
+  assign o_pick_poisoned = slot_ctl_r[pick_head].operand_poison
+      || slot_ctl_r[pick_head].compare_poison;
 
-  // The head of a far line stays in its slot until its result is returned, so the tracker reads
-  // the fields again for every send of the flit.
-  function automatic atm_far_t far_of(atm_line_t line);
-    // The port, txn, poison and stamp of the slot stay in the unit.
-    /* verilator lint_off UNUSEDSIGNAL */
-    atm_op_t  op;
-    /* verilator lint_on UNUSEDSIGNAL */
-    atm_far_t far;
+  // The lookup is registered, with the line given a cycle ahead. The head of a far line stays in
+  // its slot until its result is returned, so every send of the flit reads the same fields.
+  atm_line_t lookup_line_r;
+  granule_t  lookup_granule_r;
+  // The port, txn, poison and stamp of the head stay in the unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  atm_ctl_t  lookup_ctl_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    lookup_line_r <= i_lookup_line;
+    lookup_granule_r <= granule_r[i_lookup_line];
+    lookup_ctl_r <= slot_ctl_r[lookup_slot];
+  end
+
+  always_comb begin
     logic [OPERAND_W-1:0] mask;
-    op = slot_op_r[head_r[line]];
-    mask = (op.asize == ASIZE_64) ? '1 : OPERAND_W'({32{1'b1}});
-    far.line = line;
-    far.addr = {granule_r[line], op.beat, op.word, op.high, 2'b00};
-    far.aop = op.aop;
-    far.asize = op.asize;
-    far.operand = op.operand & mask;
-    far.compare = (op.aop == AOP_CAS) ? (op.compare & mask) : '0;
-    return far;
-  endfunction
+    mask = (lookup_ctl_r.asize == ASIZE_64) ? '1 : OPERAND_W'({32{1'b1}});
+    o_lookup.line = lookup_line_r;
+    o_lookup.addr = {lookup_granule_r, lookup_ctl_r.beat, lookup_ctl_r.word, lookup_ctl_r.high, 2'b00};
+    o_lookup.aop = lookup_ctl_r.aop;
+    o_lookup.asize = lookup_ctl_r.asize;
+    o_lookup.operand = far_operands[OPERAND_W-1:0] & mask;
+    o_lookup.compare = (lookup_ctl_r.aop == AOP_CAS) ? (far_operands[2*OPERAND_W-1:OPERAND_W] & mask)
+                                                     : '0;
+  end
 
   // ASSERTIONS
   a_adm_room :

@@ -113,7 +113,11 @@ module rpf_atomic_unit
   qcount_t              count_nxt       [L];
   logic                 issue;
   atm_line_t            issue_line;
-  atm_op_t              issue_op;
+  atm_ctl_t             issue_ctl;
+  logic [OPERAND_W-1:0] issue_result;
+  logic                 issue_result_poison;
+  logic [OPERAND_W-1:0] s1_operand;
+  logic [OPERAND_W-1:0] s1_compare;
   atm_line_t            acq_pick;
   logic                 acq_pick_valid;
   logic                 pick_poisoned;
@@ -143,11 +147,13 @@ module rpf_atomic_unit
       .o_count_nxt    (count_nxt),
       .i_issue        (issue),
       .i_issue_line   (issue_line),
-      .o_issue_op     (issue_op),
+      .o_issue_ctl    (issue_ctl),
+      .o_issue_result (issue_result),
+      .o_issue_result_poison(issue_result_poison),
+      .o_s1_operand   (s1_operand),
+      .o_s1_compare   (s1_compare),
       .i_pick_line    (acq_pick),
       .o_pick_poisoned(pick_poisoned),
-      .i_far_line     (far_line),
-      .o_far          (o_far),
       .i_lookup_line  (i_far_lookup_line),
       .o_lookup       (o_far_lookup),
       .i_comp_valid   (far_comp_here),
@@ -204,9 +210,13 @@ module rpf_atomic_unit
       .i_issue_req        (issue_req),
       .o_issue            (issue),
       .o_issue_line       (issue_line),
-      .i_issue_op         (issue_op),
+      .i_issue_ctl        (issue_ctl),
+      .i_issue_result     (issue_result),
+      .i_issue_result_poison(issue_result_poison),
       .i_issue_flush      (flush_r[issue_line]),
       .i_issue_far        (state_r[issue_line] == LS_FAR_DONE),
+      .i_s1_operand       (s1_operand),
+      .i_s1_compare       (s1_compare),
       .i_poison           (poison_r),
       .o_s1_op            (s1_op),
       .o_executed         (executed),
@@ -275,7 +285,8 @@ module rpf_atomic_unit
   logic [L-1:0] acq_wait;
   logic [L-1:0] far_wait;
   logic [L-1:0] wb_wait;
-  logic         offer_busy;
+  logic [L-1:0] acq_wait_nxt;
+  logic         pending_next;
   logic         wb_fire;
   atm_line_t    wb_line;
 
@@ -308,8 +319,10 @@ module rpf_atomic_unit
       .i_acq_fill_line(i_acq_fill_line),
       .o_far_valid    (o_far_valid),
       .i_far_ready    (i_far_ready),
+      .o_far          (o_far),
       .o_far_line     (far_line),
-      .o_offer_busy   (offer_busy),
+      .i_pending_next (pending_next),
+      .o_pending      (o_acq_pending),
       .o_wb_valid     (o_wb_valid),
       .i_wb_ready     (i_wb_ready),
       .o_wb           (o_wb),
@@ -326,7 +339,13 @@ module rpf_atomic_unit
 
   // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
   // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
-  assign o_acq_pending = adm_pending || acq_pick_valid || offer_busy;
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      acq_wait_nxt[line] = (state_nxt[line] == LS_ACQ_WAIT) || (state_nxt[line] == LS_FAR_WAIT);
+    end
+  end
+
+  assign pending_next = (i_adm_valid && o_adm_ready) || (acq_wait_nxt != '0);
 
   // LOOKUP PORTS
   always_comb begin
@@ -594,6 +613,10 @@ module rpf_atomic_unit
 
   a_far_queue_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) far_empty == '0);
+
+  a_pending_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_acq_pending == (adm_pending || acq_pick_valid || o_acq_valid || o_far_valid));
 
   a_far_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

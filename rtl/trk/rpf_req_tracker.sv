@@ -588,7 +588,17 @@ module rpf_req_tracker
   logic          evt_far_r;
   logic          tx_far_first;
 
-  assign o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
+  // The unit registers its lookup, so it gets the line of the flit that the TXREQ register holds
+  // next cycle. Far atomics never take the direct send.
+  always_comb begin
+    o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
+    if (tx_load != '0) begin
+      o_atm_far_lookup_line = '0;
+      for (int unsigned index = 0; index < N; index++) begin
+        o_atm_far_lookup_line |= tx_load[index] ? entry[index].txn[ATM_LINE_W-1:0] : '0;
+      end
+    end
+  end
 
   always_comb begin
     o_txreq = txreq_out;
@@ -1061,6 +1071,11 @@ module rpf_req_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (rxrsp_hit == (rxrsp_take ? (N)'(1) << i_rxrsp.entry : '0))
     && (rxdat_hit == (rxdat_take ? (N)'(1) << i_rxdat.entry : '0)));
+
+  a_far_lookup_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_txreq_valid && (txreq_out.op == FREQ_ATOMIC)
+    |-> $past(o_atm_far_lookup_line) == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
 
   a_far_comp_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
