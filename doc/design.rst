@@ -180,6 +180,15 @@ slots, four for each slice port, linked into one queue per line in admission
 order. Admission is registered before the line search, so the 64-entry
 compare starts from a register.
 
+A slot keeps its control fields (port, txn, line, word, operation, size,
+poison bits and fence stamp, 35 bits) in flops. Operand and compare value
+are written once and read late, so they sit in two 32 x 128 RAMs written
+together at the enqueue. One is read at issue and delivers its word in S1,
+where the ALU needs it. The other serves the far lookup. With both fields in
+flops the slots took 5,216 bits, over the 4,096-bit limit for arrays outside
+the RAM wrapper. Far results have a 64-bit register per slot of their own,
+so a Comp never competes with an enqueue for a RAM write port.
+
 Execution takes three stages. S0 picks a held line with a queued atomic in
 round robin and reads its row. S1 selects the word and runs the ALU. S2
 writes the new word back with a word mask. A row read in the cycle of a
@@ -210,10 +219,17 @@ A line that a snoop takes twice in a row with atomics queued goes to far
 mode. It then holds no data, and its queue is sent to the home one atomic at
 a time through the tracker, on the same channel and offer register as the
 acquisitions. The tracker keeps no operands and reads them from the unit by
-line after its TXREQ register, so a reissue after Retry sends the same flit.
-The Comp's old value is written over the operand in the head's slot, and the
-head then passes through S1 without touching the RAM, so far results leave
-in order with the near ones. When the queue is empty the line is freed and
+line, so a reissue after Retry sends the same flit. The lookup is registered
+in the unit: the tracker names the line of the flit that its TXREQ register
+will hold in the next cycle, which cut a path of about 260 ps over the
+clock. The Comp's old value goes into the head slot's result register, and
+the head then passes through S1 without touching the RAM, so far results
+leave in order with the near ones.
+
+The offers leave from registers. The offer register keeps the granule it
+was loaded with, and ``o_acq_pending`` is set a cycle ahead from the next
+line states. The tracker decodes both in the cycle it admits them, and the
+decode from the line states was the worst path of the whole top. When the queue is empty the line is freed and
 the next atomic for the granule acquires it near.
 
 The unit is split into four modules: ``rpf_atm_queue`` (admission register,

@@ -356,7 +356,8 @@ every state. On every valid/ready output, valid does not depend on ready.
        acquisition, if any, has been offered on ``o_acq``, and while any
        line waits to acquire. The crossbar admits no slice request to the
        tracker while it is high, so an acquisition joins its granule's chain
-       ahead of every slice request admitted after its atomic
+       ahead of every slice request admitted after its atomic. Driven from a
+       register that is set a cycle ahead from the next line states
    * - ``i_acq_fill_line``
      - in
      - ``line_id_t``
@@ -381,14 +382,17 @@ every state. On every valid/ready output, valid does not depend on ready.
      - valid/ready
      - a far atomic for line ``o_far.line``, entering the tracker on the
        acquisitions' channel. At most one per line outstanding, and never in
-       the same cycle as ``o_acq_valid``
+       the same cycle as ``o_acq_valid``. Only ``line`` and the granule of
+       ``addr`` are driven, the other fields are zero
    * - ``i_far_lookup_line``, ``o_far_lookup``
      - in, out
      - ``atm_line_t``, ``atm_far_t``
      - lookup
-     - combinational from registers. The fields of the far atomic at the
-       head of the line's queue, which the tracker puts in every TXREQ flit
-       it sends for it, reissues included
+     - registered. The line is given a cycle ahead, and ``o_far_lookup``
+       holds the fields of the far atomic at the head of that line's queue
+       in the next cycle. The tracker gives the line of the flit that its
+       TXREQ register will hold, and puts the fields in every TXREQ flit it
+       sends for the far atomic, reissues included
    * - ``i_far_comp_valid``, ``i_far_comp``
      - in
      - ``atm_far_comp_t``

@@ -186,7 +186,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
-| Clock missed on the unbuffered netlist of the whole top | The worst paths run from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
+| Clock missed on the unbuffered netlist of the whole top | The worst paths ran from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change), in a run with the flop-array limit raised. The atomic unit's offers and far lookup now leave it from registers and its queue slots are under the limit, and `make synth-unit UNIT=rpf_atomic_unit` meets the clock (+27 ps by the estimate, +16 ps on the netlist), but the whole top was not synthesized again |
 | Only four units are laid out | `make pnr` takes the registers, the RAS unit, the fence engine and the line buffer. The line buffer leaves 228 router DRC violations at one macro's pin edge, and the fence engine's testbench cannot run on its netlist (it sets `COUNT_W` to 6). No top-level test has run on a synthesized netlist |
 | Planted faults M24, M26 and M27 in the recall engine survive | M26 and M27 are loop bounds one past the end that only write past their arrays. Their equivalence scripts (`make mutants-equiv`) found a differing state that was not analysed. M24 differs only on unreachable states. The recall engine's rows stay out of CI. M13 in the snoop engine is proved equivalent (`dv/mutants/proved.tsv`). M16 and M33 hold the two waivers |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
