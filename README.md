@@ -192,4 +192,6 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
 | Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines), crossbar (about 980), directory slice (about 940) and tracker (about 900) are not split. The atomic unit is split |
+| `test-atm-unit` fails on seed 8 (not one of its three seeds), a snoop's copy of granule 0x100 differing from the model in one word early in the second phase | Seen on the design before and after the operand RAMs, with the same values, so it does not come from them. Not traced. The other seeds from 1 to 12 pass on the design before them |
+| The registered far lookup and offers of the atomic unit ran in the unit testbenches and in unit synthesis only | The top-level suite was not run on them. The tracker asserts (`a_far_lookup_ahead`) that every far TXREQ flit carries the lookup of its own line |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
