@@ -383,6 +383,7 @@ module rpf_trk_entry
   assign to_done = (entry_r.phase == PH_DONE)
       || ((entry_r.phase == PH_HOME) && i_rxrsp_valid && (i_rxrsp_op == FRXRSP_COMP) && evict_op
           && !entry_r.giveback)
+      || ((entry_r.phase == PH_HOME) && i_rxrsp_valid && (i_rxrsp_op == FRXRSP_COMP) && far)
       || ((entry_r.phase == PH_WDATA_Q) && i_wdata_accept && (entry_r.comp_in || i_rxrsp_valid))
       || ((entry_r.phase == PH_WCOMP) && i_rxrsp_valid)
       || ((entry_r.phase == PH_ACK_OUT) && i_ack_sent && !entry_r.timed_out);
