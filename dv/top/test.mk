@@ -45,18 +45,16 @@ TOP_DIRECTED := \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
 	fence_snoop_credits \
 	model_cex_9 review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall \
-	recall_meets_evictions reset_held_state ras_ue_queue_full
+	recall_meets_evictions reset_held_state ras_ue_queue_full \
+	atomic_far_retry_storm atomic_timeout_far atomic_timeout_acquisition
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all
 # Pending, each until its rule is built: recall timeouts (ras_recall_timeout), the
 # read's tracker timer stopping at the first CompData beat (review_timeout_first_beat),
-# one SSNP_RECALL for an atomic's granule (atomic_granule_recall), far mode
-# (atomic_far_retry_storm, atomic_timeout_far), acquisition timeouts reported to
-# the atomic unit (atomic_timeout_acquisition) and slice protocol error 6
-# (ras_repeat_request).
-TOP_PENDING := ras_recall_timeout review_timeout_first_beat atomic_granule_recall atomic_far_retry_storm \
-	atomic_timeout_far atomic_timeout_acquisition ras_repeat_request
+# one SSNP_RECALL for an atomic's granule (atomic_granule_recall) and slice protocol
+# error 6 (ras_repeat_request).
+TOP_PENDING := ras_recall_timeout review_timeout_first_beat atomic_granule_recall ras_repeat_request
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
