@@ -183,7 +183,7 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Poison is captured ahead of a data parity error of the same flit (known failure R10, `ras_error_sources`) | The first-error rule captures the lowest type of one cycle. Whether both errors of one flit belong to one cycle is a reading of the specification the ports cannot confirm |
 | Recall timeouts not built | A slice that never answers a recall message holds its region forever. `ras_recall_timeout` waits in `make test-top-pending`. The plan: five timers per slice port, started when a message is first valid, and a poisoned line for a possibly dirty granule |
 | Slice protocol error 6 (second request for one granule) not checked | A check at tracker admission was built and withdrawn: the tracker learns of the slice's acceptance of a response a few cycles late, so a slice that sent its next request for the granule right after accepting the response got `SRSP_ERROR`. `ras_repeat_request` waits in `make test-top-pending` |
-| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
+| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall with its own recall entry was built and passes that test, but it fails random phases of `test-dir-slice` and seed 2 of `test-recall-engine`, so it is not merged |
 | A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
 | The directory slice arbiter can keep a waiting scrub from being served for hundreds of cycles when `STARVE_LIMIT` is small | Found by `make formal-known` (outside CI) with the limit at 3. The arbiter serves starving update sources before other starving sources, and a source served starves again after the limit. Not checked at the reset value 16, and not fixed |
 | Clock missed on the unbuffered netlist of the whole top | The worst paths ran from the atomic unit's line states into the tracker's admission counts (-617 ps, 895 endpoints), inside the atomic unit (-32 ps) and through the crossbar's ready (-4 ps, before the ready change), in a run with the flop-array limit raised. The atomic unit's offers and far lookup now leave it from registers and its queue slots are under the limit, and `make synth-unit UNIT=rpf_atomic_unit` meets the clock (+27 ps by the estimate, +16 ps on the netlist), but the whole top was not synthesized again |
@@ -193,5 +193,5 @@ and written to `build/cov/report.txt`, and the lines and branches that no run re
 | Formal proofs cover the FIFO, the round-robin arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
 | Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines), crossbar (about 980), directory slice (about 940) and tracker (about 900) are not split. The atomic unit is split |
 | `test-atm-unit` fails on seed 8 (not one of its three seeds), a snoop's copy of granule 0x100 differing from the model in one word early in the second phase | Seen on the design before and after the operand RAMs, with the same values, so it does not come from them. Not traced. The other seeds from 1 to 12 pass on the design before them |
-| The registered far lookup and offers of the atomic unit ran in the unit testbenches and in unit synthesis only | The top-level suite was not run on them. The tracker asserts (`a_far_lookup_ahead`) that every far TXREQ flit carries the lookup of its own line |
+| The registered far lookup and offers of the atomic unit ran at the top level only on the second simulator's build of the harness | The Verilator build of the top could not be completed in the time available, so `make test-top` itself was not run on them. The tracker asserts (`a_far_lookup_ahead`) that every far TXREQ flit carries the lookup of its own line |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
