@@ -105,7 +105,20 @@ module rpf_regs
   assign sel_inj_mask0 = write_cycle && i_paddr == REG_INJ_MASK0;
   assign sel_inj_mask1 = write_cycle && i_paddr == REG_INJ_MASK1;
   assign sel_inj_mask2 = write_cycle && i_paddr == REG_INJ_MASK2;
-  assign sel_cnt_ctrl = write_cycle && i_paddr == REG_CNT_CTRL;
+
+  // The counter clear decodes the address of the setup phase, which APB holds into the access
+  // phase. The clear selects every counter bit, and the late address would not reach them in time.
+  logic cnt_ctrl_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_ctrl_addr_r <= 1'b0;
+    end else if (i_psel) begin
+      cnt_ctrl_addr_r <= i_paddr == REG_CNT_CTRL;
+    end
+  end
+
+  assign sel_cnt_ctrl = o_pready && i_pwrite && cnt_ctrl_addr_r;
 
   // CONFIGURATION
   logic [APB_DATA_W-1:0] config_r;
@@ -550,6 +563,10 @@ module rpf_regs
   ) && $stable(
       i_pwrite
   ));
+
+  cnt_ctrl_decode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> cnt_ctrl_addr_r == (i_paddr == REG_CNT_CTRL));
 
   ready_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> access);
