@@ -70,6 +70,7 @@ module rpf_trk_fence
   fence_stamp_t                 inherit_stamp   [D];
   line_id_t                     inherit_line    [D];
   logic         [        N-1:0] inherit_entry   [D];
+  logic         [        N-1:0] claim_match     [D];  // claims under the result's line
   logic         [        D-1:0] inherit_to_entry;
   logic         [        L-1:0] parked_valid_r;
   logic         [        L-1:0] parked_valid_nxt;
@@ -79,12 +80,13 @@ module rpf_trk_fence
   logic         [        D-1:0] parked_take;
   logic                         pickup;
   logic         [        N-1:0] claimed_wb;
-  logic         [        D-1:0] inherit_done;
+  logic         [        N-1:0] freed_r;  // entries freed last cycle
   logic         [        N-1:0] line_holder;  // slice writebacks that still hold their lines
   logic         [        D-1:0] inherit_held;
 
-  // A claimed writeback that completes in the cycle its stamp arrives has put the data at the
-  // home already, so the write is performed there and then.
+  // A claimed writeback that completes in the cycle its stamp arrives still takes the stamp, and
+  // the stamp is performed a cycle later from the registered free. The free follows the fabric
+  // response, so keeping it out of the hand-over keeps RXRSP off the parked stamps.
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       claimed_wb[index] = i_entry[index].busy && (i_entry[index].kind == KIND_CLAIMED_WB);
@@ -95,23 +97,20 @@ module rpf_trk_fence
     end
     for (int unsigned slice = 0; slice < D; slice++) begin
       inherit_line[slice] = i_dir_res[slice].line;
-      inherit_done[slice] = 1'b0;
       inherit_held[slice] = 1'b0;
       for (int unsigned index = 0; index < N; index++) begin
-        inherit_done[slice] |= claimed_wb[index] && i_free[index] &&
-            (i_entry[index].line == inherit_line[slice]);
         inherit_held[slice] |= line_holder[index] && (i_entry[index].line == inherit_line[slice]);
       end
       inherit[slice] = i_cmd_valid[slice] && (i_cmd[slice].cmd == TCMD_WB_INHERITED) &&
-          stamp_valid_r[i_cmd[slice].entry] && !inherit_done[slice];
+          stamp_valid_r[i_cmd[slice].entry];
       inherit_stamp[slice] = stamp_r[i_cmd[slice].entry];
       for (int unsigned index = 0; index < N; index++) begin
-        inherit_entry[slice][index] = inherit[slice] &&
-            ((claimed_wb[index] && !i_free[index] && (i_entry[index].line == inherit_line[slice]))
-             ||
-             (i_alloc_rcl[index] && (i_alloc_rcl_line == inherit_line[slice])));
+        claim_match[slice][index] =
+            (claimed_wb[index] && (i_entry[index].line == inherit_line[slice])) ||
+            (i_alloc_rcl[index] && (i_alloc_rcl_line == inherit_line[slice]));
+        inherit_entry[slice][index] = inherit[slice] && claim_match[slice][index];
       end
-      inherit_to_entry[slice] = |inherit_entry[slice];
+      inherit_to_entry[slice] = |claim_match[slice];
       parked_take[slice] = i_dir_res_valid[slice] && (i_dir_res[slice].opc == DOP_SNP_LOOKUP) &&
           (i_dir_res[slice].res == DRES_TAKE_DATA) && parked_valid_r[i_dir_res[slice].line];
     end
@@ -159,8 +158,9 @@ module rpf_trk_fence
       end
     end
     for (int unsigned index = 0; index < N; index++) begin
-      performed[index] = stamp_valid_r[index] && !taken[index] && (i_free[index] ||
-          i_entry[index].timed_out || (i_res_hit[index] && i_res_code[index] == DRES_WB_TAKEN));
+      performed[index] = stamp_valid_r[index] && !taken[index] &&
+          (i_free[index] || freed_r[index] || i_entry[index].timed_out ||
+           (i_res_hit[index] && i_res_code[index] == DRES_WB_TAKEN));
     end
   end
 
@@ -230,12 +230,14 @@ module rpf_trk_fence
     if (!i_rst_n) begin
       stamp_valid_r <= '0;
       parked_valid_r <= '0;
+      freed_r       <= '0;
       pend_r        <= '0;
       perf_valid_r  <= 1'b0;
       take_valid_r  <= '0;
     end else begin
       stamp_valid_r <= stamp_valid_nxt;
       parked_valid_r <= parked_valid_nxt;
+      freed_r       <= i_free;
       pend_r        <= pend_nxt;
       perf_valid_r  <= drain_valid;
       for (int unsigned slice = 0; slice < D; slice++) begin
@@ -299,6 +301,13 @@ module rpf_trk_fence
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(parked_take[slice] && i_cmd_valid[slice] &&
         i_cmd[slice].cmd inside {TCMD_WB_TAKEN, TCMD_WB_SUPERSEDED}));
+  end
+
+  // A stamp handed to a claimed writeback in the cycle of its free must not stay in the entry.
+  for (genvar index = 0; index < N; index++) begin : g_handover_assert
+    handover_at_free_performed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_free[index] && stamp_valid_nxt[index] |=> performed[index]);
   end
 
   pickup_not_taken :
