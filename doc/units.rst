@@ -200,7 +200,13 @@ Units
    lookup port telling the recall engine that a snoop for a granule is being
    looked up or is outstanding at the slice, a lookup port per directory
    slice that shows a snoop of a granule from its lookup to its outcome, and
-   the combinational line lookup for the xbar.
+   the combinational line lookup for the xbar. The tracker table, its
+   timers, the lookup and outcome registers and the recall and directory
+   slice lookups stay in the unit. ``rpf_snp_send`` picks the snoop lines,
+   returns them to the line buffer and sends the slice messages,
+   ``rpf_snp_answer`` sends the answers on TXRSP and TXDAT and raises the
+   error and event reports, and ``rpf_snp_fence`` carries the fence stamps
+   of taken writebacks beside the TXDAT answer.
 
 ``rpf_recall_engine``
    16 entries with one slot kept free per directory slice. Allocation from

@@ -40,6 +40,9 @@ trk/rpf_trk_entry.sv
 trk/rpf_trk_fence.sv
 trk/rpf_req_tracker.sv
 snp/rpf_snp_pkg.sv
+snp/rpf_snp_answer.sv
+snp/rpf_snp_fence.sv
+snp/rpf_snp_send.sv
 snp/rpf_snoop_engine.sv
 rcl/rpf_rcl_pkg.sv
 rcl/rpf_rcl_lines.sv

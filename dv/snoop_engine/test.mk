@@ -8,6 +8,9 @@ SNOOP_ENGINE_SOURCES := \
 	rtl/common/rpf_pick_first.sv \
 	rtl/common/rpf_rr_arb.sv \
 	rtl/snp/rpf_snp_pkg.sv \
+	rtl/snp/rpf_snp_answer.sv \
+	rtl/snp/rpf_snp_fence.sv \
+	rtl/snp/rpf_snp_send.sv \
 	rtl/snp/rpf_snoop_engine.sv \
 	dv/snoop_engine/tb_snoop_engine.sv
 

@@ -261,282 +261,87 @@ module rpf_snoop_engine
   assign direct_vec = res_named[direct_dslice];
   assign direct_txn = answer_txn[direct_dslice];
 
-  // TXRSP
-  // Directory answers always go first, and a forwarded answer takes a cycle that none of them
-  // needs. A forwarded answer that has waited the starvation limit may take one cycle from them,
-  // so that the fabric port sees it waiting and withholds RXSNP credits. This is allowed again
-  // only after a cycle with nothing to send, because every cycle taken from a stream of
-  // directory answers delays all of the answers behind it until the stream pauses.
-  logic               txrsp_valid_r;
-  snp_txrsp_t         txrsp_r;
-  logic               txrsp_free;
-  logic       [T-1:0] rsp_dir_vec;
-  logic       [T-1:0] rsp_fwd_vec;
-  snp_id_t            rsp_dir_idx;
-  logic               rsp_dir_any;
-  snp_id_t            rsp_fwd_idx;
-  logic               rsp_fwd_any;
-  logic       [  7:0] fwd_wait_r;
-  logic       [  7:0] fwd_wait_nxt;
-  logic       [  7:0] starve_limit;
-  logic               fwd_urgent;
-  logic               fwd_escape_r;  // a starving forwarded answer may take a cycle
-  logic               dir_idle;
-  logic               sel_fwd;
-  logic               sel_pend_dir;
-  logic               sel_direct;
-  logic               rsp_load_pend;
-  snp_id_t            rsp_load_idx;
-
-  assign rsp_dir_vec = rsp_pend_r & rsp_dir_r;
-  assign rsp_fwd_vec = rsp_pend_r & ~rsp_dir_r;
-
-  // Round robin, so a directory answer held back once cannot be passed by later ones for good
-  rpf_rr_arb #(
-      .N(T)
-  ) u_arb_rsp_dir (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (rsp_dir_vec),
-      .i_advance    (sel_pend_dir),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The index is enough.
-      .o_grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .o_grant_idx  (rsp_dir_idx),
-      .o_grant_valid(rsp_dir_any)
-  );
-
-  rpf_rr_arb #(
-      .N(T)
-  ) u_arb_rsp_fwd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (rsp_fwd_vec),
-      .i_advance    (sel_fwd),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The index is enough.
-      .o_grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .o_grant_idx  (rsp_fwd_idx),
-      .o_grant_valid(rsp_fwd_any)
-  );
-
-  assign starve_limit = (i_cfg.starve_limit == '0) ? 8'd1 : i_cfg.starve_limit;
-  assign fwd_urgent = (fwd_wait_r >= starve_limit);
-  assign txrsp_free = !txrsp_valid_r || i_txrsp_ready;
-  assign dir_idle = !rsp_dir_any && !direct_any;
-  assign sel_fwd = txrsp_free && rsp_fwd_any && (dir_idle || (fwd_urgent && fwd_escape_r));
-  assign sel_pend_dir = txrsp_free && !sel_fwd && rsp_dir_any;
-  assign sel_direct = txrsp_free && !sel_fwd && !rsp_dir_any && direct_any;
-  assign rsp_load_pend = sel_fwd || sel_pend_dir;
-  assign rsp_load_idx = sel_fwd ? rsp_fwd_idx : rsp_dir_idx;
-
-  always_comb begin
-    fwd_wait_nxt = '0;
-    if (rsp_fwd_any && !sel_fwd && (fwd_wait_r != '1)) begin
-      fwd_wait_nxt = fwd_wait_r + 8'd1;
-    end else if (rsp_fwd_any && !sel_fwd) begin
-      fwd_wait_nxt = fwd_wait_r;
-    end
-  end
-
-  // The queued candidates are read from registers ahead of the choice.
-  snp_txrsp_t rsp_fwd_flit;
-  snp_txrsp_t rsp_dir_flit;
-
-  always_comb begin
-    rsp_fwd_flit.txn = txn_r[rsp_fwd_idx];
-    rsp_fwd_flit.state = kept_r[rsp_fwd_idx];
-    rsp_fwd_flit.from_dir = rsp_dir_r[rsp_fwd_idx];
-    rsp_dir_flit.txn = txn_r[rsp_dir_idx];
-    rsp_dir_flit.state = kept_r[rsp_dir_idx];
-    rsp_dir_flit.from_dir = rsp_dir_r[rsp_dir_idx];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (sel_direct) begin
-      txrsp_r.txn <= direct_txn;
-      txrsp_r.state <= GS_I;
-      txrsp_r.from_dir <= 1'b1;
-    end else if (sel_fwd) begin
-      txrsp_r <= rsp_fwd_flit;
-    end else if (sel_pend_dir) begin
-      txrsp_r <= rsp_dir_flit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txrsp_valid_r <= 1'b0;
-      fwd_wait_r <= '0;
-      fwd_escape_r <= 1'b1;
-    end else begin
-      txrsp_valid_r <= (txrsp_valid_r && !i_txrsp_ready) || sel_direct || rsp_load_pend;
-      fwd_wait_r <= fwd_wait_nxt;
-      if (txrsp_free && dir_idle && !rsp_fwd_any) begin
-        fwd_escape_r <= 1'b1;
-      end else if (sel_fwd && !dir_idle) begin
-        fwd_escape_r <= 1'b0;
-      end
-    end
-  end
-
-  assign o_txrsp_valid = txrsp_valid_r;
-  assign o_txrsp = txrsp_r;
-
-  // TXDAT
-  logic       txdat_valid_r;
-  snp_txdat_t txdat_r;
-  logic       txdat_fwd_r;  // a message went to the slice for this answer
-  granule_t   txdat_granule_r;
+  // ANSWERS
+  logic       sel_direct;
+  logic       rsp_load_pend;
+  snp_id_t    rsp_load_idx;
   logic       txdat_load;
   snp_id_t    txdat_idx;
-  logic       txdat_any;
+  logic       ans_err;
+  err_event_t ans_err_event;
 
-  rpf_rr_arb #(
-      .N(T)
-  ) u_arb_txdat (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (dat_pend_r),
-      .i_advance    (txdat_load),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The index is enough.
-      .o_grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .o_grant_idx  (txdat_idx),
-      .o_grant_valid(txdat_any)
+  rpf_snp_answer u_answer (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_starve_limit    (i_cfg.starve_limit),
+      .i_txn             (txn_r),
+      .i_kept            (kept_r),
+      .i_line            (line_r),
+      .i_granule         (granule_r),
+      .i_rsp_pend        (rsp_pend_r),
+      .i_rsp_dir         (rsp_dir_r),
+      .i_dat_pend        (dat_pend_r),
+      .i_dat_poison      (dat_poison_r),
+      .i_sent            (sent_r),
+      .i_direct_any      (direct_any),
+      .i_direct_txn      (direct_txn),
+      .o_sel_direct      (sel_direct),
+      .o_rsp_load_pend   (rsp_load_pend),
+      .o_rsp_load_idx    (rsp_load_idx),
+      .o_txdat_load      (txdat_load),
+      .o_txdat_idx       (txdat_idx),
+      .o_txrsp_valid     (o_txrsp_valid),
+      .i_txrsp_ready     (i_txrsp_ready),
+      .o_txrsp           (o_txrsp),
+      .o_txdat_valid     (o_txdat_valid),
+      .i_txdat_ready     (i_txdat_ready),
+      .o_txdat           (o_txdat),
+      .i_ans_err         (ans_err_event),
+      .o_err             (o_err),
+      .o_evt_dir_answered(o_evt_dir_answered),
+      .o_evt_forwarded   (o_evt_forwarded)
   );
 
-  assign txdat_load = txdat_any && (!txdat_valid_r || i_txdat_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (txdat_load) begin
-      txdat_r.txn <= txn_r[txdat_idx];
-      txdat_r.state <= dat_poison_r[txdat_idx] ? GS_I : kept_r[txdat_idx];
-      txdat_r.line <= line_r[txdat_idx];
-      txdat_r.poison_all <= dat_poison_r[txdat_idx];
-      txdat_r.free_line <= !dat_poison_r[txdat_idx];
-      txdat_fwd_r <= sent_r[txdat_idx];
-      txdat_granule_r <= granule_r[txdat_idx];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txdat_valid_r <= 1'b0;
-    end else begin
-      txdat_valid_r <= (txdat_valid_r && !i_txdat_ready) || txdat_load;
-    end
-  end
-
-  assign o_txdat_valid = txdat_valid_r;
-  assign o_txdat = txdat_r;
-
-  // SNOOP LINES
+  // SNOOP LINES AND SLICE MESSAGES
   logic    [T-1:0] line_vec;
+  logic    [T-1:0] send_vec;
   snp_id_t         line_idx;
-  logic            line_any;
+  snp_id_t         free_idx;
+  logic            free_line_any;
+  snp_id_t         send_idx;
+  logic            msg_load;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
       line_vec[t] = (state_r[t] == SNP_LINE);
-    end
-  end
-
-  rpf_pick_first #(
-      .N(T)
-  ) u_pick_line (
-      .i_vec  (line_vec),
-      .o_idx  (line_idx),
-      .o_valid(line_any)
-  );
-
-  assign o_lb_alloc = line_any && i_lb_alloc_ready;
-
-  logic     lb_free_valid_r;
-  line_id_t lb_free_line_r;
-  snp_id_t  free_idx;
-  logic     free_line_any;
-
-  rpf_pick_first #(
-      .N(T)
-  ) u_pick_free_line (
-      .i_vec  (free_pend_r),
-      .o_idx  (free_idx),
-      .o_valid(free_line_any)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (free_line_any) begin
-      lb_free_line_r <= line_r[free_idx];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lb_free_valid_r <= 1'b0;
-    end else begin
-      lb_free_valid_r <= free_line_any;
-    end
-  end
-
-  assign o_lb_free_valid = lb_free_valid_r;
-  assign o_lb_free_line  = lb_free_line_r;
-
-  // SLICE MESSAGES
-  logic               msg_valid_r;
-  slice_snp_t         msg_r;
-  logic       [T-1:0] send_vec;
-  snp_id_t            send_idx;
-  logic               send_any;
-  logic               msg_load;
-
-  always_comb begin
-    for (int unsigned t = 0; t < T; t++) begin
       send_vec[t] = (state_r[t] == SNP_SEND);
     end
   end
 
-  rpf_rr_arb #(
-      .N(T)
-  ) u_arb_send (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (send_vec),
-      .i_advance    (msg_load),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The index is enough.
-      .o_grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .o_grant_idx  (send_idx),
-      .o_grant_valid(send_any)
+  rpf_snp_send u_send (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_line_wait       (line_vec),
+      .i_send_wait       (send_vec),
+      .i_free_pend       (free_pend_r),
+      .i_line            (line_r),
+      .i_granule         (granule_r),
+      .i_fwd_op          (fwd_op_r),
+      .o_line_idx        (line_idx),
+      .o_free_idx        (free_idx),
+      .o_free_line_any   (free_line_any),
+      .o_send_idx        (send_idx),
+      .o_msg_load        (msg_load),
+      .i_lb_alloc_ready  (i_lb_alloc_ready),
+      .o_lb_alloc        (o_lb_alloc),
+      .o_lb_free_valid   (o_lb_free_valid),
+      .o_lb_free_line    (o_lb_free_line),
+      .o_msg_valid       (o_msg_valid),
+      .i_msg_ready       (i_msg_ready),
+      .o_msg             (o_msg),
+      .i_line_lookup_id  (i_line_lookup_id),
+      .o_line_lookup_line(o_line_lookup_line)
   );
-
-  assign msg_load = send_any && (!msg_valid_r || i_msg_ready);
-
-  always_ff @(posedge i_clk) begin
-    if (msg_load) begin
-      msg_r.port <= l2_slice_of_granule(granule_r[send_idx]);
-      msg_r.msg.op <= fwd_op_r[send_idx];
-      msg_r.msg.id <= msg_id_of_snoop(send_idx);
-      msg_r.msg.granule <= granule_r[send_idx];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      msg_valid_r <= 1'b0;
-    end else begin
-      msg_valid_r <= (msg_valid_r && !i_msg_ready) || msg_load;
-    end
-  end
-
-  assign o_msg_valid = msg_valid_r;
-  assign o_msg = msg_r;
-
-  assign o_line_lookup_line = line_r[i_line_lookup_id];
 
   // SLICE ANSWERS
   snp_id_t ans_idx;
@@ -886,20 +691,7 @@ module rpf_snoop_engine
     assign o_dir_cam_fwd[d] = |dir_cam_vec[d];
   end
 
-  // ERRORS
-  // A timeout is logged when its poisoned answer leaves. A slice error in the same cycle waits
-  // one entry deep, and a further one is dropped.
-  logic       txrsp_done;
-  logic       txdat_done;
-  logic       timeout_done;
-  logic       ans_err;
-  err_event_t ans_err_event;
-  err_event_t err_r;
-  err_event_t err_hold_r;
-
-  assign txrsp_done = txrsp_valid_r && i_txrsp_ready;
-  assign txdat_done = txdat_valid_r && i_txdat_ready;
-  assign timeout_done = txdat_done && txdat_r.poison_all;
+  // SLICE ERRORS
   assign ans_err = i_msg_rsp_valid && (!ans_id_ok || ans_bad_state || ans_dirty_no_line);
 
   always_comb begin
@@ -915,191 +707,37 @@ module rpf_snoop_engine
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      err_r <= '0;
-      err_hold_r <= '0;
-    end else begin
-      err_r <= '0;
-      if (timeout_done) begin
-        err_r.valid <= 1'b1;
-        err_r.err <= ERR_SNP_TIMEOUT;
-        err_r.unit <= UNIT_SNOOP;
-        err_r.addr <= {txdat_granule_r, GRANULE_OFFSET'(0)};
-        err_r.syndrome <= ERR_SYNDROME_W'(txdat_r.txn);
-      end else if (err_hold_r.valid) begin
-        err_r <= err_hold_r;
-      end else begin
-        err_r <= ans_err_event;
-      end
-      if (err_hold_r.valid && !timeout_done) begin
-        err_hold_r <= ans_err_event;
-      end else if (!err_hold_r.valid && timeout_done) begin
-        err_hold_r <= ans_err_event;
-      end
-    end
-  end
-
-  assign o_err = err_r;
-
-  // EVENTS
-  // Two answers can leave in one cycle, so a pulse owed is kept for the next.
-  logic [OWED_W-1:0] dir_owed_r;
-  logic [OWED_W-1:0] fwd_owed_r;
-  logic [  OWED_W:0] dir_total;
-  logic [  OWED_W:0] fwd_total;
-  logic              evt_dir_r;
-  logic              evt_fwd_r;
-
-  assign dir_total = (OWED_W + 1)'(dir_owed_r) +
-      (OWED_W + 1)'(txrsp_done && txrsp_r.from_dir) + (OWED_W + 1)'(txdat_done && !txdat_fwd_r);
-  assign fwd_total = (OWED_W + 1)'(fwd_owed_r) +
-      (OWED_W + 1)'(txrsp_done && !txrsp_r.from_dir) + (OWED_W + 1)'(txdat_done && txdat_fwd_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dir_owed_r <= '0;
-      fwd_owed_r <= '0;
-      evt_dir_r  <= 1'b0;
-      evt_fwd_r  <= 1'b0;
-    end else begin
-      evt_dir_r  <= (dir_total != '0);
-      evt_fwd_r  <= (fwd_total != '0);
-      dir_owed_r <= (dir_total == '0) ? '0 : OWED_W'(dir_total - 1'b1);
-      fwd_owed_r <= (fwd_total == '0) ? '0 : OWED_W'(fwd_total - 1'b1);
-    end
-  end
-
-  assign o_evt_dir_answered = evt_dir_r;
-  assign o_evt_forwarded = evt_fwd_r;
-
   // FENCE STAMPS
-  // The tracker hands over a writeback's stamp one cycle after the directory result that took
-  // its data. The stamp moves into the TXDAT register with the answer, taken straight from the
-  // hand-over when both meet, and goes to the fabric port beside the flit, which reports the
-  // write performed once the flit is on the link. A snoop that already timed out sends no data
-  // for it, so its stamp is reported at once.
-  snp_id_t      [D-1:0] take_id_r;
-  logic         [D-1:0] take_res_r;
-  logic         [T-1:0] take_now;
-  fence_stamp_t         take_stamp_now      [T];
-  logic         [T-1:0] stamp_valid_r;
-  logic         [T-1:0] stamp_valid_nxt;
-  fence_stamp_t         stamp_r             [T];
-  logic                 txdat_stamp_valid_r;
-  fence_stamp_t         txdat_stamp_r;
-  logic                 orphan;
-  fence_stamp_t         orphan_stamp;
-  logic                 fence_perf_valid_r;
-  fence_stamp_t         fence_perf_r;
+  snp_id_t [D-1:0] fence_res_tag;
 
-  always_comb begin
-    for (int unsigned t = 0; t < T; t++) begin
-      take_now[t] = 1'b0;
-      take_stamp_now[t] = i_fence_take_stamp[0];
-      for (int unsigned d = 0; d < D; d++) begin
-        if (i_fence_take_valid[d] && take_id_r[d] == SNP_ID_W'(t)) begin
-          take_now[t] = 1'b1;
-          take_stamp_now[t] = i_fence_take_stamp[d];
-        end
-      end
-    end
+  for (genvar d = 0; d < D; d++) begin : g_res_tag
+    assign fence_res_tag[d] = res_tag[d];
   end
 
-  always_comb begin
-    stamp_valid_nxt = stamp_valid_r | (take_now & ~timed_out_r);
-    if (txdat_load) begin
-      stamp_valid_nxt[txdat_idx] = 1'b0;
-    end
-    orphan = |(take_now & timed_out_r);
-    orphan_stamp = i_fence_take_stamp[0];
-    for (int unsigned t = 0; t < T; t++) begin
-      if (take_now[t] && timed_out_r[t]) begin
-        orphan_stamp = take_stamp_now[t];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned d = 0; d < D; d++) begin
-      take_id_r[d] <= i_dir_res[d].tag[SNP_ID_W-1:0];
-    end
-    for (int unsigned t = 0; t < T; t++) begin
-      if (take_now[t]) begin
-        stamp_r[t] <= take_stamp_now[t];
-      end
-    end
-    if (txdat_load) begin
-      txdat_stamp_r <= take_now[txdat_idx] ? take_stamp_now[txdat_idx] : stamp_r[txdat_idx];
-    end
-    if (orphan) begin
-      fence_perf_r <= orphan_stamp;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      take_res_r <= '0;
-      stamp_valid_r <= '0;
-      txdat_stamp_valid_r <= 1'b0;
-      fence_perf_valid_r <= 1'b0;
-    end else begin
-      take_res_r <= i_dir_res_valid;
-      stamp_valid_r <= stamp_valid_nxt;
-      if (txdat_load) begin
-        txdat_stamp_valid_r <= stamp_valid_r[txdat_idx] || take_now[txdat_idx];
-      end
-      fence_perf_valid_r <= orphan;
-    end
-  end
-
-  assign o_fence_perf_valid = fence_perf_valid_r;
-  assign o_fence_perf = fence_perf_r;
-  assign o_txdat_stamp_valid = txdat_valid_r && txdat_stamp_valid_r;
-  assign o_txdat_stamp = txdat_stamp_r;
+  rpf_snp_fence u_fence (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dir_res_valid    (i_dir_res_valid),
+      .i_dir_res_tag      (fence_res_tag),
+      .i_fence_take_valid (i_fence_take_valid),
+      .i_fence_take_stamp (i_fence_take_stamp),
+      .i_free             (free_vec),
+      .i_timed_out        (timed_out_r),
+      .i_txdat_load       (txdat_load),
+      .i_txdat_idx        (txdat_idx),
+      .i_txdat_valid      (o_txdat_valid),
+      .o_fence_perf_valid (o_fence_perf_valid),
+      .o_fence_perf       (o_fence_perf),
+      .o_txdat_stamp_valid(o_txdat_stamp_valid),
+      .o_txdat_stamp      (o_txdat_stamp)
+  );
 
   // ASSERTIONS
-  for (genvar d = 0; d < D; d++) begin : g_take_assert
-    a_fence_take_follows_result :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_fence_take_valid[d] |-> take_res_r[d] && !stamp_valid_r[take_id_r[d]] &&
-          state_r[take_id_r[d]] != SNP_FREE);
-  end
-
-  a_fence_stamp_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (stamp_valid_r & free_vec) == '0);
-
-  a_fence_orphan_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_now & timed_out_r));
-
   // The stamp holds with its flit
   a_fence_stamp_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txdat_valid && !i_txdat_ready |=> $stable(
       {o_txdat_stamp_valid, o_txdat_stamp}
-  ));
-
-  a_txrsp_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_txrsp_valid && !i_txrsp_ready |=> o_txrsp_valid && $stable(
-      o_txrsp
-  ));
-
-  // A forwarded answer goes ahead of a directory answer only once it starves.
-  a_dir_answer_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sel_fwd && !dir_idle |-> fwd_urgent && fwd_escape_r);
-
-  a_txdat_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_txdat_valid && !i_txdat_ready |=> o_txdat_valid && $stable(
-      o_txdat
-  ));
-
-  a_msg_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_msg_valid && !i_msg_ready |=> o_msg_valid && $stable(
-      o_msg
   ));
 
   for (genvar d = 0; d < D; d++) begin : g_assert
@@ -1134,9 +772,6 @@ module rpf_snoop_engine
       i_dir_res_valid[d] && (state_r[res_tag[d]] == SNP_UPDATE)
       |-> i_dir_res[d].opc == DOP_SNP_OUTCOME);
   end
-
-  a_alloc_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lb_alloc |-> i_lb_alloc_ready);
 
   a_accept_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
