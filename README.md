@@ -279,7 +279,7 @@ target and written to `build/cov/report.txt`, and the lines and branches that no
 | No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known, but the top-level harness has not been built on it |
 | Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
 | Formal proofs cover the FIFO, the round-robin arbiter, the directory slice arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
-| Files past the house limit of about 600 lines of logic | The snoop engine (about 1,100 lines) and tracker (about 900) are not split. The atomic unit, the crossbar and the directory slice are split. `make equiv-rev` proved the split directory slice equal to the unsplit one, with its arbiter, decision and RAM wrapper (files the split left alone) as black boxes, and the crossbar likewise with its per-port modules and fence stamps as black boxes. Both checks end EQUIVALENT (exit 0) in mode replace from a reset of one cycle |
+| Files past the house limit of about 600 lines of logic | The tracker (about 900 lines) is not split. The atomic unit, the crossbar, the directory slice and the snoop engine are split. `make equiv-rev` proved the split directory slice equal to the unsplit one, with its arbiter, decision and RAM wrapper (files the split left alone) as black boxes, and the crossbar likewise with its per-port modules and fence stamps as black boxes. Both checks end EQUIVALENT (exit 0) in mode replace from a reset of one cycle. The split snoop engine is not yet proved equal to the unsplit one. `make equiv-rev UNIT=rpf_snoop_engine EQUIV_REV=ab5f318` without black boxes was still searching after 1,200 of its 1,800 seconds on a loaded machine, on a copy that differs from the committed RTL only in where one signal is declared and in one signal's name. `test-snoop-engine` prints the same lines on the split and the unsplit RTL on its three seeds |
 | `test-atm-unit` fails on seed 8 (not one of its three seeds), a snoop's copy of granule 0x100 differing from the model in one word early in the second phase | Seen on the design before and after the operand RAMs, with the same values, so it does not come from them. Not traced. The other seeds from 1 to 12 pass on the design before them |
 | The registered far lookup and offers of the atomic unit ran at the top level only on the second simulator's build of the harness | The Verilator build of the top could not be completed in the time available, so `make test-top` itself was not run on them. The tracker asserts (`a_far_lookup_ahead`) that every far TXREQ flit carries the lookup of its own line |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
