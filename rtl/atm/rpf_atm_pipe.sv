@@ -445,7 +445,8 @@ module rpf_atm_pipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> o_fill_ready);
 
   a_issue_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> i_issue_ctl.line == issue_line);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> i_issue_ctl.line == issue_line);
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

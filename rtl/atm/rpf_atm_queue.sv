@@ -355,12 +355,16 @@ module rpf_atm_queue
     logic [OPERAND_W-1:0] mask;
     mask = (lookup_ctl_r.asize == ASIZE_64) ? '1 : OPERAND_W'({32{1'b1}});
     o_lookup.line = lookup_line_r;
-    o_lookup.addr = {lookup_granule_r, lookup_ctl_r.beat, lookup_ctl_r.word, lookup_ctl_r.high, 2'b00};
+    o_lookup.addr = {
+      lookup_granule_r, lookup_ctl_r.beat, lookup_ctl_r.word, lookup_ctl_r.high, 2'b00
+    };
     o_lookup.aop = lookup_ctl_r.aop;
     o_lookup.asize = lookup_ctl_r.asize;
     o_lookup.operand = far_operands[OPERAND_W-1:0] & mask;
-    o_lookup.compare = (lookup_ctl_r.aop == AOP_CAS) ? (far_operands[2*OPERAND_W-1:OPERAND_W] & mask)
-                                                     : '0;
+    o_lookup.compare = '0;
+    if (lookup_ctl_r.aop == AOP_CAS) begin
+      o_lookup.compare = far_operands[2*OPERAND_W-1:OPERAND_W] & mask;
+    end
   end
 
   // ASSERTIONS
