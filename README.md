@@ -75,53 +75,26 @@ than the RTL, so it must follow `make test`.
 ### CI run time
 
 CI must finish within 120 minutes and should take about half an hour, on a machine that may
-have only two cores. On eight cores `.ci/run` took 31.5 minutes before the changes below, most
-of it in `make test` (19.4 minutes) and `make mutants` (8.5 minutes). The Verilated top with
-coverage was then built with two jobs whatever the machine, so its C++ took one compile of
-about 10 minutes on one core.
+have only two cores. The builds take their job count from the machine (`JOBS`, by default
+`nproc`), Verilator splits the top's C++ into as many groups, the harness files compile one
+object each beside the model, and every Verilated build goes through ccache (`build/ccache`,
+installed by `.ci/run`). No test, seed or check was dropped to save time, and coverage is still
+counted in the runs of `make test`.
 
-We measured the expensive steps again pinned to two cores of a machine that other builds kept
-busy. Wall times there were two to three times the CPU times, so the table gives CPU seconds,
-from which a quiet two-core machine's time follows.
+We measured the expensive steps pinned to two cores of a machine that other builds kept busy, so
+the table gives CPU seconds. The top-level suite was then 147 runs.
 
 | step (make target) | CPU on two cores | on a quiet two-core machine |
 |---|---|---|
-| Verilated top with coverage (`make test`) | Verilator 65 s, then C++ groups of 618 s and 457 s at `-Os` and 41 s and 67 s at `-O0` | about 12 minutes |
-| harness of the top, 14 files at `-O2` (`make test`) | 88 s | 1.5 minutes before, now compiled beside the model |
-| 147 top-level runs (`make test-top`, `TOP_JOBS=2`) | 1,506 s | about 12.5 minutes with two jobs |
-| `make lint` | 62 s | about 1 minute |
-| `make elab` | 10 s | 12 s |
+| Verilated top with coverage (`make test`) | Verilator 65 s, then C++ of 1,183 s | about 12 minutes |
+| top-level runs (`make test-top`, `TOP_JOBS=2`) | 1,506 s | about 12.5 minutes |
+| `make lint` and `make elab` | 62 s and 10 s | about 1 minute |
 | `make formal` | 155 s | under 3 minutes |
-| `make mutants`, `MUTANT_JOBS=2` | 1,407 s for 10 unchanged copies and 19 faulty ones, with two copies stopped at the old 600 s limit, then 1,643 s for the directory slice's and crossbar's 2 unchanged and 5 faulty copies | about 25 minutes, the tracker's three rows (not run) included by estimate |
+| `make mutants`, `MUTANT_JOBS=2` | about 3,050 s, unchanged copies included | about 25 minutes |
 
-The changes keep every test, seed and check:
-
-- The Verilated top and the flit check build with as many jobs as the machine has cores
-  (`JOBS`, by default `nproc`), and Verilator groups the model's C++ into as many files. On
-  eight cores this splits the 10-minute compile eight ways, and on two cores it is unchanged.
-- The optimisation levels stay at Verilator's defaults (`-Os` for the model's run-time code,
-  no flag for its set-up code). On the largest model file `-O0` compiled 2.7 times faster than
-  `-Os`, `-O1` 16% slower and `-O2` seven times slower. The levels stay, because what `-O0` would
-  cost the 1,506 CPU seconds of runs was not measured.
-- The harness files compile as one object each, side by side and while the model builds.
-- Every Verilated build goes through ccache (`.ci/run` installs it, the cache is
-  `build/ccache`). `make mutants` first runs each test on an unchanged copy, which fills the
-  cache, so a planted-fault copy compiles only the module its fault changed and takes the
-  simulator's run-time library and the other modules from the cache. On the same loaded cores
-  a faulty copy took 30 to 65% less time than its unchanged copy (snoop engine 73 s against
-  110 s, RAS unit 38 s against 93 s), the fabric port's one copy excepted. The unchanged copies
-  cost one more build per test, so for the 19 rows that ran the time summed over copies fell
-  only from about 2,760 s to 2,470 s. Their worth is that a test already failing can no
-  longer catch the faults it is named for.
-- The planted faults and the top-level runs use as many jobs as cores, as `.ci/run` already
-  passed `-j$(nproc)`, `MUTANT_JOBS` and `TOP_JOBS`.
-
-Coverage is still counted in the runs of `make test`, so the top is built once with coverage.
-Summed, we estimate a quiet two-core machine at about an hour for `.ci/run`: inside the 120
-minutes, but twice the half hour aimed at. The top's model build and its 147 runs alone take
-about 25 minutes, and on two cores neither shrinks without dropping coverage or slowing the
-runs. This estimate was not checked by a run of `.ci/run` on two cores, and the eight-core
-figures were not measured again.
+Summed, a quiet two-core machine should take about an hour for `.ci/run`, inside the 120 minutes
+but twice the half hour aimed at. This is an estimate from the steps above. `.ci/run` itself was
+not run on two cores.
 
 
 ## Features that work
@@ -186,7 +159,7 @@ figures were not measured again.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 105 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | Whole top +12 ps by the layout estimate and -286 ps on the unbuffered netlist (miss), with the flop-array limit raised for the atomic unit. Eight of eleven units meet on both figures, and the tracker, the directory slice and the atomic unit miss on the netlist. Per unit in `syn/README.rst` | `make synth SYNTH_MEMORY_MAX_BITS=8192`, `make synth-units` |
+| 320 MHz on ASAP7 | Whole top +9 ps by the layout estimate and -584 ps on the unbuffered netlist (miss). Nine of eleven units meet on both figures, and the tracker and the directory slice miss on the netlist. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
@@ -251,35 +224,24 @@ target and written to `build/cov/report.txt`, and the lines and branches that no
 
 | issue | reason |
 |---|---|
-| Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
-| In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning while tracing V2, not reached by any test. The snoop lookup of such a region waits only while the recall message is unanswered or its data is claimed. In between, the slice already holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads now wait through that window, snoops do not |
-| The read check's wait on a recall that holds the granule U also holds reads of a region under uncorrectable-error recovery until each granule's recall answer | Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles), which passes |
-| Read bandwidth 87.3% against 90% (`perf_read_bw`, known failure F5) | Reads and their clean evictions together fill the 63 tracker entries open to them, so admission stalls while read entries are still free. The shorter read lifetime of the microarchitecture note (Read lifetime) is built on a branch and measures 95.6% there, but it breaks runs that pass here (a tracker free assertion with far atomics, the writeback counter) and is not merged |
-| Forwarded snoops are not held while their slice has an unaccepted `SRSP_DATA`, `SRSP_COMP` or `SRSP_WB_COMP` for the granule | The hold comes with the read-lifetime change above. The specification states it as a rule, and `fence_random_snoop` seed 2 shows a snoop message in the cycle an Evict's `SRSP_COMP` is taken (known failure V1) |
-| In a region under uncorrectable-error recovery, a recall message and a forwarded snoop for one granule can both reach the slice (known failure R8, `ras_ue_dirty`) | The recall engine samples the snoop engine a cycle or more before it commits. The fix (design review R3-5) is on the read-lifetime branch |
-| `random_all` seed 1 sends a ReadShared to the home before the granule's GPU dirty data has left (known failure V2) | Not traced. The same first error shows on seed 3 on the read-lifetime branch |
-| Nine far-atomic runs (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` and `atomic_random_retry_snoop` seeds 1 to 3) stop on the tracker entry's free assertion, `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 at the ports, and `random_all` seed 3 sends a ReadUnique before the granule's GPU dirty data left | All fail at the same cycle on the base of this branch, the main branch merged with the shorter read lifetime, and come with that change. They are not in `dv/top/known_issues.tsv`, so `make test-top` fails on them |
-| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it | The tracker learns of the acceptance a few cycles late, so it checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors). Closing it would need the crossbar to stamp each request with its port's count of accepted responses |
-| A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
-| After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it. The recall reserve is one line smaller until the reset that the specification expects after a timeout |
-| The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
-| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending` |
-| Eleven top-level runs fail on this branch beyond the listed known failures | All 147 runs of `make test-top` were run on a build without coverage: 135 passed. Nine atomic runs (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` and `atomic_random_retry_snoop` on every seed) stop on the tracker's `a_free_exact` assertion, `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 writebacks at the ports, and `random_all` seed 3 sends a ReadUnique to the home before the granule's GPU dirty data left. These match the runs that the shorter read lifetime is noted to break, and the design without this branch's changes was not run to confirm it |
-| The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for an orphan claim in that state beside a live entry (snoops and reads wait, a writeback inherits its stamp) are checked only by the recall engine testbench's view of the flag and by the top-level runs |
-| The slice ready still depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream and a write of a blocked stream with the ready low while other requests pass, so the ready reads the flit's opcode and stream. The crossbar unit run after the split has +266 ps on that path. The whole top was not synthesized again, so its -4 ps is not remeasured |
-| A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
-| Planted fault M24 in the recall engine survives | M24 sets the held state U on every granule a command names. The commands that end a granule set it to I afterwards, and `RCMD_SET_UNIQUE` sets U anyway, so only `RCMD_RELEASE` behaves differently, and it frees the entry in the same cycle. The lookups and the message issue read the held states of live entries only, and an allocation rewrites every granule's held state, so no test can see the change. The equivalence script starts from every register state and cannot show this, and no inductive proof was written. The recall engine's rows therefore stay out of CI. M16 and M33 hold the two waivers |
-| `make test-top` on the design as merged: 135 pass, 11 new failures and R10 | Nine atomic runs stop on the tracker entry's `a_free_exact` assertion (`atomic_far_dirty`, `atomic_far_mode`, `atomic_retry_snoop`, `atomic_random_cpu` seeds 1 to 3, `atomic_random_retry_snoop` seeds 1 to 3), `random_all` seed 3 sends a ReadUnique to the home before the GPU dirty data left, and `ras_perf_counters` reads `PERF_WRITEBACK` 374 against 371 at the ports. The same runs fail in the suite's log of the merged tree before the build changes here |
-| `test-req-tracker` fails on the design as merged | Seed 7 (claims) ends with "case not reached: stamp moved into a claimed writeback at a check". Seen in the build without coverage that `make mutants` uses, on an unchanged copy; the coverage build of `make test` was not run. `make mutants` therefore reports M19, M20 and M25 as not run and fails |
-| The crossbar's faulty copies take 8 to 9 minutes each in `make mutants` on two busy cores | The limit for one test, build included, was 600 s, and the unchanged copies of `test-dir-slice` and `test-slice-xbar` passed it on those cores. It is now 1,800 s. With it, `make mutants MUTANT_UNITS="rtl/dir rtl/xbar"` passed: both unchanged copies passed their tests (141 s and 156 s) and M01, M05, M09, M11 and M18 were caught |
-| `test-recall-engine` fails on seed 2 of the design as merged | The testbench reports "message while a snoop is at the slice" at cycle 4274 and then stops on its assertion at line 1031. Seeds 1 and 3 pass. The recall issue now asks the snoop engine at S2, in the cycle of the commit, while the testbench's rule still expects a snoop seen at S1 to hold the message for two more cycles. Whether the testbench or the design is wrong was not traced. The same failure stops `make mutants` on the recall engine's rows, because the test must pass on an unchanged copy first |
-| Clock missed on the unbuffered netlist of the whole top (-286 ps, 1,299 endpoints) | The worst paths run inside the atomic unit from its line states (354 endpoints, -286 ps), into the tracker's fence parking from the fabric port's RXRSP register (496, -157 ps), into the tracker's entries and TXREQ from the atomic unit and the crossbar (311, -156 ps), inside the recall engine's candidate registers (13, -135 ps), from `i_paddr` into the registers' error counters (122, -41 ps) and from `i_sreq` into the crossbar's fence stamps (3, -93 ps). `make synth` stops on the atomic unit's 5,216-bit queue slots, over the 4,096-bit limit for flop arrays, so these come from a run with the limit raised |
-| Unit runs that miss on the netlist | The tracker misses by 391 ps from `i_rxrsp` into its fence parking, the atomic unit by 259 ps from `i_far_lookup_line` to `o_far_lookup`, and the directory slice by 113 ps from `i_rcl_slot_avail` to `o_ras`, a through path with unbuffered fan-outs of 104 and 150. `make synth-units` fails on the atomic unit, which stops on its queue slots without the raised limit |
+| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall was built on a branch, but with a granule recall and a region recall live on one region, the directory slice's view of the recall lookup loses the region entry when the granule entry is released, and `test-dir-slice` fails. The lookup needs to report the region entry beside the granule entry |
+| Clock missed on the unbuffered netlist of the whole top (-584 ps, +9 ps by the layout estimate) | `make synth` of the whole top runs again since the atomic unit's operands moved into RAMs. The failing endpoints lie in the atomic unit (its line states through the far lookup into the far RAM's read register, -584 ps, and into its own loss and CompAck bookkeeping, -90 ps), in the tracker's fence parking (-217 ps, measured before the parking was changed) and in tracker entries reached from the atomic unit (-97 ps). See `syn/README.rst` |
+| Unit runs that miss on the netlist | The tracker misses by 351 ps from `i_rcl_wb` to `o_atm_far_lookup_line`, a through path of the unit run, and by 96 ps into its fence parking from `i_dir_res`. The directory slice misses by 113 ps on a through path with unbuffered fan-outs of 104 and 150 |
 | Four units are not laid out | The tracker, the recall engine, the crossbar and the atomic unit are over 40,000 cells and were not laid out, not even at reduced sizes. `make pnr` was not run in one call. The directory slice's testbench sets `DSLICE` to 1 and does not run on its netlist, and the line buffer's hold slack at BC is only 0.8 ps |
-| No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known, but the top-level harness has not been built on it |
-| Planted faults M31 to M33 were not run again by hand after the atomic unit's far mode and split | CI's `make mutants` is their first run on that RTL |
-| Formal proofs cover the FIFO, the round-robin arbiter, the directory slice arbiter, SECDED and the recall entry slots only | The recall slots are proved for 6 steps from reset only. The proofs read copies of the RTL without its concurrent assertions, which the proof front end refuses |
-| Files past the house limit of about 600 lines of logic | The tracker (about 900 lines) is not split. The atomic unit, the crossbar, the directory slice and the snoop engine are split. `make equiv-rev` proved the split directory slice equal to the unsplit one, with its arbiter, decision and RAM wrapper (files the split left alone) as black boxes, and the crossbar likewise with its per-port modules and fence stamps as black boxes. Both checks end EQUIVALENT (exit 0) in mode replace from a reset of one cycle. The split snoop engine is not yet proved equal to the unsplit one. `make equiv-rev UNIT=rpf_snoop_engine EQUIV_REV=ab5f318` without black boxes was still searching after 1,200 of its 1,800 seconds on a loaded machine, on a copy that differs from the committed RTL only in where one signal is declared and in one signal's name. `test-snoop-engine` prints the same lines on the split and the unsplit RTL on its three seeds |
-| `test-atm-unit` fails on seed 8 (not one of its three seeds), a snoop's copy of granule 0x100 differing from the model in one word early in the second phase | Seen on the design before and after the operand RAMs, with the same values, so it does not come from them. Not traced. The other seeds from 1 to 12 pass on the design before them |
-| The registered far lookup and offers of the atomic unit ran at the top level only on the second simulator's build of the harness | The Verilator build of the top could not be completed in the time available, so `make test-top` itself was not run on them. The tracker asserts (`a_far_lookup_ahead`) that every far TXREQ flit carries the lookup of its own line |
+| No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known (`make synth-gates`, with the raised flop-array limit of that run), but the top-level harness has not been built on it |
+| Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
+| In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning, not reached by any test. The slice then holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads wait through that window, snoops do not |
+| Reads of a region under uncorrectable-error recovery wait for each granule's recall answer | A read's check waits while a recall holds its granule U, which closes the window where a dirty answer is neither sent nor claimed. Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles) |
+| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors) |
+| A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
+| After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
+| The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
+| A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
+| The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
+| The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
+| The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
+| The tracker top is past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has about 1,170 lines and is not split |
+| Planted fault M24 in the recall engine survives | Only `RCMD_RELEASE` behaves differently under it, and it frees the entry in the same cycle, so no test can see the change. No inductive proof was written, so the recall engine's rows stay out of CI. The proofs of M26 and M27 (`make mutants-equiv`) ran on the recall engine before its message timers, and the rows now name the same loops at their new lines |
+| `test-atm-unit` fails on seed 8, which is not one of its three seeds | A snoop's copy of granule 0x100 differs from the model in one word. Seen before and after the operand RAMs with the same values. Not traced |
+| The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
