@@ -230,6 +230,8 @@ module tb_recall_engine;
   int fires_clean;
   int fires_dirty;
   int late_discards;
+  int fires_finished;  // timeouts of granules already finished
+  int early_releases;  // releases ahead of a late answer
 
   // TAKEN CANDIDATES FROM THE LAST LOOKUP
   bit taken_cand[D];
@@ -536,14 +538,15 @@ module tb_recall_engine;
                            elapsed, tmo_units));
           g_fired[r][g] = 1;
           g_fire_cyc[r][g] = cyc - 1;
+          if (g_finish_cyc[r][g] < cyc - 1) fires_finished++;
           if (g_maybe_dirty[r][g]) begin
             fires_dirty++;
           end else begin
+            // The timeout answers a granule that already finished too, so its region may be
+            // released ahead of the late answer. No outcome follows for it.
             fires_clean++;
-            if (g_finish_cyc[r][g] >= cyc - 1) begin
-              g_ans_cyc[r][g] = cyc - 1;
-              g_ans_dirty[r][g] = 0;
-            end
+            g_ans_cyc[r][g]   = cyc - 1;
+            g_ans_dirty[r][g] = 0;
           end
         end
       end
@@ -625,6 +628,12 @@ module tb_recall_engine;
           if (cyc <= g_unsent_until[r][g] + 2) fail("message before the upgrade was marked lost");
           if (cyc <= g_snp_until[r][g] + 1) fail("message while a snoop is at the slice");
           if (g_finish_cyc[r][g] < cyc - 1) fail("message for a granule already ended");
+          // A timed-out message keeps its ID until its answer
+          for (int q = 0; q < nreg; q++) begin
+            if (q != r && g_fired[q][g] && g_pin_ans_cyc[q][g] >= cyc &&
+                rg_entry[q] == int'(msg.msg.id[GIDX_W+:RCL_ID_W]))
+              fail($sformatf("message with the ID of timed-out region %0d before its answer", q));
+          end
         end
       end
       if (msg_valid && msg_ready) begin
@@ -826,6 +835,12 @@ module tb_recall_engine;
                 fail("release with a message unanswered");
               if (g_outcome_flight[r][g]) fail("release with an outcome in flight");
             end
+            for (int g = 0; g < G; g++) begin
+              if (g_fired[r][g] && g_pin_ans_cyc[r][g] >= cyc) begin
+                early_releases++;
+                break;
+              end
+            end
             p.due = cyc + P3_DELAY;
             p.res = '0;
             p.res.opc = DOP_RCL_RELEASE;
@@ -907,8 +922,8 @@ module tb_recall_engine;
               begin
                 found = 1;
                 g_poisoned[r][g] = 1;
+                g_ans_cyc[r][g] = cyc;
                 if (g_finish_cyc[r][g] > cyc) begin
-                  g_ans_cyc[r][g] = cyc;
                   g_ans_dirty[r][g] = 1;
                   g_line[r][g] = line_id_t'(l);
                   g_line_known[r][g] = 1;
@@ -1184,6 +1199,8 @@ module tb_recall_engine;
     fires_clean = 0;
     fires_dirty = 0;
     late_discards = 0;
+    fires_finished = 0;
+    early_releases = 0;
     late_pct = 0;
     wr_ready_pct = 100;
     rsp_region = 0;
@@ -1270,6 +1287,8 @@ module tb_recall_engine;
     if (ans_q.size() != 0 || rpt_q.size() != 0) fail("late answers still waiting at the end");
     $display("timeouts: %0d clean, %0d dirty, %0d late answers discarded", fires_clean, fires_dirty,
              late_discards);
+    $display("          %0d after the granule finished, %0d releases ahead of a late answer",
+             fires_finished, early_releases);
     if (fires_clean == 0 || fires_dirty == 0 || late_discards == 0)
       fail("the timeout phase reached no clean or no dirty timeout, or no late answer");
 
