@@ -163,21 +163,21 @@ not run on two cores.
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
-`make test-top` has 147 runs. On the design as merged, 144 pass and three are listed known
-failures (F5, R8 and R10 of the top-level known-failures note). `make test` runs 21 targets,
-all passing on an earlier run (`test-recall-engine` now fails on seed 2, see known issues), and
-`make coverage` measured 98.9% of lines and 98.1% of branches over 180 runs, with 78 of the 80
-cover points hit and two waived. The deliberate test bugs of
-`dv/mutants/mutants.tsv` number 32 across eleven unit folders. A fault counts as caught only
-when its test fails at run time and the same test passes on an unchanged copy, which
-`make mutants` runs first. M13 in the snoop engine and M26 and M27 in the recall engine are
-proved equivalent to the original design (`dv/mutants/proved.tsv`, `make mutants-equiv`),
-M16 and M33 are waived with their reasons, and M24 in the recall engine survives (known
-issues). CI runs the rows of the folders in `MUTANT_UNITS`, and `make formal` runs again the
-proofs of those folders, M13 among them. The recall engine is not in that list yet, so its rows
-run with `make mutants-all` and the proofs of M26 and M27 with `make mutants-equiv`. M03 is
-caught by the snoop engine testbench's own checks from cycle 12, long before its cycle
-watchdog, and its copy built and ran in 17 seconds.
+`make test-top` has 156 runs. On the integration before the tracker's and register file's
+timing fixes, the snoop engine's split and the last testbench fix of the recall engine, 155
+passed and one failed, `ras_repeat_request` (known failure R11 of the top-level known-failures
+note, see Known issues). `make test` then passed 18 of its 21 targets: `test-recall-engine`
+failed on a gap in its model (since fixed), `test-slice-xbar` lost its compiler to the machine's
+memory limit, and `test-top` failed on R11 alone. The design as merged here is the one that
+`.ci/run` checks. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
+unit folders. A fault counts as caught only when its test fails at run time and the same test
+passes on an unchanged copy, which `make mutants` runs first. M13 in the snoop engine and M26
+and M27 in the recall engine are proved equivalent to the original design
+(`dv/mutants/proved.tsv`, `make mutants-equiv`), M16 and M33 are waived with their reasons, and
+M24 in the recall engine survives (known issues). CI runs the rows of the folders in
+`MUTANT_UNITS`, which leave out the recall engine, and `make formal` runs again the proofs of
+those folders. M03 is caught by the snoop engine testbench's own checks from cycle 12, long
+before its cycle watchdog.
 
 ## Formal proofs
 
@@ -232,7 +232,7 @@ target and written to `build/cov/report.txt`, and the lines and branches that no
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning, not reached by any test. The slice then holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads wait through that window, snoops do not |
 | Reads of a region under uncorrectable-error recovery wait for each granule's recall answer | A read's check waits while a recall holds its granule U, which closes the window where a dirty answer is neither sent nor claimed. Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles) |
-| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors) |
+| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it (known failure R11, `ras_repeat_request`) | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors), and the test, written before that sentence, asks for the check in it. Closing it needs the crossbar to tell the tracker which responses each port has accepted, in order with the port's requests |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
 | The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
