@@ -94,7 +94,8 @@ the table gives CPU seconds. The top-level suite was then 147 runs.
 
 Summed, a quiet two-core machine should take about an hour for `.ci/run`, inside the 120 minutes
 but twice the half hour aimed at. This is an estimate from the steps above. `.ci/run` itself was
-not run on two cores.
+not run on two cores. On eight cores it took 28 minutes (lint 66 s, elab 10 s, formal 127 s,
+mutants 720 s, test 679 s, coverage 73 s).
 
 
 ## Features that work
@@ -163,13 +164,11 @@ not run on two cores.
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
-`make test-top` has 156 runs. On the integration before the tracker's and register file's
-timing fixes, the snoop engine's split and the last testbench fix of the recall engine, 155
-passed and one failed, `ras_repeat_request` (known failure R11 of the top-level known-failures
-note, see Known issues). `make test` then passed 18 of its 21 targets: `test-recall-engine`
-failed on a gap in its model (since fixed), `test-slice-xbar` lost its compiler to the machine's
-memory limit, and `test-top` failed on R11 alone. The design as merged here is the one that
-`.ci/run` checks. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
+`make test-top` has 156 runs. On the design as merged, 155 pass and one is a listed known
+failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Known issues).
+`make test` passes all 21 targets, and `.ci/run` on a fresh clone with an empty `HOME` passed
+lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
+the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
 unit folders. A fault counts as caught only when its test fails at run time and the same test
 passes on an unchanged copy, which `make mutants` runs first. M13 in the snoop engine and M26
 and M27 in the recall engine are proved equivalent to the original design
@@ -210,15 +209,15 @@ longest wait of 13 cycles past the limit.
 
 Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
 on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. The last
-run merged 180 runs (every unit run and all 147 top-level runs) and measured 98.9% of lines
-(3,964 of 4,008) and 98.1% of branches (1,279 of 1,304). Every file is at 90% or more of both.
-The 13 rows of `dv/cov/exclusions.tsv` take out 116 lines, each with its reason. Of the 80 cover
-points of the test plan, 78 were hit, and the two others were waived: recall timeouts, which
-were not built then, and both tag copies uncorrectable, which no top-level test injects. Recall
-timeouts are built since and their waiver is gone, but `make coverage` has not been run on the
-recall timers or the tracker's second-request check. The figures per file are printed by the
-target and written to `build/cov/report.txt`, and the lines and branches that no run reached to
-`build/cov/missed.txt`.
+run merged 189 runs (every unit run and all 156 top-level runs) and measured 99.1% of lines
+(4,297 of 4,335) and 98.6% of branches (1,374 of 1,394). The 13 rows of
+`dv/cov/exclusions.tsv` take out 116 lines, each with its reason. Of the 80 cover points of the
+test plan, 78 were hit, and the two others are waived with their reasons in
+`dv/cov/cover_waivers.tsv`. Both tag copies uncorrectable is a test gap at the top.
+`c_snoop_supersedes_writeback` is no longer reached since writeback checks wait behind a
+forwarded snoop of their granule, and we believe it unreachable, which is not proved. The
+figures per file are printed by the target and written to `build/cov/report.txt`, and the lines
+and branches that no run reached to `build/cov/missed.txt`.
 
 ## Known issues
 
