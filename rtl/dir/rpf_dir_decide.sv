@@ -109,7 +109,7 @@ module rpf_dir_decide
   rcl_cmd_e    rcl_cmd;
   logic        atm_cmd_valid;
   atm_cmd_e    atm_cmd;
-  logic        region_recall;  // an atomic acquisition recalls the region of its granule
+  logic        granule_recall;  // an atomic or acquisition recalls its granule alone
   logic        atm_held;
   logic        slice_request;
 
@@ -131,7 +131,7 @@ module rpf_dir_decide
     rcl_cmd = RCMD_GONE_CLEAN;
     atm_cmd_valid = 1'b0;
     atm_cmd = ACMD_SNOOP;
-    region_recall = 1'b0;
+    granule_recall = 1'b0;
 
     unique case (op.opc)
       DOP_SNP_LOOKUP: begin
@@ -199,8 +199,9 @@ module rpf_dir_decide
 
       DOP_CHECK: begin
         unique case (op.req)
-          // The whole region is recalled, as for a victim, so that no second recall entry can
-          // ever name it. The acquisition checks again once the recall is over.
+          // The granule alone is recalled and the rest of the region stays in service. Any
+          // recall or claim on the granule makes the check wait, so a granule entry never meets
+          // another entry's message for its granule. The acquisition checks again afterwards.
           DREQ_ATOMIC_ACQ, DREQ_ATOMIC_FAR: begin
             if (recall || unknown) begin
               res = DRES_WAIT;
@@ -209,7 +210,7 @@ module rpf_dir_decide
               write = WR_STATE;
               new_gs = GS_I;
               alloc_valid = 1'b1;
-              region_recall = 1'b1;
+              granule_recall = 1'b1;
             end
           end
           DREQ_CLEAN_UNIQUE: begin
@@ -362,9 +363,6 @@ module rpf_dir_decide
       WR_STATE: begin
         // The way stays valid while any granule is present, the op's or another.
         target_entry = '{valid: (new_gs != GS_I) || hit_others, tag: hit_tag, gstates: updated};
-        if (region_recall) begin
-          target_entry = '{valid: 1'b0, tag: hit_tag, gstates: '0};
-        end
         if (!target_entry.valid) begin
           target_count = '0;
         end else if ((new_gs != GS_I) == (dir_gs != GS_I)) begin
@@ -425,14 +423,18 @@ module rpf_dir_decide
         region: region_join(victim_entry.tag, set),
         way: i_lookup.victim,
         ue: 1'b0,
+        single: 1'b0,
+        gidx: '0,
         gstates: victim_entry.gstates
     };
-    if (region_recall) begin
+    if (granule_recall) begin
       o_decision.alloc = '{
           region: region_of_granule(op.granule),
           way: hit_way,
           ue: 1'b0,
-          gstates: hit_gstates
+          single: 1'b1,
+          gidx: gidx,
+          gstates: gstate_set('0, gidx, dir_gs)
       };
     end
     o_decision.atm_cmd_valid = i_valid && atm_cmd_valid;
@@ -444,8 +446,8 @@ module rpf_dir_decide
   // ASSERTIONS
   always_comb begin
     assert final (!(o_decision.alloc_valid && !i_slot_avail));
-    assert final (!(alloc_valid && !region_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
-    assert final (!(region_recall && (write != WR_STATE || !normal_hit)));
+    assert final (!(alloc_valid && !granule_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
+    assert final (!(granule_recall && (write != WR_STATE || !normal_hit || recall)));
     assert final (!(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
     assert final (!(write == WR_ALLOC && hit_any));
     assert final (!(write == WR_STATE && !normal_hit));

@@ -314,6 +314,8 @@ module rpf_dir_slice
           region: i_ras.ue_pending_region,
           way: i_ras.ue_pending_way,
           ue: 1'b1,
+          single: 1'b0,
+          gidx: '0,
           gstates: all_unique()
       };
     end

@@ -260,69 +260,100 @@ module rpf_dir_view
   end
 
   // A claim of a released entry is keyed by granule and stays visible through an allocation or a
-  // release of its region at P3.
+  // release of its region at P3. The two hits are merged apart, so that the release of one entry
+  // never hides the other.
+  rcl_cam_t rcl_hits;
+  logic     rcl_alloc_here;
+  logic     rcl_release_here;
+  rcl_id_t  rcl_release_entry;
+  logic     rcl_release_own;
+  gstate_e  rcl_alloc_gs;
+  region_t  p2_region;
+  gidx_t    p2_gidx;
+  region_t  rcl_cmd_region;
+
+  assign p2_region = region_of_granule(i_p2.op.granule);
+  assign p2_gidx = gidx_of_granule(i_p2.op.granule);
+  assign rcl_alloc_gs = gstate_at(i_rcl_alloc.gstates, p2_gidx);
+  assign rcl_alloc_here = i_rcl_alloc_valid && (i_rcl_alloc.region == p2_region) &&
+      (!i_rcl_alloc.single || (i_rcl_alloc.gidx == p2_gidx));
+  assign rcl_cmd_region = region_of_granule(i_decision.rcl_cmd.granule);
+  assign rcl_release_here = i_decision.rcl_cmd_valid && (i_decision.rcl_cmd.cmd == RCMD_RELEASE) &&
+      (rcl_cmd_region == p2_region);
+  assign rcl_release_entry = i_decision.rcl_cmd.entry;
+
+  // The claim belongs to the entry that describes the granule, its granule entry if any.
+  assign rcl_release_own = rcl_release_here && (i_rcl_cam.single.hit
+      ? (i_rcl_cam.single.entry == rcl_release_entry)
+      : (i_rcl_cam.region.hit && (i_rcl_cam.region.entry == rcl_release_entry)));
+
   always_comb begin
-    rcl_merged = i_rcl_cam;
-    rcl_fresh  = 1'b0;
-    if (i_rcl_alloc_valid && i_rcl_alloc.region == region_of_granule(i_p2.op.granule)) begin
-      rcl_merged = '{
-          hit: 1'b1,
-          entry: '0,
-          gstate: gstate_at(i_rcl_alloc.gstates, gidx_of_granule(i_p2.op.granule)),
-          msg_sent: 1'b0,
-          claimed: i_rcl_cam.claimed,
-          claim_line: i_rcl_cam.claim_line,
-          ue: i_rcl_alloc.ue,
-          live: 1'b1,
-          orphan: i_rcl_cam.orphan
-      };
-      rcl_fresh = 1'b1;
-    end
-    if (i_decision.rcl_cmd_valid && region_of_granule(
-            i_decision.rcl_cmd.granule
-        ) == region_of_granule(
-            i_p2.op.granule
-        )) begin
-      if (i_decision.rcl_cmd.cmd == RCMD_RELEASE) begin
-        // Hiding the claim here would let a snoop answer I from the directory while the recall
-        // line still holds the dirty data. Every claim of the released entry is an orphan now.
-        rcl_merged = '{
-            hit: i_rcl_cam.claimed || i_rcl_cam.orphan,
+    rcl_hits  = i_rcl_cam;
+    rcl_fresh = 1'b0;
+    if (rcl_alloc_here) begin
+      if (i_rcl_alloc.single) begin
+        rcl_hits.single = '{
+            hit: 1'b1,
             entry: '0,
-            gstate: GS_I,
+            gstate: rcl_alloc_gs,
             msg_sent: 1'b0,
-            claimed: i_rcl_cam.claimed,
-            claim_line: i_rcl_cam.claim_line,
-            ue: 1'b0,
-            live: 1'b0,
-            orphan: i_rcl_cam.claimed || i_rcl_cam.orphan
+            ue: 1'b0
         };
-        rcl_fresh = 1'b0;
-      end else if (p3_same_granule) begin
-        unique case (i_decision.rcl_cmd.cmd)
-          RCMD_GONE_CLEAN: begin
-            rcl_merged.gstate = GS_I;
-            if (i_p3.op.opc == DOP_RCL_OUTCOME) begin
-              rcl_merged.msg_sent = 1'b0;
-            end
-          end
-          RCMD_CLAIM: begin
-            rcl_merged.gstate = GS_I;
-            rcl_merged.claimed = 1'b1;
-            rcl_merged.claim_line = i_p3.op.line;
+        rcl_fresh = 1'b1;
+      end else begin
+        // A region entry leaves a granule that a granule entry covers idle and I.
+        rcl_hits.region = '{
+            hit: 1'b1,
+            entry: '0,
+            gstate: i_rcl_cam.single.hit ? GS_I : rcl_alloc_gs,
+            msg_sent: 1'b0,
+            ue: i_rcl_alloc.ue
+        };
+        rcl_fresh = !i_rcl_cam.single.hit;
+      end
+    end
+
+    // Hiding the claim here would let a snoop answer I from the directory while the recall line
+    // still holds the dirty data. Every claim of the released entry is an orphan now.
+    if (rcl_release_here) begin
+      if (i_rcl_cam.single.hit && (i_rcl_cam.single.entry == rcl_release_entry)) begin
+        rcl_hits.single.hit = 1'b0;
+      end
+      if (i_rcl_cam.region.hit && (i_rcl_cam.region.entry == rcl_release_entry)) begin
+        rcl_hits.region.hit = 1'b0;
+      end
+      if (rcl_release_own) begin
+        rcl_hits.orphan = i_rcl_cam.claimed || i_rcl_cam.leaving || i_rcl_cam.orphan;
+      end
+    end
+
+    rcl_merged = rcl_cam_combine(rcl_hits);
+
+    if (i_decision.rcl_cmd_valid && p3_same_granule
+        && (i_decision.rcl_cmd.cmd != RCMD_RELEASE)) begin
+      unique case (i_decision.rcl_cmd.cmd)
+        RCMD_GONE_CLEAN: begin
+          rcl_merged.gstate = GS_I;
+          if (i_p3.op.opc == DOP_RCL_OUTCOME) begin
             rcl_merged.msg_sent = 1'b0;
           end
-          RCMD_CLAIM_BY_WB: rcl_merged.gstate = GS_I;
-          RCMD_DISCARD: rcl_merged.msg_sent = 1'b0;
-          RCMD_SET_UNIQUE: rcl_merged.gstate = GS_U;
-          RCMD_TAKEN: begin
-            rcl_merged.claimed = 1'b0;
-            rcl_merged.orphan  = 1'b0;
-          end
-          default: begin
-          end
-        endcase
-      end
+        end
+        RCMD_CLAIM: begin
+          rcl_merged.gstate = GS_I;
+          rcl_merged.claimed = 1'b1;
+          rcl_merged.claim_line = i_p3.op.line;
+          rcl_merged.msg_sent = 1'b0;
+        end
+        RCMD_CLAIM_BY_WB: rcl_merged.gstate = GS_I;
+        RCMD_DISCARD: rcl_merged.msg_sent = 1'b0;
+        RCMD_SET_UNIQUE: rcl_merged.gstate = GS_U;
+        RCMD_TAKEN: begin
+          rcl_merged.claimed = 1'b0;
+          rcl_merged.orphan  = 1'b0;
+        end
+        default: begin
+        end
+      endcase
     end
   end
 
@@ -341,9 +372,6 @@ module rpf_dir_view
   // P2: LOOKUP RESULT
   // The granule's state in every way is read out here, which keeps the granule select off P3.
   lookup_t lookup;
-  gidx_t   p2_gidx;
-
-  assign p2_gidx = gidx_of_granule(i_p2.op.granule);
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin

@@ -238,6 +238,17 @@ package rpf_core_pkg;
     logic rsp_unaccepted;  // a slice response not accepted yet, or its CompAck not sent
   } trk_cam_t;
 
+  // One recall entry that covers the granule looked up
+  typedef struct packed {
+    logic hit;
+    rcl_id_t entry;
+    gstate_e gstate;
+    logic msg_sent;
+    logic ue;
+  } rcl_hit_t;
+
+  // The combined fields describe the granule. They come from its granule entry when there is
+  // one, else from the region entry, whose own copy of such a granule is always I and idle.
   typedef struct packed {
     logic hit;  // region under recall, or a claim on the granule
     rcl_id_t entry;
@@ -246,9 +257,39 @@ package rpf_core_pkg;
     logic claimed;  // recall holds the granule's dirty data
     line_id_t claim_line;
     logic ue;
-    logic live;  // a recall entry holds the region, not only a claim that outlived its entry
+    logic live;  // a recall entry covers the granule, not only a claim that outlived its entry
     logic orphan;  // the granule's claim, held or leaving, outlived its recall entry
+    logic leaving;  // the granule's claim is on its way to the tracker
+    rcl_hit_t region;  // region entry
+    rcl_hit_t single;  // granule entry
   } rcl_cam_t;
+
+  // Combined fields of a lookup from its two hits and the claim
+  function automatic rcl_cam_t rcl_cam_combine(rcl_cam_t cam);
+    rcl_cam_t out;
+    logic live;
+    out = cam;
+    live = cam.single.hit || cam.region.hit;
+    out.hit = live || cam.claimed || cam.leaving;
+    out.live = live;
+    if (cam.single.hit) begin
+      out.entry = cam.single.entry;
+      out.gstate = cam.single.gstate;
+      out.msg_sent = cam.single.msg_sent;
+      out.ue = cam.single.ue;
+    end else if (cam.region.hit) begin
+      out.entry = cam.region.entry;
+      out.gstate = cam.region.gstate;
+      out.msg_sent = cam.region.msg_sent;
+      out.ue = cam.region.ue;
+    end else begin
+      out.entry = '0;
+      out.gstate = cam.leaving ? GS_S : GS_I;
+      out.msg_sent = cam.leaving;
+      out.ue = 1'b0;
+    end
+    return out;
+  endfunction
 
   // DIRECTORY P3 SIDE EFFECTS
   typedef enum logic [1:0] {
@@ -267,6 +308,8 @@ package rpf_core_pkg;
     region_t region;
     way_t way;
     logic ue;
+    logic single;  // granule entry for gidx alone
+    gidx_t gidx;
     logic [2*GRANULES_PER_REGION-1:0] gstates;  // corrected, 2 bits a granule
   } rcl_alloc_t;
 

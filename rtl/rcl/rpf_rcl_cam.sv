@@ -8,6 +8,8 @@ module rpf_rcl_cam
     // entry table
     input  logic     [    NUM_RECALL-1:0]                          i_valid,
     input  logic     [    NUM_RECALL-1:0]                          i_ue,
+    input  logic     [    NUM_RECALL-1:0]                          i_single,
+    input  gidx_t    [    NUM_RECALL-1:0]                          i_single_gidx,
     input  region_t  [    NUM_RECALL-1:0]                          i_region,
     input  gstate_e  [    NUM_RECALL-1:0][GRANULES_PER_REGION-1:0] i_held,
     input  logic     [    NUM_RECALL-1:0][GRANULES_PER_REGION-1:0] i_sent,
@@ -26,8 +28,9 @@ module rpf_rcl_cam
   localparam int unsigned G = GRANULES_PER_REGION;
   localparam int unsigned D = NUM_DIR_SLICES;
 
-  // The region match is one-hot, so every field is an AND-OR of the matching entry's row, and
-  // each row is first narrowed to the granule asked for.
+  // A region has at most one region entry, and each of its granules at most one granule entry.
+  // Each match is one-hot, so every field is an AND-OR of the matching entry's row, and each row
+  // is first narrowed to the granule asked for.
   //
   // A claim outlives the release of its entry, so a claimed granule hits on its own and shows
   // as claimed, state I. A claim on its way to the tracker can no longer be taken, so it shows
@@ -35,26 +38,25 @@ module rpf_rcl_cam
   // taken, and no rule makes the directory name the released entry. Held U would make a
   // writeback's check claim for that entry. Where a new entry holds the region, its own state
   // is shown, and the orphan flag tells the directory that the claim is not that entry's.
-  logic    [E-1:0] hit_vec  [D];
-  logic    [G-1:0] cam_cells[D];
-  logic    [E-1:0] row_sent [D];
-  gstate_e         row_held [D] [E];
+  logic    [E-1:0] region_vec[D];
+  logic    [E-1:0] single_vec[D];
+  logic    [G-1:0] cam_cells [D];
+  logic    [E-1:0] row_sent  [D];
+  gstate_e         row_held  [D] [E];
 
   for (genvar d = 0; d < D; d++) begin : g_cam
     always_comb begin
-      rcl_id_t entry;
-      gstate_e held;
-      logic    sent;
-      logic    ue;
-      logic    hit;
+      rcl_cam_t cam;
+      rcl_hit_t region_hit;
+      rcl_hit_t single_hit;
+      logic     same_region;
       cam_cells[d] = G'(1) << i_cam_gidx[d];
-      entry = '0;
-      held = GS_I;
-      sent = 1'b0;
-      ue = 1'b0;
-      hit = 1'b0;
+      region_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
+      single_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
       for (int unsigned e = 0; e < E; e++) begin
-        hit_vec[d][e]  = i_valid[e] && (i_region[e] == i_cam_region[d]);
+        same_region = i_valid[e] && (i_region[e] == i_cam_region[d]);
+        region_vec[d][e] = same_region && !i_single[e];
+        single_vec[d][e] = same_region && i_single[e] && (i_single_gidx[e] == i_cam_gidx[d]);
         row_sent[d][e] = |(i_sent[e] & cam_cells[d]);
         row_held[d][e] = GS_I;
         for (int unsigned g = 0; g < G; g++) begin
@@ -62,31 +64,45 @@ module rpf_rcl_cam
             row_held[d][e] = gstate_e'(row_held[d][e] | i_held[e][g]);
           end
         end
-        if (hit_vec[d][e]) begin
-          entry = entry | RCL_ID_W'(e);
-          held = gstate_e'(held | row_held[d][e]);
-          sent = sent | row_sent[d][e];
-          ue = ue | i_ue[e];
-          hit = 1'b1;
+        if (region_vec[d][e]) begin
+          region_hit.hit = 1'b1;
+          region_hit.entry = region_hit.entry | RCL_ID_W'(e);
+          region_hit.gstate = gstate_e'(region_hit.gstate | row_held[d][e]);
+          region_hit.msg_sent = region_hit.msg_sent | row_sent[d][e];
+          region_hit.ue = region_hit.ue | i_ue[e];
+        end
+        if (single_vec[d][e]) begin
+          single_hit.hit = 1'b1;
+          single_hit.entry = single_hit.entry | RCL_ID_W'(e);
+          single_hit.gstate = gstate_e'(single_hit.gstate | row_held[d][e]);
+          single_hit.msg_sent = single_hit.msg_sent | row_sent[d][e];
         end
       end
 
-      o_cam[d].hit = hit || i_claimed[d] || i_leaving[d];
-      o_cam[d].entry = entry;
-      o_cam[d].gstate = (i_leaving[d] && !hit) ? GS_S : held;
-      o_cam[d].msg_sent = sent || (i_leaving[d] && !hit);
-      o_cam[d].ue = ue;
-      o_cam[d].claimed = i_claimed[d];
-      o_cam[d].claim_line = i_claim_line[d];
-      o_cam[d].live = hit;
-      o_cam[d].orphan = i_orphan[d];
+      cam = '0;
+      cam.claimed = i_claimed[d];
+      cam.claim_line = i_claim_line[d];
+      cam.orphan = i_orphan[d];
+      cam.leaving = i_leaving[d];
+      cam.region = region_hit;
+      cam.single = single_hit;
+      o_cam[d] = rcl_cam_combine(cam);
     end
   end
 
   // ASSERTIONS
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_region_single :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(hit_vec[d]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(region_vec[d]));
+
+    a_granule_single :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(single_vec[d]));
+
+    // A region entry never recalls a granule that a granule entry covers.
+    a_region_idle_beside_granule :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cam[d].region.hit && o_cam[d].single.hit
+      |-> (o_cam[d].region.gstate == GS_I) && !o_cam[d].region.msg_sent);
 
     a_claim_not_unique :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

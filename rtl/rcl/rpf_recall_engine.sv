@@ -1,4 +1,4 @@
-// Region recalls: back-invalidation of every present granule, claims on dirty data and release
+// Recalls of a region or of one granule: back-invalidation, claims on dirty data and release
 module rpf_recall_engine
   import rpf_pkg::*;
   import rpf_core_pkg::*;
@@ -86,6 +86,8 @@ module rpf_recall_engine
   logic [E-1:0] releasing_r;  // release op issued
   logic [E-1:0] releasing_nxt;
   logic [E-1:0] ue_r;
+  logic [E-1:0] single_r;  // granule entry
+  gidx_t single_gidx_r[E];
   region_t region_r[E];
   dslice_id_t dslice_r[E];
   gran_state_e gs_r[E][G];
@@ -100,6 +102,8 @@ module rpf_recall_engine
   logic [E-1:0] alloc_here;
   logic [E-1:0] alloc_ue;
   logic [2*G-1:0] alloc_gstates[E];
+  logic [G-1:0] alloc_covered[E];  // granules that a live granule entry already recalls
+  logic [G-1:0] covered[D];
   logic [D-1:0] release_valid;
   dslice_id_t [E-1:0] dslice_vec;
 
@@ -120,16 +124,29 @@ module rpf_recall_engine
       .o_slot_avail   (o_slot_avail)
   );
 
+  // A region entry allocated beside granule entries of its region leaves their granules to
+  // them. A victim's row already shows them I, but an uncorrectable region counts every granule
+  // present, and two messages for one granule must never be out at a slice.
   always_comb begin
+    for (int unsigned d = 0; d < D; d++) begin
+      covered[d] = '0;
+      for (int unsigned e = 0; e < E; e++) begin
+        if (valid_r[e] && single_r[e] && (region_r[e] == i_alloc[d].region)) begin
+          covered[d] = covered[d] | (G'(1) << single_gidx_r[e]);
+        end
+      end
+    end
     for (int unsigned e = 0; e < E; e++) begin
       alloc_here[e] = 1'b0;
       alloc_ue[e] = 1'b0;
       alloc_gstates[e] = '0;
+      alloc_covered[e] = '0;
       for (int unsigned d = 0; d < D; d++) begin
         if (alloc_onehot[d][e]) begin
           alloc_here[e] = 1'b1;
           alloc_ue[e] = alloc_ue[e] | i_alloc[d].ue;
           alloc_gstates[e] = alloc_gstates[e] | i_alloc[d].gstates;
+          alloc_covered[e] = alloc_covered[e] | (i_alloc[d].single ? '0 : covered[d]);
         end
       end
     end
@@ -616,6 +633,10 @@ module rpf_recall_engine
           end else begin
             held = gstate_e'(alloc_gstates[e][2*g+:2]);
           end
+          if (alloc_covered[e][g]) begin
+            state = GR_IDLE;
+            held  = GS_I;
+          end
           lined = 1'b0;
         end
 
@@ -700,6 +721,8 @@ module rpf_recall_engine
           region_r[e] <= i_alloc[d].region;
           dslice_r[e] <= DSLICE_W'(d);
           ue_r[e] <= i_alloc[d].ue;
+          single_r[e] <= i_alloc[d].single;
+          single_gidx_r[e] <= i_alloc[d].gidx;
         end
       end
     end
@@ -783,9 +806,11 @@ module rpf_recall_engine
   // DIRECTORY LOOKUPS
   logic    [E-1:0][G-1:0] sent_cells;
   gstate_e [E-1:0][G-1:0] held_cells;
+  gidx_t   [E-1:0]        single_gidx_vec;
 
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
+      single_gidx_vec[e] = single_gidx_r[e];
       for (int unsigned g = 0; g < G; g++) begin
         sent_cells[e][g] = (gs_r[e][g] == GR_SLICE) || (gs_r[e][g] == GR_LATE);
         held_cells[e][g] = gst_r[e][g];
@@ -798,6 +823,8 @@ module rpf_recall_engine
       .i_rst_n     (i_rst_n),
       .i_valid     (valid_r),
       .i_ue        (ue_r),
+      .i_single    (single_r),
+      .i_single_gidx(single_gidx_vec),
       .i_region    (region_vec),
       .i_held      (held_cells),
       .i_sent      (sent_cells),
@@ -894,6 +921,47 @@ module rpf_recall_engine
   a_err_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(tmo_fire && tmo_err_r.valid && err_r.valid));
+
+  // GRANULE ENTRY CHECKS
+  logic [E-1:0] single_twin;
+  logic [E-1:0] single_beside_busy;
+  logic [E-1:0] single_wide;
+
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      single_twin[e] = 1'b0;
+      single_beside_busy[e] = 1'b0;
+      single_wide[e] = 1'b0;
+      for (int unsigned g = 0; g < G; g++) begin
+        if ((gs_r[e][g] != GR_IDLE) && (gidx_t'(g) != single_gidx_r[e])) begin
+          single_wide[e] = valid_r[e] && single_r[e];
+        end
+      end
+      for (int unsigned other = 0; other < E; other++) begin
+        if ((other != e) && valid_r[e] && valid_r[other] && single_r[e]
+            && (region_r[other] == region_r[e])) begin
+          if (single_r[other] && (single_gidx_r[other] == single_gidx_r[e])) begin
+            single_twin[e] = 1'b1;
+          end
+          if (!single_r[other] && (gs_r[other][single_gidx_r[e]] != GR_IDLE)) begin
+            single_beside_busy[e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_single_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) single_twin == '0);
+
+  a_single_one_granule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) single_wide == '0);
+
+  a_single_region_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) single_beside_busy == '0);
+
+  a_single_not_ue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (valid_r & single_r & ue_r) == '0);
 
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_alloc_routed :
