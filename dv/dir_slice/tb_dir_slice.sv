@@ -264,7 +264,10 @@ module tb_dir_slice;
   line_id_t          m_rcl_line        [NUM_RECALL] [GRANULES_PER_REGION];
   bit                m_rcl_queued      [NUM_RECALL] [GRANULES_PER_REGION];
   bit                m_rcl_release     [NUM_RECALL];
+  bit                m_rcl_single      [NUM_RECALL];  // granule entry
+  int unsigned       m_rcl_gidx        [NUM_RECALL];
   int unsigned       recalls_allocated;
+  int unsigned       singles_allocated;
 
   // Claims of released entries, until taken by a snoop or handed to the tracker. The cycle of
   // the last RCMD_TAKEN of each is kept as well, and the hand-off is held while the tracker is
@@ -276,13 +279,33 @@ module tb_dir_slice;
   int unsigned       claims_handed;
   int unsigned       ue_handoffs;
 
+  // The region entry of a region
   function automatic int find_recall(region_t region);
     for (int entry = 0; entry < NUM_RECALL; entry++) begin
-      if (m_rcl_used[entry] && m_rcl_region[entry] == region) begin
+      if (m_rcl_used[entry] && !m_rcl_single[entry] && m_rcl_region[entry] == region) begin
         return entry;
       end
     end
     return -1;
+  endfunction
+
+  // The granule entry of a granule
+  function automatic int find_single(granule_t granule);
+    for (int entry = 0; entry < NUM_RECALL; entry++) begin
+      if (m_rcl_used[entry] && m_rcl_single[entry]
+          && m_rcl_region[entry] == region_of_granule(granule)
+          && m_rcl_gidx[entry] == gidx_of_granule(granule)) begin
+        return entry;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The entry that describes a granule: its granule entry, else its region entry
+  function automatic int find_cover(granule_t granule);
+    int entry;
+    entry = find_single(granule);
+    return (entry >= 0) ? entry : find_recall(region_of_granule(granule));
   endfunction
 
   function automatic int free_recalls();
@@ -324,6 +347,8 @@ module tb_dir_slice;
     for (int entry = 0; entry < NUM_RECALL; entry++) begin
       m_rcl_used[entry] = 0;
       m_rcl_release[entry] = 0;
+      m_rcl_single[entry] = 0;
+      m_rcl_gidx[entry] = 0;
       for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
         m_rcl_queued[entry][granule] = 0;
       end
@@ -561,7 +586,7 @@ module tb_dir_slice;
     // An orphan claim hits on its own, as claimed with state I and no entry. The P2 merge of an
     // RCMD_TAKEN clears only the claim, so the op right behind the snoop that took an orphan
     // claim still sees the hit.
-    recall = find_recall(region);
+    recall = find_cover(op.granule);
     orphan = m_orphan_line.exists(op.granule);
     taken_now = m_orphan_taken.exists(op.granule) && m_orphan_taken[op.granule] == when;
     rcl_hit = recall >= 0 || orphan || taken_now;
@@ -641,23 +666,26 @@ module tb_dir_slice;
 
       DOP_CHECK: begin
         case (op.req)
-          // An atomic acquisition or far atomic recalls the region of its granule when the owning
-          // slice holds the granule. It waits without a recall slot, and while any recall holds its region.
+          // An atomic acquisition or far atomic recalls its granule alone when the owning slice
+          // holds it. It waits without a recall slot, and while any recall or claim covers the
+          // granule.
           DREQ_ATOMIC_ACQ, DREQ_ATOMIC_FAR: begin
             if (rcl_hit || unknown) begin
               code = DRES_WAIT;
             end else if (normal_hit && dir_gs != GS_I) begin
               code = DRES_WAIT;
               if (slot_avail) begin
-                e.write = W_CLEAR;
+                e.write = W_STATE;
+                e.new_gs = GS_I;
                 e.target = hit_way;
                 e.alloc_valid = 1;
                 e.alloc.region = region;
                 e.alloc.way = way_t'(hit_way);
                 e.alloc.ue = 0;
-                for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
-                  e.alloc.gstates[2*granule+:2] = m_gs[set][hit_way][granule];
-                end
+                e.alloc.single = 1;
+                e.alloc.gidx = gidx_t'(gidx);
+                e.alloc.gstates = '0;
+                e.alloc.gstates[2*gidx+:2] = dir_gs;
               end
             end
           end
@@ -985,20 +1013,27 @@ module tb_dir_slice;
     m_rcl_ue[id] = alloc.ue;
     m_rcl_since[id] = now;
     m_rcl_release[id] = 0;
+    m_rcl_single[id] = alloc.single;
+    m_rcl_gidx[id] = alloc.gidx;
     for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
       m_rcl_gs[id][granule] = alloc.gstates[2*granule+:2];
+      // a granule entry keeps its granule from a region entry beside it
+      if (!alloc.single && find_single(granule_join(alloc.region, gidx_t'(granule))) >= 0) begin
+        m_rcl_gs[id][granule] = GS_I;
+      end
       m_rcl_msg[id][granule] = 0;
       m_rcl_claimed[id][granule] = 0;
       m_rcl_line[id][granule] = '0;
       m_rcl_queued[id][granule] = 0;
     end
+    if (alloc.single) singles_allocated++;
     recalls_allocated++;
   endfunction
 
   function automatic void recall_command(rcl_cmd_t command, dir_op_t op, int unsigned now);
     int entry;
     int unsigned gidx;
-    entry = find_recall(region_of_granule(command.granule));
+    entry = (command.cmd == RCMD_RELEASE) ? int'(command.entry) : find_cover(command.granule);
     gidx  = gidx_of_granule(command.granule);
     if (op.opc == DOP_RCL_OUTCOME && command.cmd != RCMD_RELEASE) begin
       if (op.tag[RCL_ID_W-1:0] < NUM_RECALL) begin
@@ -1329,6 +1364,7 @@ module tb_dir_slice;
     begin
       trk_row_t row;
       int entry;
+      int single;
       granule_t orphan;
       row = m_trk.exists(trk_cam_granule) ? m_trk[trk_cam_granule] : '0;
       trk_cam = '0;
@@ -1341,26 +1377,42 @@ module tb_dir_slice;
       trk_cam.upgrade_entry = row.up_entry;
       trk_cam.rsp_unaccepted = row.rsp_held;
       rcl_cam = '0;
+      rcl_cam.claim_line = line_id_t'(rnd(96));
       entry = find_recall(rcl_cam_region);
       if (entry >= 0) begin
-        rcl_cam.hit = 1;
-        rcl_cam.entry = rcl_id_t'(entry);
-        rcl_cam.gstate = gstate_e'(m_rcl_gs[entry][rcl_cam_gidx]);
-        rcl_cam.msg_sent = m_rcl_msg[entry][rcl_cam_gidx];
-        rcl_cam.claimed = m_rcl_claimed[entry][rcl_cam_gidx];
+        rcl_cam.region = '{
+            hit: 1,
+            entry: rcl_id_t'(entry),
+            gstate: gstate_e'(m_rcl_gs[entry][rcl_cam_gidx]),
+            msg_sent: m_rcl_msg[entry][rcl_cam_gidx],
+            ue: m_rcl_ue[entry]
+        };
+      end
+      single = find_single(granule_join(rcl_cam_region, rcl_cam_gidx));
+      if (single >= 0) begin
+        rcl_cam.single = '{
+            hit: 1,
+            entry: rcl_id_t'(single),
+            gstate: gstate_e'(m_rcl_gs[single][rcl_cam_gidx]),
+            msg_sent: m_rcl_msg[single][rcl_cam_gidx],
+            ue: 0
+        };
+      end
+      if (entry >= 0 && m_rcl_claimed[entry][rcl_cam_gidx]) begin
+        rcl_cam.claimed = 1;
         rcl_cam.claim_line = m_rcl_line[entry][rcl_cam_gidx];
-        rcl_cam.ue = m_rcl_ue[entry];
-        rcl_cam.live = 1;
-      end else begin
-        rcl_cam.claim_line = line_id_t'(rnd(96));
+      end
+      if (single >= 0 && m_rcl_claimed[single][rcl_cam_gidx]) begin
+        rcl_cam.claimed = 1;
+        rcl_cam.claim_line = m_rcl_line[single][rcl_cam_gidx];
       end
       orphan = granule_join(rcl_cam_region, rcl_cam_gidx);
       if (m_orphan_line.exists(orphan)) begin
-        rcl_cam.hit = 1;
         rcl_cam.claimed = 1;
         rcl_cam.claim_line = m_orphan_line[orphan];
         rcl_cam.orphan = 1;
       end
+      rcl_cam = rcl_cam_combine(rcl_cam);
     end
 
     rcl_slot_avail = slot_next;
@@ -2561,6 +2613,113 @@ module tb_dir_slice;
     slot_always = 0;
   endtask
 
+  // Outcomes for every granule an entry still holds, then its release, each op at the given
+  // distance behind the last and followed by a lookup of the given granule.
+  task automatic finish_entry(int entry, region_t region, int unsigned probe, int unsigned distance);
+    dir_res_t got;
+    dir_op_t  release_op;
+    for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+      if (m_rcl_used[entry] && m_rcl_gs[entry][granule] != GS_I) begin
+        issue_pair(recall_outcome_op(region, granule, entry, m_rcl_gs[entry][granule] == GS_U),
+                   lookup_op(region, probe, FSNP_SHARED), distance, got);
+      end
+    end
+    drain(100);
+    release_op = make_op(DOP_RCL_RELEASE, region, 0);
+    release_op.tag = 8'(entry);
+    m_rcl_release[entry] = 1;
+    issue_pair(release_op, lookup_op(region, probe, FSNP_SHARED), distance, got);
+    drain(100);
+    check(!m_rcl_used[entry], "recall entry not released");
+  endtask
+
+  // An atomic recalls its granule alone and the rest of the region stays in service. A victim
+  // recall of the same region then runs beside the granule entry, and the two are released in
+  // either order with lookups of both entries' granules right behind each release.
+  task automatic test_granule_recall();
+    int unsigned set;
+    dir_res_t got;
+    phase = "granule recall";
+    quiet_config();
+    set = 77;
+    slot_always = 1;
+    for (int round = 0; round < 9; round++) begin
+      region_t region;
+      int single;
+      int wide;
+      int unsigned distance;
+      distance = 1 + round % 3;
+      region = make_region(900 + round, set);
+      push(complete_op(region, 4, GS_U), 0);
+      push(complete_op(region, 9, GS_S), 0);
+      drain(100);
+      push(check_op(region, 4, (round % 2) ? DREQ_ATOMIC_FAR : DREQ_ATOMIC_ACQ), 0);
+      drain(100);
+      expect_last(DRES_WAIT, "atomic check of a granule the slice holds");
+      single = find_single(granule_join(region, 5'd4));
+      check(single >= 0, "no granule entry for the atomic");
+      check(find_recall(region) < 0, "the atomic recalled the whole region");
+      check(way_of(region) >= 0, "the region left the directory");
+      if (single < 0) continue;
+
+      // the rest of the region stays in service, the granule waits
+      issue_pair(check_op(region, 4, DREQ_ATOMIC_ACQ), complete_op(region, 12, GS_S), distance, got);
+      check(way_of(region) >= 0 && m_gs[set][way_of(region)][12] == GS_S,
+            "completion beside a granule recall not applied");
+      push(check_op(region, 4, DREQ_READ_SHARED), 0);
+      drain(100);
+
+      if (round < 3) begin
+        // alone: the answer is claimed, the release leaves the claim for a snoop
+        finish_entry(single, region, 4, distance);
+        push(lookup_op(region, 4, FSNP_UNIQUE), 0);
+        drain(100);
+      end else begin
+        // beside a victim recall: fill the set with fuller regions, then allocate past it
+        for (int tag = 1; tag < NUM_WAYS; tag++) begin
+          for (int granule = 0; granule < 4; granule++) begin
+            push(complete_op(make_region(900 + 16 * tag + round, set), granule, GS_S), 0);
+          end
+        end
+        drain(300);
+        check(choose_victim(set) == way_of(region), "the granule recall's region is not the victim");
+        issue_pair(complete_op(make_region(1100 + round, set), 1, GS_U),
+                   lookup_op(region, 4, FSNP_UNIQUE), distance, got);
+        wide = find_recall(region);
+        check(wide >= 0, "no victim recall beside the granule recall");
+        check(find_single(granule_join(region, 5'd4)) == single, "granule entry lost to the victim");
+        if (wide < 0) continue;
+        check(m_rcl_gs[wide][4] == GS_I, "the victim recall holds the atomic's granule");
+        if (round % 2) begin
+          finish_entry(single, region, 9, distance);
+          finish_entry(wide, region, 4, distance);
+        end else begin
+          finish_entry(wide, region, 4, distance);
+          finish_entry(single, region, 9, distance);
+        end
+      end
+
+      // empty the set for the next round
+      recall_active = 1;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (m_valid[set][way]) begin
+          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+            if (m_gs[set][way][granule] != GS_I) begin
+              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
+            end
+          end
+        end
+      end
+      drain(400);
+      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
+      for (int spin = 0; spin < 2000 && m_orphan_line.num() > 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+    end
+    check(singles_allocated >= 9, $sformatf("only %0d granule recalls", singles_allocated));
+    slot_always = 0;
+  endtask
+
   // A claim outlives the release of its recall entry. Each follower meets the release at P3.
   // The region was a victim, so the directory no longer holds it and only the claim keeps the
   // snoop and the read off the stale state.
@@ -3020,6 +3179,7 @@ module tb_dir_slice;
     test_upgrade_lost();
     test_read_waits_recall();
     test_orphan_claim();
+    test_granule_recall();
     test_scrub_meets_ops();
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
@@ -3042,7 +3202,8 @@ module tb_dir_slice;
     $display(
         "dir_slice: %0d checks, %0d operations, %0d victims, %0d uncorrectable hand-offs, %0d injections landed, %0d error reports, %0d cycles",
         checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
-    $display("dir_slice: %0d orphan claims handed to the tracker", claims_handed);
+    $display("dir_slice: %0d orphan claims handed to the tracker, %0d granule recalls", claims_handed,
+             singles_allocated);
     foreach (failure_kinds[kind]) begin
       $display("  %0d x %s", failure_kinds[kind], kind);
     end

@@ -7,7 +7,7 @@ module tb_recall_engine;
 
   localparam int unsigned D = NUM_DIR_SLICES;
   localparam int unsigned G = GRANULES_PER_REGION;
-  localparam int unsigned NREG = 160;  // regions over the whole test
+  localparam int unsigned NREG = 320;  // recalls over the whole test
   localparam int unsigned P3_DELAY = 3;
   localparam int unsigned UE_BUDGET = 150;  // allocation to release of a UE region, in cycles
   localparam int unsigned WATCHDOG = 100000;
@@ -136,6 +136,8 @@ module tb_recall_engine;
   int unsigned taken_pct;
   int unsigned late_pct;  // answers held far past the recall timeout
   int unsigned wr_ready_pct;
+  int unsigned single_pct;  // offers that are granule recalls
+  int unsigned beside_pct;  // offers of a region recall beside a live granule recall
 
   // REGION MODEL
   // Hold windows are in cycles. A hold is active while cyc is at most its end.
@@ -150,6 +152,9 @@ module tb_recall_engine;
   int rg_rel_op_cyc[NREG];
   int rg_rel_cyc[NREG];  // cycle of the RCMD_RELEASE
   bit rg_active[NREG];
+  bit rg_single[NREG];  // granule entry for rg_gidx alone
+  int rg_gidx[NREG];
+  int rg_beside[NREG];  // region recall: the granule recall it was allocated beside, or -1
   gstate_e g_state[NREG][G];  // state the entry should hold
   bit g_present[NREG][G];
   bit g_dirty[NREG][G];  // the slice answers with data
@@ -248,6 +253,8 @@ module tb_recall_engine;
   int set_uniques;
   int late_answers;  // answers to discard after another op ended the granule
   int leaving_views;
+  int beside_views;
+  int beside_orphans;
   int released_claim_views;
   int live_claim_views;
   int pending_claims[$];  // region * G + granule of claims not yet gone
@@ -268,6 +275,30 @@ module tb_recall_engine;
     return -1;
   endfunction
 
+  // The recall that owns a granule: its granule recall, else the region recall of its region
+  function automatic int record_of(granule_t granule);
+    int wide;
+    wide = -1;
+    for (int r = 0; r < nreg; r++) begin
+      if (rg[r] != region_of_granule(granule)) continue;
+      if (rg_single[r] && rg_gidx[r] == int'(gidx_of_granule(granule))) return r;
+      if (!rg_single[r]) wide = r;
+    end
+    return wide;
+  endfunction
+
+  // The region recall beside a granule recall, or -1
+  function automatic int wide_of(int single);
+    for (int r = 0; r < nreg; r++) begin
+      if (!rg_single[r] && rg_beside[r] == single) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit live_at(int r, int when);
+    return (r >= 0) && (rg_alloc_cyc[r] < when) && (rg_rel_cyc[r] >= when);
+  endfunction
+
   // Unique region for one directory slice
   function automatic region_t new_region(int dslice);
     region_t region;
@@ -286,10 +317,7 @@ module tb_recall_engine;
     int r;
     int g;
     trk_cam = '0;
-    r = -1;
-    for (int k = 0; k < nreg; k++) begin
-      if (rg[k] == region_of_granule(trk_cam_granule)) r = k;
-    end
+    r = record_of(trk_cam_granule);
     g = int'(gidx_of_granule(trk_cam_granule));
     if (r >= 0) begin
       trk_cam.any = 1'b1;
@@ -304,10 +332,7 @@ module tb_recall_engine;
     int r;
     int g;
     snp_cam_hit = 1'b0;
-    r = -1;
-    for (int k = 0; k < nreg; k++) begin
-      if (rg[k] == region_of_granule(snp_cam_granule)) r = k;
-    end
+    r = record_of(snp_cam_granule);
     g = int'(gidx_of_granule(snp_cam_granule));
     if (r >= 0) snp_cam_hit = (cyc <= g_snp_until[r][g]);
   end
@@ -325,10 +350,18 @@ module tb_recall_engine;
   assign rel_ready = rel_ready_knob & ~upd_valid;
 
   // NEW REGION
-  function automatic int allocate(int dslice, bit ue, output rcl_alloc_t a);
+  // A granule recall covers granule gidx alone. A region recall beside granule recall single
+  // shares its region and never holds that granule: a victim's row shows it I, and the engine
+  // keeps it out of an uncorrectable region.
+  function automatic int allocate(int dslice, bit ue, output rcl_alloc_t a, input int single = -1,
+                                  input int gidx = -1);
     int r;
+    if (nreg >= int'(NREG)) $fatal(1, "more recalls than the model holds");
     r = nreg++;
-    rg[r] = new_region(dslice);
+    rg[r] = (single >= 0) ? rg[single] : new_region(dslice);
+    rg_single[r] = (gidx >= 0);
+    rg_gidx[r] = gidx;
+    rg_beside[r] = single;
     rg_dslice[r] = dslice;
     rg_ue[r] = ue;
     rg_entry[r] = -1;
@@ -343,6 +376,8 @@ module tb_recall_engine;
       int roll;
       roll = int'($urandom % 10);
       g_state[r][g] = ue ? GS_U : (roll < 4) ? GS_I : (roll < 7) ? GS_S : GS_U;
+      if (gidx >= 0) g_state[r][g] = (g != gidx) ? GS_I : (roll < 5) ? GS_S : GS_U;
+      if (single >= 0 && g == rg_gidx[single]) g_state[r][g] = GS_I;
       g_present[r][g] = (g_state[r][g] != GS_I);
       g_dirty[r][g] = (g_state[r][g] == GS_U) && (ue || pct(60));
       g_rsp_until[r][g] = -1;
@@ -393,8 +428,10 @@ module tb_recall_engine;
         g_foreign_cmd[r][g] = (g_state[r][g] == GS_U && pct(50)) ? RCMD_CLAIM_BY_WB :
             RCMD_GONE_CLEAN;
       end
-      a.gstates[2*g+:2] = g_state[r][g];
+      a.gstates[2*g+:2] = ue ? GS_U : g_state[r][g];
     end
+    a.single = (gidx >= 0);
+    a.gidx = gidx_t'((gidx >= 0) ? gidx : 0);
     return r;
   endfunction
 
@@ -411,6 +448,50 @@ module tb_recall_engine;
   endfunction
 
   // EXPECTED LOOKUP
+  // A granule with a granule recall and a region recall beside it. The region recall shows the
+  // granule I and idle, and takes over the view when the granule recall is released first.
+  function automatic void check_cam_beside(int d, int r, int q);
+    int g;
+    bit claim_open;
+    bit live_r;
+    bit live_q;
+    rcl_cam_t c;
+    c = cam[d];
+    g = rg_gidx[r];
+    live_r = live_at(r, cyc);
+    live_q = live_at(q, cyc);
+    claim_open = (g_claim_cyc[r][g] < cyc) && (g_claim_end[r][g] >= cyc);
+    beside_views++;
+    if (c.live != (live_r || live_q)) fail($sformatf("beside: lookup live %0d", c.live));
+    if (c.single.hit != live_r) fail("beside: granule hit");
+    if (c.region.hit != live_q) fail("beside: region hit");
+    if (live_q && (c.region.gstate != GS_I || c.region.msg_sent))
+      fail("beside: the region recall holds the granule recall's granule");
+    if (live_q && rg_entry[q] >= 0 && c.region.entry != rcl_id_t'(rg_entry[q]))
+      fail("beside: region entry");
+    if (live_r) begin
+      bit sent;
+      gstate_e held;
+      if (rg_entry[r] >= 0 && c.entry != rcl_id_t'(rg_entry[r])) fail("beside: granule entry");
+      held = (g_finish_cyc[r][g] < cyc) ? GS_I : g_state[r][g];
+      if (c.gstate != held) fail($sformatf("beside: gstate %0d, expected %0d", c.gstate, held));
+      sent = (msg_valid && msg.msg.granule == granule_join(rg[r], gidx_t'(g))) ||
+          ((g_msg_cyc[r][g] < cyc) && (g_ans_cyc[r][g] >= cyc));
+      if (c.msg_sent != sent) fail($sformatf("beside: msg_sent %0d, expected %0d", c.msg_sent, sent));
+      if (c.ue) fail("beside: granule recall shown under uncorrectable-error recovery");
+      if (c.orphan) fail("beside: orphan shown while the granule recall is live");
+    end else if (live_q) begin
+      if (rg_entry[q] >= 0 && c.entry != rcl_id_t'(rg_entry[q])) fail("beside: entry after release");
+      if (c.gstate != GS_I || c.msg_sent) fail("beside: state after the granule recall's release");
+      if (c.ue != rg_ue[q]) fail("beside: ue after release");
+      if (claim_open && !g_taken[r][g] && !c.orphan) fail("beside: released claim not an orphan");
+      if (claim_open) beside_orphans++;
+    end
+    if (claim_open && !(c.hit && (c.claimed || c.orphan || c.msg_sent)))
+      fail("beside: a read would pass a claim");
+    if (!claim_open && c.claimed) fail("beside: claim that does not exist");
+  endfunction
+
   function automatic void check_cam(int d);
     int r;
     int g;
@@ -419,8 +500,12 @@ module tb_recall_engine;
     bit live_now;
     rcl_cam_t c;
     c = cam[d];
-    r = region_index(cam_region[d]);
+    r = record_of(granule_join(cam_region[d], cam_gidx[d]));
     g = int'(cam_gidx[d]);
+    if (r >= 0 && rg_single[r] && wide_of(r) >= 0) begin
+      check_cam_beside(d, r, wide_of(r));
+      return;
+    end
     if (r < 0) begin
       if (c.hit || c.claimed || c.live) fail("lookup hit for a region never recalled");
       return;
@@ -556,7 +641,7 @@ module tb_recall_engine;
       if (alloc_prev) begin
         int r;
         int g;
-        r = msg_valid ? region_index(region_of_granule(msg.msg.granule)) : -1;
+        r = msg_valid ? record_of(msg.msg.granule) : -1;
         g = int'(gidx_of_granule(msg.msg.granule));
         if (r >= 0 && g_msg_valid_cyc[r][g] == NEVER && g_maybe_dirty_now(r, g)) begin
           g_rsv_line[r][g]  = alloc_line_prev;
@@ -574,7 +659,7 @@ module tb_recall_engine;
       for (int d = 0; d < D; d++) begin
         int r;
         check_cam(d);
-        r = region_index(cam_region[d]);
+        r = record_of(granule_join(cam_region[d], cam_gidx[d]));
         taken_cand[d] = (r >= 0) && cam[d].claimed && pct(taken_pct) && (rg_dslice[r] == d);
         taken_region[d] = r;
         taken_gidx[d] = int'(cam_gidx[d]);
@@ -618,7 +703,7 @@ module tb_recall_engine;
       if (msg_valid) begin
         int r;
         int g;
-        r = region_index(region_of_granule(msg.msg.granule));
+        r = record_of(msg.msg.granule);
         g = int'(gidx_of_granule(msg.msg.granule));
         if (r >= 0 && g_msg_valid_cyc[r][g] == NEVER) begin
           g_msg_valid_cyc[r][g] = cyc;
@@ -640,7 +725,7 @@ module tb_recall_engine;
         int r;
         int g;
         int entry;
-        r = region_index(region_of_granule(msg.msg.granule));
+        r = record_of(msg.msg.granule);
         g = int'(gidx_of_granule(msg.msg.granule));
         entry = int'(msg.msg.id[GIDX_W+:RCL_ID_W]);
         messages++;
@@ -769,7 +854,7 @@ module tb_recall_engine;
       if (wb_valid && wb_ready) begin
         int r;
         int g;
-        r = region_index(region_of_granule(wb.granule));
+        r = record_of(wb.granule);
         g = int'(gidx_of_granule(wb.granule));
         if (r < 0 || g_claim_cyc[r][g] >= cyc || g_taken[r][g] || g_handed[r][g]) begin
           fail("claim handed over that does not exist");
@@ -862,7 +947,11 @@ module tb_recall_engine;
         if (cmd_valid[d]) begin
           int r;
           int g;
-          r = region_index(region_of_granule(cmd[d].granule));
+          r = record_of(cmd[d].granule);
+          if (cmd[d].cmd == RCMD_RELEASE || (r >= 0 && rg_entry[r] >= 0 && cmd[d].cmd != RCMD_TAKEN
+              && rg_entry[r] != int'(cmd[d].entry))) begin
+            r = entry_owner.exists(int'(cmd[d].entry)) ? entry_owner[int'(cmd[d].entry)] : r;
+          end
           g = int'(gidx_of_granule(cmd[d].granule));
           case (cmd[d].cmd)
             RCMD_RELEASE: begin
@@ -1087,10 +1176,27 @@ module tb_recall_engine;
         alloc[1] <= a;
         ue_request = 0;
       end
+      if (directed_r.size() > 0 && offer[rg_dslice[directed_r[0]]] < 0) begin
+        offer[rg_dslice[directed_r[0]]] = directed_r[0];
+        alloc[rg_dslice[directed_r[0]]] <= directed_a[0];
+        void'(directed_r.pop_front());
+        void'(directed_a.pop_front());
+      end
       for (int d = 0; d < D; d++) begin
         if (offer[d] < 0 && nreg < NREG - D && pct(alloc_pct)) begin
           rcl_alloc_t a;
-          offer[d] = allocate(d, 1'b0, a);
+          int single;
+          single = -1;
+          for (int r = 0; r < nreg; r++) begin
+            if (rg_single[r] && rg_dslice[r] == d && live_at(r, cyc) && wide_of(r) < 0) single = r;
+          end
+          if (single >= 0 && pct(beside_pct)) begin
+            offer[d] = allocate(d, 1'b0, a, single);
+          end else if (pct(single_pct)) begin
+            offer[d] = allocate(d, 1'b0, a, -1, int'($urandom % G));
+          end else begin
+            offer[d] = allocate(d, 1'b0, a);
+          end
           alloc[d] <= a;
         end
         alloc_want[d] <= (offer[d] >= 0);
@@ -1114,7 +1220,7 @@ module tb_recall_engine;
           int r;
           r = nreg - 1 - int'($urandom % ((nreg < 24) ? nreg : 24));
           cam_region[d] <= rg[r];
-          cam_gidx[d]   <= gidx_t'($urandom);
+          cam_gidx[d]   <= (rg_single[r] && pct(50)) ? gidx_t'(rg_gidx[r]) : gidx_t'($urandom);
         end else begin
           cam_region[d] <= region_t'({$urandom, $urandom});
           cam_gidx[d]   <= gidx_t'($urandom);
@@ -1148,6 +1254,19 @@ module tb_recall_engine;
     end
   end
 
+  function automatic int count_singles(bit beside);
+    int count;
+    count = 0;
+    for (int r = 0; r < nreg; r++) begin
+      if (rg_single[r] && (!beside || wide_of(r) >= 0)) count++;
+    end
+    return count;
+  endfunction
+
+  // Offers queued by the test, taken in order as their slice has no offer
+  int         directed_r[$];
+  rcl_alloc_t directed_a[$];
+
   // PHASES
   task automatic drain(string name, int limit);
     int start;
@@ -1155,7 +1274,7 @@ module tb_recall_engine;
     start = cyc;
     do begin
       @(posedge clk);
-      busy = ue_request;
+      busy = ue_request || (directed_r.size() > 0);
       for (int d = 0; d < D; d++) if (offer[d] >= 0) busy = 1;
       for (int r = 0; r < nreg; r++) if (rg_active[r]) busy = 1;
       for (int r = 0; r < nreg; r++) begin
@@ -1187,6 +1306,10 @@ module tb_recall_engine;
     set_uniques = 0;
     late_answers = 0;
     leaving_views = 0;
+    beside_views = 0;
+    beside_orphans = 0;
+    single_pct = 0;
+    beside_pct = 0;
     released_claim_views = 0;
     live_claim_views = 0;
     lines_out = 0;
@@ -1269,9 +1392,57 @@ module tb_recall_engine;
     alloc_ready_pct = 60;
     wb_ready_pct = 20;
     slice_lat_max = 20;
+    single_pct = 25;
+    beside_pct = 40;
     repeat (4000) @(posedge clk);
     alloc_pct = 0;
     drain("mixed recalls", 20000);
+    single_pct = 0;
+    beside_pct = 0;
+
+    // Granule recalls alone and beside a region recall of their region. A snoop hold on one
+    // recall's granules makes the other one release first. The last round puts an
+    // uncorrectable region beside the granule recall, which must leave that granule alone.
+    hold_pct = 0;
+    foreign_pct = 0;
+    wb_ready_pct = 5;
+    for (int round = 0; round < 8; round++) begin
+      rcl_alloc_t a;
+      int single;
+      int wide;
+      int d;
+      int g;
+      d = round % D;
+      g = int'($urandom % G);
+      single = allocate(d, 1'b0, a, -1, g);
+      g_state[single][g] = GS_U;
+      g_dirty[single][g] = 1;
+      a.gstates[2*g+:2] = GS_U;
+      if (round % 4 == 1 || round % 4 == 3) g_snp_until[single][g] = 300;
+      directed_r.push_back(single);
+      directed_a.push_back(a);
+      if (round % 4 == 0) begin
+        drain("granule recall alone", 5000);
+        continue;
+      end
+      while (!live_at(single, cyc)) @(posedge clk);
+      wide = allocate(d, round % 4 == 3, a, single);
+      if (round % 4 == 2) begin
+        for (int other = 0; other < G; other++) begin
+          if (g_present[wide][other]) g_snp_until[wide][other] = 300;
+        end
+      end
+      directed_r.push_back(wide);
+      directed_a.push_back(a);
+      drain("granule recall beside a region recall", 5000);
+      if (!live_at(single, rg_alloc_cyc[wide]))
+        fail("the region recall was not allocated beside the granule recall");
+      if ((round % 4 == 2) != (rg_rel_cyc[single] < rg_rel_cyc[wide]))
+        fail($sformatf("round %0d: releases in the wrong order (granule %0d, region %0d)", round,
+                       rg_rel_cyc[single], rg_rel_cyc[wide]));
+      if (round % 4 == 3 && g_msg_cyc[wide][g] != NEVER)
+        fail("the uncorrectable region recalled the granule recall's granule");
+    end
 
     // Recall timeouts: a threshold of three units, and one answer in five held far past it
     tmo_units = 3;
@@ -1296,6 +1467,9 @@ module tb_recall_engine;
     if (evt_count != messages) fail("recall events differ from messages");
     if (claims_made != claims_handed + claims_taken) fail("claims lost");
     if (claims_taken == 0) fail("no claim was taken by a snoop");
+    if (count_singles(1) < 10 || beside_views == 0 || beside_orphans == 0)
+      fail($sformatf("granule recalls not reached: %0d beside, %0d lookups of both, %0d orphans",
+                     count_singles(1), beside_views, beside_orphans));
     if (lost_marks == 0 || set_uniques == 0 || late_answers == 0 || leaving_views == 0 ||
         released_claim_views == 0 || live_claim_views == 0)
       fail($sformatf(
@@ -1323,6 +1497,8 @@ module tb_recall_engine;
              lost_marks, set_uniques, late_answers, leaving_views);
     $display("      claims seen after their release %0d, in a live entry %0d", released_claim_views,
              live_claim_views);
+    $display("      granule recalls %0d, %0d beside a region recall, %0d lookups of both, %0d orphans",
+             count_singles(0), count_singles(1), beside_views, beside_orphans);
     $finish;
   end
 
