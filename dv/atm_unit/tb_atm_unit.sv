@@ -182,6 +182,7 @@ module tb_atm_unit;
   int far_sent = 0;
   int far_skipped = 0;
   int takes_in_row[granule_t];  // snoops that took a line with atomics outstanding
+  op_t far_done[granule_t][$];  // executed at the home, result not yet checked
 
   // line-buffer lines written by the unit
   bit lb_used[NUM_LINES];
@@ -346,6 +347,10 @@ module tb_atm_unit;
       for (int port = 0; port < NUM_SLICES; port++) busy += outstanding[port];
     end while (busy != 0 && waited < WATCHDOG);
     if (busy != 0) fail($sformatf("%0d atomics still outstanding after the drain", busy));
+    foreach (far_done[granule]) begin
+      if (far_done[granule].size() != 0)
+        fail($sformatf("far atomic of granule %h executed at the home and never answered", granule));
+    end
   endtask
 
   // Admission, backpressure, tracker and line-buffer models
@@ -441,13 +446,7 @@ module tb_atm_unit;
 
       // line checks wait until every executed atomic has returned its result
       if (!rsp_valid) begin
-        foreach (checks[index]) begin
-          if (filled[checks[index].granule] == checks[index].filled) begin
-            compare_line(checks[index]);
-          end else begin
-            skipped_checks++;
-          end
-        end
+        foreach (checks[index]) run_check(checks[index]);
         checks.delete();
       end
 
@@ -515,6 +514,7 @@ module tb_atm_unit;
         op.compare = far_lookup.compare;
         op.operand_poison = 1'b0;
         op.compare_poison = 1'b0;
+        far_done[granule].push_back(op);
         if (far_lookup.line != far_taken_line) fail("far lookup names another line");
         if (granule != far_taken_granule) fail("far lookup names another granule than the offer");
         if (!home.exists(granule)) fail("far atomic to a granule no atomic named");
@@ -583,11 +583,21 @@ module tb_atm_unit;
     outstanding[op.port]--;
     results++;
     if (queue[granule].size() == 0) takes_in_row[granule] = 0;
+
+    // The first far result of a granule comes after every result of the line a snoop took, and
+    // the model must not yet include the far atomics when it is compared with the snoop's copy.
+    if (far_done.exists(granule) && far_done[granule].size() != 0
+        && same_far(far_done[granule][0], op)) begin
+      void'(far_done[granule].pop_front());
+      settle_checks(granule);
+    end
+
     // A poisoned atomic at the head of a far queue is answered zero and poisoned, unexecuted.
     if ((op.operand_poison || op.compare_poison) && rsp.data == '0 && rsp.poison
         && takes_in_row.exists(granule) && takes_in_row[granule] >= 2) begin
       void'(apply(memory[granule], op, old, old_poison));
       if (old != '0 || !old_poison) begin
+        settle_checks(granule);
         far_skipped++;
         return;
       end
@@ -607,6 +617,28 @@ module tb_atm_unit;
            old_poison
            ));
     end
+  endfunction
+
+  // Far flits carry only the operand bits the size uses.
+  function automatic bit same_far(op_t far_op, op_t op);
+    logic [63:0] mask;
+    mask = (op.asize == ASIZE_64) ? '1 : 64'hffff_ffff;
+    return far_op.word == op.word && far_op.high == op.high && far_op.aop == op.aop
+        && far_op.asize == op.asize && far_op.operand == (op.operand & mask);
+  endfunction
+
+  function automatic void run_check(check_t entry);
+    if (filled[entry.granule] == entry.filled) compare_line(entry);
+    else skipped_checks++;
+  endfunction
+
+  function automatic void settle_checks(granule_t granule);
+    check_t waiting[$];
+    foreach (checks[index]) begin
+      if (checks[index].granule == granule) run_check(checks[index]);
+      else waiting.push_back(checks[index]);
+    end
+    checks = waiting;
   endfunction
 
   // The home takes the line's data, and the model compares it once the results are all in.

@@ -241,6 +241,5 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The tracker top is past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has about 1,170 lines and is not split |
 | Planted fault M24 in the recall engine survives | Only `RCMD_RELEASE` behaves differently under it, and it frees the entry in the same cycle, so no test can see the change. No inductive proof was written, so the recall engine's rows stay out of CI. The proofs of M26 and M27 (`make mutants-equiv`) ran on the recall engine before its message timers, and the rows now name the same loops at their new lines |
-| `test-atm-unit` fails on seed 8, which is not one of its three seeds | A snoop's copy of granule 0x100 differs from the model in one word. Seen before and after the operand RAMs with the same values. Not traced |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
