@@ -283,5 +283,230 @@ TestRegistration fence_wb_after_claim_dbid("fence_wb_after_claim_dbid", [](Bench
   b.flush_and_check(80000);
 }, false, 200000);
 
+
+// RECALL TIMEOUT UNDER WRITEBACK TRAFFIC
+// As the recall timeout case, with slices 1 to 4, 6 and 7 storing and writing back
+// granules of six other regions and sending ADD atomics to two more, so the
+// poisoned writeback competes with that traffic for the tracker and the line
+// buffer. The specification gives no bound for the poisoned write yet, so the
+// region's return to service, seen as the fill of a read of it sent with the
+// recall message (home latency 40), is held to the firing limit plus 200
+// cycles and the write to 2,000 cycles after the message.
+TestRegistration recall_timeout_wb_traffic("recall_timeout_wb_traffic", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.allow_far_atomics = true;
+  b.home.cfg.unique_on_shared_prob = 0;
+  const int threshold = 4;
+  const u64 fire_limit = 16 * threshold + 16;
+  const u64 service_limit = fire_limit + 200;
+  const u64 write_limit = 2000;
+  b.apb_write(reg::SNP_TIMEOUT, threshold);
+  std::vector<u64> regions = conflict_regions(53, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 0, 0);
+  u64 granule = watch.granule;
+  issue(b, 0, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  if (!b.slices[0]->store(granule)) b.env.error("test: slice 0 cannot store to granule %" PRIx64, granule);
+  fill_set(b, regions);
+  auto base = b.monitor;
+  watch_granule(b, watch);
+
+  // Traffic
+  std::vector<u64> traffic = regions_outside(130, 6, {regions[0]});
+  std::vector<u64> atomic_granules = {granule_in(traffic[4], 1, 3), granule_in(traffic[5], 4, 3)};
+  const int writers[] = {1, 2, 3, 4, 6, 7};
+  for (int slice : writers) {
+    Slice& s = *b.slices[slice];
+    for (u64 region : traffic)
+      for (int index = 0; index < 3; index++) s.cfg.pool.push_back(granule_in(region, slice, index));
+    s.cfg.request_prob = 0.3;
+    s.cfg.store_prob = 0.4;
+    s.cfg.unique_prob = 0.7;
+    s.cfg.drop_prob = 0.4;
+    s.cfg.capacity = 64;
+  }
+  int atomics_sent = 0;
+  b.pre_drive = [&](AgentIn&) {
+    for (int slice : writers) {
+      if (!b.env.rng.chance(0.02)) continue;
+      u64 target = atomic_granules[b.env.rng.range(0, 1)];
+      atomics_sent += b.slices[slice]->atomic((target << 6) | u64(8 * b.env.rng.range(0, 1)), AOP_ADD, 1,
+                                              1ull << b.env.rng.range(0, 40));
+    }
+  };
+  int slice_writebacks = 0;
+  u64 irq_cycle = 0, fill_cycle = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) != granule && watch.recall_cycle &&
+        !watch.dbid_cycle)
+      slice_writebacks++;
+    if (out.irq && watch.recall_cycle && !irq_cycle) irq_cycle = b.env.cycle - 1;
+  };
+  b.run(2000);
+
+  // A read of another granule of the recalled region, sent with the recall
+  // message, fills only once the region is back in service.
+  u64 probe = granule_in(regions[0], 5, 1);
+  on_message(b, granule, SSNP_RECALL, [&] { issue(b, 5, SREQ_READ_SHARED, probe); });
+  auto traffic_step = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    traffic_step(in);
+    if (!fill_cycle && b.slices[5]->state(probe) != GS_I) fill_cycle = b.env.cycle - 1;
+  };
+  b.home.cfg.latency = 40;
+  b.slices[0]->cfg.answer_delay_min = b.slices[0]->cfg.answer_delay_max = 1500;
+  b.ref.cfg.timeouts = true;
+  take_victim(b, regions);
+  b.run_until([&] { return fill_cycle != 0 && watch.poisoned_beats >= 2; }, 4000, "return to service and the poisoned writeback");
+  u64 message = watch.recall_cycle;
+  printf("recall message %" PRIu64 ", interrupt +%" PRId64 ", fill of a read of the region +%" PRId64
+         ", poisoned WriteBackFull +%" PRId64 ", DBIDResp +%" PRId64 ", %d slice writebacks and %d atomics sent meanwhile\n",
+         message, int64_t(irq_cycle - message), int64_t(fill_cycle - message), int64_t(watch.wb_cycle - message),
+         int64_t(watch.dbid_cycle - message), slice_writebacks, atomics_sent);
+  if (!message) b.env.error("test: no recall message for the dirty granule");
+  if (!irq_cycle || irq_cycle < message + 48 || irq_cycle > message + fire_limit + 4)
+    b.env.error("test: recall timeout interrupt in cycle %" PRIu64 ", window %" PRIu64 " to %" PRIu64, irq_cycle, message + 48,
+                message + fire_limit + 4);
+  if (!fill_cycle || fill_cycle > message + service_limit)
+    b.env.error("test: read of the recalled region filled in cycle %" PRIu64 ", limit %" PRIu64 " for its return to service",
+                fill_cycle, message + service_limit);
+  if (!watch.wb_cycle || watch.poisoned_beats != 2)
+    b.env.error("test: poisoned WriteBackFull not seen (%d WriteBackFull flits, %d poisoned beats)", watch.writebacks,
+                watch.poisoned_beats);
+  else if (watch.wb_cycle > message + write_limit)
+    b.env.error("test: poisoned WriteBackFull in cycle %" PRIu64 ", limit %" PRIu64, watch.wb_cycle, message + write_limit);
+  if (!b.slices[0]->answers_pending()) b.env.error("test: the slice answered before the checks, so the timeout was not needed");
+  if (slice_writebacks < 5) b.env.error("test: cover not reached: only %d slice writebacks during the recall", slice_writebacks);
+
+  // Late answer, then the traffic stops
+  b.run_until([&] { return !b.slices[0]->answers_pending(); }, 2000, "late recall answer");
+  b.run(100);
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for the timed-out granule, expected 1", watch.writebacks);
+  b.pre_drive = nullptr;
+  b.monitor = base;
+  b.stop_traffic();
+  b.run_until([&] {
+    for (auto& slice : b.slices)
+      if (slice->atomics_outstanding()) return false;
+    return true;
+  }, 20000, "atomic results");
+  for (u64 line : atomic_granules) b.home.cpu_request(0, Home::CPU_READ, line, FSNP_UNIQUE);
+  settle(b, 20000);
+  int results = 0;
+  for (auto& slice : b.slices) results += slice->atomic_results;
+  if (results < 10) b.env.error("test: cover not reached: only %d atomic results", results);
+  b.slices[0]->cfg.answer_delay_min = 0;
+  b.slices[0]->cfg.answer_delay_max = 4;
+  b.home.cfg.latency = 96;
+  b.flush_and_check(80000);
+}, false, 200000);
+
+// BOTH TAG COPIES OF ONE WAY
+// Region R sits in way 1 of its set and every slice holds a granule of it.
+// Two-bit errors are injected into tag copy 0 and then tag copy 1 of that way.
+// Each injection is followed at once by the scrub read, which repairs the
+// corrupted copy from the other one, so both are correctable and nothing is
+// fatal. The way then stays in service: snoops are answered as usual and a
+// fill of the set recalls the way 0 region with the fewest present granules.
+void expect_register(Bench& b, u32 addr, u32 value, const char* name, const char* when) {
+  u32 seen = b.apb_read(addr);
+  if (seen != value) b.env.error("test: %s: %s reads %08x, expected %08x", when, name, seen, value);
+}
+
+TestRegistration ras_ue_both_tags("ras_ue_both_tags", [](Bench& b) {
+  start(b);
+  Tap record;
+  tap(b, record);
+  b.home.cfg.unique_on_shared_prob = 0;
+  std::vector<u64> regions = conflict_regions(61, 9);
+  u64 region = regions[1];
+  u64 first = granule_in(regions[0], 0, 0);
+  issue(b, 0, SREQ_READ_SHARED, first);
+  settle(b);
+  std::vector<u64> held;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    held.push_back(granule_in(region, slice, 0));
+    issue(b, slice, slice % 2 ? SREQ_READ_UNIQUE : SREQ_READ_SHARED, held.back());
+  }
+  settle(b);
+  for (int slice = 1; slice < NUM_SLICES; slice += 2) b.slices[slice]->store(held[slice]);
+  int irq_high = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    irq_high += out.irq;
+  };
+
+  const u32 dslice = u32(dslice_of_region(region)), set = u32(set_of_region(region));
+  for (int copy = 1; copy <= 2; copy++) {
+    size_t messages = record.messages.size();
+    inject_error(b, region, 1, copy, 3ull << 20);
+    b.run(40);
+    const char* when = copy == 1 ? "after the error in tag copy 0" : "after the error in tag copy 1";
+    u32 info = 1u | (copy == 2 ? 2u : 0u) | 11u << 4 | 2u << 8 | dslice << 12 | set << 16 | 1u << 24 | 1u << 28;
+    expect_register(b, reg::IRQ_RAW, 1u << reg::DIR_CE, "IRQ_RAW", when);
+    expect_register(b, reg::STATUS, 1, "STATUS", when);
+    expect_register(b, reg::CNT_DIR_CE, u32(copy), "CNT_DIR_CE", when);
+    expect_register(b, reg::CNT_DIR_UE, 0, "CNT_DIR_UE", when);
+    expect_register(b, reg::ERR_INFO, info, "ERR_INFO", when);
+    expect_register(b, reg::ERR_ADDR_LO, u32(region << 11), "ERR_ADDR_LO", when);
+    expect_register(b, reg::ERR_ADDR_HI, u32(region >> 21), "ERR_ADDR_HI", when);
+    u32 syndrome = b.apb_read(reg::ERR_SYNDROME);
+    if (!syndrome || (syndrome & ~0xFFu))
+      b.env.error("test: %s: ERR_SYNDROME reads %08x, expected a nonzero SECDED syndrome in 7:0", when, syndrome);
+    for (size_t index = messages; index < record.messages.size(); index++)
+      b.env.error("test: %s: %s for granule %" PRIx64 " after a correctable error", when, ssnp_name(record.messages[index].op),
+                  record.messages[index].granule);
+  }
+  if (irq_high) b.env.error("test: o_irq high for %d cycles, only DIR_CE was raised and it is not enabled", irq_high);
+  for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, held[slice], slice % 2 ? GS_U : GS_S);
+
+  // Snoops after the errors
+  size_t messages = record.messages.size();
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    b.home.raw_snoop(FSNP_SHARED, held[slice]);
+    b.home.raw_snoop(FSNP_SHARED, granule_in(region, slice, 2));
+  }
+  settle(b);
+  std::set<u64> reached;
+  for (size_t index = messages; index < record.messages.size(); index++) reached.insert(record.messages[index].granule);
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (!reached.count(held[slice])) b.env.error("test: snoop of held granule %" PRIx64 " did not reach slice %d", held[slice], slice);
+    if (reached.count(granule_in(region, slice, 2)))
+      b.env.error("test: snoop of granule %" PRIx64 ", which no slice holds, reached slice %d", granule_in(region, slice, 2), slice);
+  }
+
+  // Ways 2 to 7 with two granules each, then a ninth region needs a victim
+  messages = record.messages.size();
+  for (int way = 2; way < 8; way++) {
+    issue(b, way % 8, SREQ_READ_SHARED, granule_in(regions[way], way % 8, 0));
+    issue(b, (way + 3) % 8, SREQ_READ_SHARED, granule_in(regions[way], (way + 3) % 8, 1));
+    settle(b);
+  }
+  u64 last = granule_in(regions[8], 5, 0);
+  issue(b, 5, SREQ_READ_SHARED, last);
+  settle(b, 20000);
+  int recalls = 0;
+  for (size_t index = messages; index < record.messages.size(); index++) {
+    if (record.messages[index].op != SSNP_RECALL) continue;
+    recalls++;
+    if (record.messages[index].granule != first)
+      b.env.error("test: recall of granule %" PRIx64 ", expected only the way 0 region's granule %" PRIx64,
+                  record.messages[index].granule, first);
+  }
+  if (recalls != 1) b.env.error("test: %d recall messages for the ninth region, expected 1", recalls);
+  expect_state(b, 5, last, GS_S);
+  expect_state(b, 0, first, GS_I);
+  expect_register(b, reg::CNT_DIR_CE, 2, "CNT_DIR_CE", "at the end");
+  expect_register(b, reg::STATUS, 1, "STATUS", "at the end");
+  b.monitor = previous;
+  b.flush_and_check();
+}, false, 150000);
+
 }  // namespace
 }  // namespace tb
