@@ -47,13 +47,13 @@ TOP_DIRECTED := \
 	model_cex_9 review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall \
 	recall_meets_evictions reset_held_state ras_ue_queue_full review_timeout_first_beat \
 	ras_recall_timeout ras_repeat_request atomic_far_retry_storm atomic_timeout_far atomic_timeout_acquisition \
-	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags
+	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags \
+	atomic_granule_recall
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
-# Pending until its rule is built: one SSNP_RECALL for an atomic's granule
-# (atomic_granule_recall).
-TOP_PENDING := atomic_granule_recall
+# Tests waiting for a rule that is not built yet (none at present)
+TOP_PENDING :=
 
 # Known failures of the design, each matched by the runs it may explain and
 # the first error of such a run
