@@ -44,7 +44,8 @@ Units
      - 32 snoop trackers
    * - ``rpf_recall_engine``
      - 1
-     - 16 region recalls and the table of claimed dirty data
+     - 16 recall entries (a region or one granule) and the table of claimed
+       dirty data
    * - ``rpf_atomic_unit``
      - 1
      - 64 unique lines, per-line queues of atomics, the ALU with result
@@ -170,6 +171,22 @@ merges them into the next operation's lookup results itself.
 A victim region's way is reused by the allocating update at once. From that
 P3 on, the recall entry is the record of the old region, and every later
 operation on one of its granules is applied to the recall entry instead.
+
+An atomic acquisition or far atomic that finds the owning slice holding its
+granule recalls that granule alone. The check writes the granule I in its
+way and hands a granule entry to the recall engine, which sends one
+``SSNP_RECALL`` and treats the answer, claim and writeback as for a region
+entry. The rest of the region stays in the directory and in service. From
+then on the granule entry is the record of that granule.
+
+A region can thus hold one region entry and, for different granules, any
+number of granule entries. A granule entry is only created while no entry
+or claim covers its granule, so a region entry that comes later (a victim or
+an uncorrectable region) finds the granule already taken. A victim's row
+shows it I, and the recall engine keeps it out of an uncorrectable region's
+entry. The recall lookup reports the two entries that can cover a granule
+side by side, and the slice's merge of a P3 release removes only the entry
+released.
 
 Atomic unit
 -----------

@@ -601,7 +601,7 @@ A recall takes every present granule of a region back from the slices. Recalls s
 - A message for a granule that may be dirty (U) is sent only with a line reserved for its data.
 - Dirty data in an answer is claimed by the recall and kept in its line. A clean answer needs nothing more.
 - The region returns to service once every granule has answered and every dirty granule is claimed. The claimed writebacks then go to the home as tracker entries allow, and requests to those granules chain behind them.
-- A completion update into a region under recall waits until the recall ends, except for an upgrade that is at the home, whose update applies inside the recall entry.
+- A completion update into a region under recall waits until the recall ends, except for an upgrade that is at the home, whose update applies inside the recall entry. Under a single-granule recall only updates of that granule wait, and the rest of the region stays in service.
 - At most 16 recalls are in progress. One free slot is kept per directory slice for victims.
 
 Ordering where operations meet

@@ -73,8 +73,10 @@ source's own result valid, one result per directory slice per cycle.
      - sets the granted state, allocating the region on a miss. The victim
        is an invalid way, else the registered minimum-count way; a valid
        victim needs ``i_rcl_slot_avail`` and is sent on ``o_rcl_alloc``.
-       A region under recall gives ``DRES_REPLAY``, except a CleanUnique's
-       grant, which is applied with ``RCMD_SET_UNIQUE``. No recall slot
+       A granule that a recall entry covers (any granule of a region under
+       a region recall, or the granule of a granule recall) gives
+       ``DRES_REPLAY``, except a CleanUnique's grant, which is applied with
+       ``RCMD_SET_UNIQUE``. No recall slot
        also gives ``DRES_REPLAY``.
    * - ``DOP_RCL_OUTCOME``
      - recall engine, state update
@@ -111,6 +113,10 @@ Request checks at P3:
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
+   * - acquisition, far atomic
+     - ``DRES_WAIT`` while a recall entry or claim covers the granule or the
+       region is uncorrectable, and with a granule recall when the directory
+       shows the granule present, else ``DRES_DONE``
 
 A region whose last present granule leaves is invalidated at the same P3.
 
@@ -316,21 +322,33 @@ directory's results.
      * - ``RCMD_TAKEN``
        - claim cleared
      * - ``RCMD_RELEASE``
-       - the entry cleared and ``live`` low, except a claim not yet taken,
-         which still shows as hit and claimed with its line and state I
-         until its ``RCMD_TAKEN`` or its hand-off to the tracker
+       - the released entry's hit cleared, and ``live`` low unless the other
+         entry still covers the granule. A claim not yet taken still shows
+         as hit and claimed with its line until its ``RCMD_TAKEN`` or its
+         hand-off to the tracker
      * - allocation at P3
        - hit and ``live``, with the state the allocation carries
 
-- An atomic acquisition's check waits while any recall entry holds its
-  region or the region is under uncorrectable-error recovery. When the
-  directory shows the owning slice holding the granule, the check recalls the
-  whole region as for a victim: the way is written invalid and the region
-  goes to the recall engine with every present granule (this needs
-  ``i_rcl_slot_avail``, and the check waits without it). The acquisition
+- The check of an atomic acquisition or far atomic waits while any recall
+  entry or claim covers its granule, or the region is under
+  uncorrectable-error recovery. When the directory shows the owning slice
+  holding the granule, the check writes the granule I and allocates a
+  granule entry (``single`` set in ``rcl_alloc_t``, ``gidx`` the granule,
+  ``gstates`` holding that granule's state alone). This needs
+  ``i_rcl_slot_avail``, and the check waits without it. The acquisition
   gets ``DRES_WAIT`` and checks again later, behind any claimed writeback
-  the recall hands to the tracker. Recalling the region rather than the one
-  granule keeps every region in at most one recall entry.
+  the recall hands to the tracker. Other granules of the region keep their
+  state and are checked and completed as usual.
+- The recall lookup carries two hits, ``region`` for the region entry and
+  ``single`` for a granule entry of the granule looked up, each with its
+  entry, state, message flag and ``ue``. At most one of each can match. The
+  combined fields (``entry``, ``gstate``, ``msg_sent``, ``ue``, ``live``)
+  come from the granule entry when it hits and from the region entry
+  otherwise, which holds such a granule I and idle. The P2 merge works on
+  the two hits and combines them afterwards: a P3 release clears the hit
+  whose entry it names, and turns the claim into an orphan only when that
+  entry was the one describing the granule. A P3 allocation of a region
+  entry beside a granule entry of the granule shows I and is not fresh.
 - The atomic unit's lookup comes first at P3. A snoop lookup that finds a
   held line gets ``DRES_WAIT`` with ``ACMD_SNOOP``, or ``DRES_TAKE_DATA``
   with the line's ``data_line`` and ``ACMD_TAKEN`` once the line is
