@@ -250,6 +250,8 @@ module tb_recall_engine;
   int leaving_views;
   int released_claim_views;
   int live_claim_views;
+  int window_region;  // region whose outcomes the directed case holds back, else -1
+  int window_views;  // lookups of its answered granules while the outcomes wait
   int pending_claims[$];  // region * G + granule of claims not yet gone
 
   function automatic void fail(string text);
@@ -469,6 +471,7 @@ module tb_recall_engine;
     if (c.orphan) fail($sformatf("orphan shown for region %0d granule %0d", r, g));
     if (rg_alloc_cyc[r] < cyc && rg_rel_cyc[r] >= cyc) begin
       bit sent;
+      bit either;
       gstate_e held;
       if (!c.hit) begin
         fail($sformatf("lookup misses region %0d under recall", r));
@@ -487,8 +490,20 @@ module tb_recall_engine;
              "lookup gstate %0d, expected %0d (region %0d granule %0d)", c.gstate, held, r, g));
       sent = (msg_valid && msg.msg.granule == granule_join(rg[r], gidx_t'(g))) ||
           ((g_msg_cyc[r][g] < cyc) && (g_ans_cyc[r][g] >= cyc));
-      if (c.msg_sent != sent)
-        fail($sformatf("lookup msg_sent %0d, expected %0d", c.msg_sent, sent));
+      either = 0;
+      // An answer to a granule still open keeps the message shown until its outcome is
+      // applied. Another op that ends the granule first may meet the outcome already queued,
+      // and the model sees the outcome only at the directory.
+      if (g_msg_cyc[r][g] < cyc && g_ans_cyc[r][g] < cyc && g_finish_cyc[r][g] > g_ans_cyc[r][g])
+      begin
+        if (g_outcome_flight[r][g]) sent = 1;
+        else if (g_outcomes[r][g] > 0) sent = 0;
+        else if (g_finish_cyc[r][g] < cyc) either = 1;
+        else sent = 1;
+      end
+      if (!either && c.msg_sent != sent)
+        fail($sformatf("lookup msg_sent %0d, expected %0d (region %0d granule %0d)", c.msg_sent,
+                       sent, r, g));
     end else if (c.hit) begin
       fail("lookup hit for a released region");
     end
@@ -575,6 +590,13 @@ module tb_recall_engine;
         int r;
         check_cam(d);
         r = region_index(cam_region[d]);
+        if (r >= 0 && r == window_region && g_ans_cyc[r][int'(cam_gidx[d])] < cyc &&
+            g_outcomes[r][int'(cam_gidx[d])] == 0) begin
+          if (!(cam[d].hit && cam[d].msg_sent && !cam[d].claimed && cam[d].gstate == GS_U))
+            fail($sformatf("answered granule %0d not shown as sent while its outcome waits",
+                           cam_gidx[d]));
+          window_views++;
+        end
         taken_cand[d] = (r >= 0) && cam[d].claimed && pct(taken_pct) && (rg_dslice[r] == d);
         taken_region[d] = r;
         taken_gidx[d] = int'(cam_gidx[d]);
@@ -1103,7 +1125,10 @@ module tb_recall_engine;
           pending_claims.delete(i);
       end
       for (int d = 0; d < D; d++) begin
-        if (pending_claims.size() > 0 && pct(40)) begin
+        if (window_region >= 0 && window_region < nreg && rg_dslice[window_region] == d) begin
+          cam_region[d] <= rg[window_region];
+          cam_gidx[d]   <= gidx_t'($urandom);
+        end else if (pending_claims.size() > 0 && pct(40)) begin
           int k;
           k = pending_claims[$urandom%pending_claims.size()];
           if (rg_dslice[k/G] == d) begin
@@ -1189,6 +1214,8 @@ module tb_recall_engine;
     leaving_views = 0;
     released_claim_views = 0;
     live_claim_views = 0;
+    window_region = -1;
+    window_views = 0;
     lines_out = 0;
     tmo_phase = 0;
     tmo_units = 0;
@@ -1256,6 +1283,39 @@ module tb_recall_engine;
     if (ue_worst > int'(UE_BUDGET))
       fail($sformatf("UE region took %0d cycles, budget %0d", ue_worst, UE_BUDGET));
     if (claims_made != G) fail("UE region did not claim every granule");
+
+    // Answer window: a UE region whose outcomes the directory holds back. Every answered
+    // granule must show its message as sent, unclaimed and U until its outcome is applied.
+    begin
+      int ue_first;
+      int claims_before;
+      int answered;
+      int spin;
+      ue_first = ue_worst;
+      claims_before = claims_made;
+      upd_ready_pct = 0;
+      window_region = nreg;
+      ue_request = 1;
+      spin = 0;
+      do begin
+        @(posedge clk);
+        spin++;
+        answered = 0;
+        if (window_region < nreg) begin
+          for (int g = 0; g < G; g++) if (g_ans_cyc[window_region][g] < cyc) answered++;
+        end
+      end while (answered < G && spin < 1000);
+      if (answered < G) fail($sformatf("answer window: %0d of %0d granules answered", answered, G));
+      repeat (60) @(posedge clk);
+      upd_ready_pct = 100;
+      drain("answer window", 2000);
+      window_region = -1;
+      ue_worst = ue_first;
+      $display("answer window: %0d lookups of answered granules with the outcome held back",
+               window_views);
+      if (window_views < 60) fail("answer window: too few lookups of answered granules");
+      if (claims_made - claims_before != G) fail("answer window: not every granule claimed");
+    end
 
     // Regions of clean and dirty granules with every hold, foreign commands and snoops taking
     // claims, back-pressure everywhere

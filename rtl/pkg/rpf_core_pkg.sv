@@ -242,7 +242,7 @@ package rpf_core_pkg;
     logic hit;  // region under recall, or a claim on the granule
     rcl_id_t entry;
     gstate_e gstate;  // granule state held by the recall entry
-    logic msg_sent;  // recall message gone to the slice, not answered
+    logic msg_sent;  // recall message committed, outcome not yet applied
     logic claimed;  // recall holds the granule's dirty data
     line_id_t claim_line;
     logic ue;

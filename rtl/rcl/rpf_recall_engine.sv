@@ -781,13 +781,16 @@ module rpf_recall_engine
   assign o_line_lookup_line = tmo_lookup_bucket ? tmo_bucket_line : lines_lookup_line;
 
   // DIRECTORY LOOKUPS
+  // The message shows as sent from its commit until its outcome is applied at P3. A dirty answer
+  // waits in its line until then without showing as claimed, so a snoop or read that found the
+  // flag low meanwhile would pass the data.
   logic    [E-1:0][G-1:0] sent_cells;
   gstate_e [E-1:0][G-1:0] held_cells;
 
   always_comb begin
     for (int unsigned e = 0; e < E; e++) begin
       for (int unsigned g = 0; g < G; g++) begin
-        sent_cells[e][g] = (gs_r[e][g] == GR_SLICE) || (gs_r[e][g] == GR_LATE);
+        sent_cells[e][g] = gs_r[e][g] inside {GR_SLICE, GR_LATE, GR_CLEAN, GR_DIRTY, GR_UPDATE};
         held_cells[e][g] = gst_r[e][g];
       end
     end
