@@ -710,7 +710,7 @@ module tb_dir_slice;
             end
           end
           default: begin
-            if (rcl_claimed || rcl_msg || (rcl_gs == GS_U)) code = DRES_WAIT;
+            if (rcl_claimed || rcl_msg) code = DRES_WAIT;
           end
         endcase
       end
@@ -2561,6 +2561,71 @@ module tb_dir_slice;
     slot_always = 0;
   endtask
 
+  // A region under uncorrectable-error recovery, not in the directory. The recall engine shows a
+  // granule's message as sent from its commit until the outcome is applied, the slice's answer
+  // included. A snoop and a read then wait, and a snoop right behind a dirty outcome takes the
+  // data from the recall line. A granule whose message is not yet issued forwards its snoop and
+  // lets its read go to the home.
+  task automatic test_recall_answer_window();
+    region_t    region;
+    rcl_alloc_t alloc;
+    int         entry;
+    phase = "recall answer window";
+    quiet_config();
+    region = make_region(950, 118);
+    entry  = -1;
+    for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+      if (!m_rcl_used[candidate]) entry = candidate;
+    end
+    check(entry >= 0, "no free recall entry");
+    if (entry >= 0) begin
+      alloc = '0;
+      alloc.region = region;
+      alloc.ue = 1;
+      for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+        alloc.gstates[2*granule+:2] = GS_U;
+      end
+      recall_alloc(rcl_id_t'(entry), alloc, cycle);
+      run(2);
+
+      for (int distance = 1; distance <= 3; distance++) begin
+        int unsigned granule;
+        line_id_t    line;
+        dir_op_t     answer;
+        dir_res_t    got;
+        string       what;
+        granule = 2 * distance;
+        line = line_id_t'(60 + distance);
+        what = $sformatf("granule %0d, distance %0d", granule, distance);
+        m_rcl_msg[entry][granule] = 1;
+        push(lookup_op(region, granule, FSNP_SHARED), 0);
+        drain(100);
+        expect_last(DRES_WAIT, {"snoop with the recall outcome not applied: ", what});
+        push(check_op(region, granule, DREQ_READ_UNIQUE), 0);
+        drain(100);
+        expect_last(DRES_WAIT, {"read with the recall outcome not applied: ", what});
+        answer = recall_outcome_op(region, granule, entry, 1);
+        answer.line = line;
+        issue_pair(answer, lookup_op(region, granule, FSNP_UNIQUE), distance, got);
+        check(got.res == DRES_TAKE_DATA && got.line == line && last_rcl_cmd_valid
+              && last_rcl_cmd.cmd == RCMD_TAKEN, {"snoop behind the dirty outcome: ", what});
+      end
+
+      push(lookup_op(region, 9, FSNP_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_FORWARD, "snoop before the recall message is issued");
+      push(check_op(region, 11, DREQ_READ_SHARED), 0);
+      drain(100);
+      expect_last(DRES_DONE, "read before the recall message is issued");
+
+      recall_active = 1;
+      for (int spin = 0; spin < 4000 && find_recall(region) >= 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+      check(find_recall(region) < 0, "recall of the region did not end");
+    end
+  endtask
+
   // A claim outlives the release of its recall entry. Each follower meets the release at P3.
   // The region was a victim, so the directory no longer holds it and only the claim keeps the
   // snoop and the read off the stale state.
@@ -3024,6 +3089,8 @@ module tb_dir_slice;
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
     end
+    // Placed after the random runs, whose pair coverage depends on the cycle they start in.
+    test_recall_answer_window();
 
     phase = "coverage";
     for (int older = 0; older < NUM_KINDS; older++) begin

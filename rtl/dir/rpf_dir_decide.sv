@@ -269,12 +269,9 @@ module rpf_dir_decide
               res = DRES_WAIT;
             end
           end
-          // A recall that still holds the granule U may have its dirty answer in a line with the
-          // outcome not yet applied, which shows neither as sent nor as claimed. The slice reads
-          // a granule it held U only after giving it up, so the read waits for the outcome.
           default: begin
-            if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan || i_lookup.rcl.msg_sent
-                || (recall_gs == GS_U))) begin
+            if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan || i_lookup.rcl.msg_sent))
+            begin
               res = DRES_WAIT;
             end
           end
