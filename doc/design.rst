@@ -171,6 +171,16 @@ A victim region's way is reused by the allocating update at once. From that
 P3 on, the recall entry is the record of the old region, and every later
 operation on one of its granules is applied to the recall entry instead.
 
+A recall message counts as issued in the recall lookup from its commit until
+its outcome is applied at P3, and so through the slice's answer. A dirty
+answer sits in a recall line in between and is not yet claimed. A read of
+the granule waits for the outcome, and so does a snoop in a region under
+uncorrectable-error recovery, which would otherwise be forwarded to a slice
+that already holds I. The snoop then takes the claimed data from the line
+(SnpRespData I), and the read goes to the home behind the claimed writeback.
+Snoops of a victim region wait on the granule state that the recall entry
+holds, which stays S or U until the outcome.
+
 Atomic unit
 -----------
 
@@ -404,8 +414,8 @@ Flow control and forward progress
 ---------------------------------
 
 - The snoop virtual channel never waits on the request virtual channel or
-  on the home. A snoop waits only for a slice's answer or for a recall of
-  the same granule to be answered.
+  on the home. A snoop waits only for a slice's answer or for the outcome
+  of a recall of the same granule.
 - Of the 64 tracker entries, 60 can hold reads, upgrades and atomic-unit
   traffic, 3 writebacks and Evicts, and 1 only claimed recall and atomic-unit
   writebacks. Claimed writebacks never wait behind another request, so

@@ -53,11 +53,12 @@ source's own result valid, one result per directory slice per cycle.
        recall entry holds it and no claim exists; ``DRES_TAKE_DATA`` with the
        line when a checked writeback before DBIDResp or a recall claim holds
        the data (side effect ``TCMD_WB_TAKEN`` or ``RCMD_TAKEN``);
-       ``DRES_WAIT`` when a recall entry still holds the granule unanswered;
+       ``DRES_WAIT`` when a recall entry still holds the granule;
        otherwise ``DRES_FORWARD`` with the slice snoop opcode, plus
        ``TCMD_MARK_LOST`` when the snoop invalidates and the granule has an
-       upgrade in the tracker. A region under uncorrectable-error recovery is
-       always forwarded.
+       upgrade in the tracker. In a region under uncorrectable-error
+       recovery the snoop waits only while the granule's recall message is
+       issued and its outcome not yet applied, and is forwarded otherwise.
    * - ``DOP_SNP_OUTCOME``
      - snoop engine, state update
      - writes the state the slice kept (S or I), or ``RCMD_GONE_CLEAN`` when
@@ -96,10 +97,9 @@ Request checks at P3:
    * - request
      - result
    * - ReadShared, ReadUnique
-     - ``DRES_WAIT`` while a recall claim holds the granule's data, the
-       recall message for the granule has been sent and not yet answered,
-       or the recall entry still holds the granule U (an answer whose
-       outcome is not yet applied), else ``DRES_DONE``
+     - ``DRES_WAIT`` while a recall claim holds the granule's data or the
+       recall message for the granule is issued and its outcome not yet
+       applied, else ``DRES_DONE``
    * - CleanUnique
      - ``DRES_CONVERT`` when a recall entry holds the granule or the
        directory no longer shows it S, else ``DRES_DONE``
@@ -213,8 +213,12 @@ Units
    P3 (always accepted while ``o_slot_avail`` of that slice is high),
    commands from P3, outcome updates and releases toward the directory
    slices, recall messages, recall-class lines, claims handed to the
-   tracker, and lookup ports (``rcl_cam_t``) for the directory slices. For
-   recall timeouts it watches the slice snoop and snoop-response pins, and
+   tracker, and lookup ports (``rcl_cam_t``) for the directory slices. The
+   lookup shows a granule's message as sent from its commit until the
+   outcome's command is applied at P3. A dirty answer waits in its line
+   over that time without showing as claimed, so reads, and snoops of a
+   region under uncorrectable-error recovery, wait on the flag. For recall
+   timeouts it watches the slice snoop and snoop-response pins, and
    writes poisoned data into the reserved line of a timed-out granule on the
    crossbar's line-buffer write port, behind the crossbar and the atomic
    unit.
