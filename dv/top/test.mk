@@ -91,7 +91,8 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	review_recall_then_upgrade review_saturation review_recall_slots \
 	review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall review_timeout_first_beat \
 	recall_meets_evictions reset_held_state ras_ue_queue_full random_all random_reset_all atomic_timeout_far atomic_timeout_acquisition \
-	ras_repeat_request atomic_far_retry_storm
+	ras_repeat_request atomic_far_retry_storm \
+	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \
 	6:fence_release 7:snoop_miss \
