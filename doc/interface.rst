@@ -833,7 +833,7 @@ Scrub reads one set of each directory slice every ``SCRUB_INTERVAL`` cycles whil
 Error injection
 ~~~~~~~~~~~~~~~
 
-Writing 1 to ``INJ_CTRL.ARM`` makes the RAS unit read the chosen set of the chosen directory slice and write the chosen codeword of the chosen way back with ``INJ_MASK`` XORed into its stored bits. This write is the next write of that codeword: the first operation of any kind that reaches the set after ``ARM`` is written makes it, which is normally the RAS unit's own read. A way whose state codeword is already uncorrectable, or whose tag copies are both uncorrectable, is not rewritten this way, and the corruption waits for that way's next regular write. ``ARM`` reads 1 until the corrupting write has been made. A scrub read of the set follows at once, whether or not scrub is enabled, and reports what it finds as for any other error. An operation in the set between the corrupting write and that read reads the error first and reports it, unless it rewrites the chosen way from data read before the corrupting write, in which case the error is gone and nothing is reported. One mask bit gives a correctable error and two give an uncorrectable one. The mask bits are numbered over the stored codeword. Only bits 71 to 0 (state) or 37 to 0 (tag) are used.
+Writing 1 to ``INJ_CTRL.ARM`` makes the RAS unit read the chosen set of the chosen directory slice and write the chosen codeword of the chosen way back with ``INJ_MASK`` XORed into its stored bits. This write is the next write of that codeword: the first operation of any kind that reaches the set after ``ARM`` is written makes it, which is normally the RAS unit's own read. A way whose state codeword is already uncorrectable, or whose tag copies are both uncorrectable, is not rewritten this way, and the corruption waits for that way's next regular write. ``ARM`` reads 1 until the corrupting write has been made. A scrub read of the set follows at once, whether or not scrub is enabled, and reports what it finds as for any other error. An operation in the set between the corrupting write and that read reads the error first and reports it, unless it rewrites the chosen way from data read before the corrupting write, in which case the error is gone and nothing is reported. One mask bit gives a correctable error and two give an uncorrectable one. The mask bits are numbered over the stored codeword. Only bits 71 to 0 (state) or 37 to 0 (tag) are used. With ``CODEWORD`` 3 the same mask is XORed into both tag copies in one write, so a two-bit mask leaves both copies uncorrectable.
 
 Timeouts
 ~~~~~~~~
@@ -1187,7 +1187,7 @@ The first-error registers capture the first event after reset or after ``ERR_INF
    * - 21:20
      - ``CODEWORD``
      - RW
-     - 0 state, 1 tag copy 0, 2 tag copy 1. 3 arms nothing and ``ARM`` clears at once
+     - 0 state, 1 tag copy 0, 2 tag copy 1, 3 both tag copies
 
 ``CNT_CTRL`` bit 0 clears the six error counters and bit 1 the seven performance counters. Both read zero. A counter event in the cycle of the clear is lost.
 

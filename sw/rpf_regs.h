@@ -265,6 +265,7 @@
 #define RPF_INJ_CODEWORD_STATE        0u
 #define RPF_INJ_CODEWORD_TAG0         1u
 #define RPF_INJ_CODEWORD_TAG1         2u
+#define RPF_INJ_CODEWORD_TAG_BOTH     3u
 
 /* INJ_MASK2 */
 #define RPF_INJ_MASK2_SHIFT           0u
