@@ -567,6 +567,7 @@ module tb_atm_unit;
     logic [63:0] old;
     bit old_poison;
     bit found = 1'b0;
+    bit far_mode;
     foreach (queue[key]) begin
       if (queue[key].size() != 0 && queue[key][0].port == int'(rsp.port)
           && queue[key][0].txn == int'(rsp.txn)) begin
@@ -582,6 +583,9 @@ module tb_atm_unit;
     op = queue[granule].pop_front();
     outstanding[op.port]--;
     results++;
+
+    // The last answer of a far-mode queue is still given in far mode.
+    far_mode = takes_in_row.exists(granule) && takes_in_row[granule] >= 2;
     if (queue[granule].size() == 0) takes_in_row[granule] = 0;
 
     // The first far result of a granule comes after every result of the line a snoop took, and
@@ -593,8 +597,7 @@ module tb_atm_unit;
     end
 
     // A poisoned atomic at the head of a far queue is answered zero and poisoned, unexecuted.
-    if ((op.operand_poison || op.compare_poison) && rsp.data == '0 && rsp.poison
-        && takes_in_row.exists(granule) && takes_in_row[granule] >= 2) begin
+    if ((op.operand_poison || op.compare_poison) && rsp.data == '0 && rsp.poison && far_mode) begin
       void'(apply(memory[granule], op, old, old_poison));
       if (old != '0 || !old_poison) begin
         settle_checks(granule);
