@@ -206,7 +206,15 @@ module tb_atomic_unit;
   bit far_reported[NUM_GRANULES];
   bit far_mode[NUM_GRANULES];  // two losses in a row may have happened, queue not yet drained
   bit far_exit_open[NUM_GRANULES];  // admitted while the far queue may have drained
+  int unsigned far_exit_cycle[NUM_GRANULES];
+  int timeout_answers_left[NUM_GRANULES];  // results up to the last answer of a timeout
+  bit timeout_drained[NUM_GRANULES];  // no atomic admitted since that timeout
   int far_inflight[NUM_GRANULES];
+
+  function automatic bit only_poisoned(op_t ops[$]);
+    foreach (ops[index]) if (!ops[index].operand_poison && !ops[index].compare_poison) return 1'b0;
+    return 1'b1;
+  endfunction
 
   function automatic int granule_index(granule_t granule);
     for (int index = 0; index < NUM_GRANULES; index++) if (granules[index] == granule) return index;
@@ -477,9 +485,15 @@ module tb_atomic_unit;
       op_t op;
       op = adm_queue.pop_front();
       op.admitted = cycle;
-      if (far_mode[op.granule] && pending[op.granule].size() == 0 && far_inflight[op.granule] == 0)
-        far_exit_open[op.granule] = 1'b1;
+      // A poisoned head is answered when it is picked, so a queue of poisoned atomics may
+      // already have drained.
+      if (far_mode[op.granule] && !far_exit_open[op.granule] && far_inflight[op.granule] == 0
+          && only_poisoned(pending[op.granule])) begin
+        far_exit_open[op.granule]  = 1'b1;
+        far_exit_cycle[op.granule] = cycle;
+      end
       pending[op.granule].push_back(op);
+      if (timeout_answers_left[op.granule] != 0) timeout_drained[op.granule] = 1'b0;
       note($sformatf(
            "admit port %0d txn %0d granule %0d aop %0d", op.port, op.txn, op.granule, op.aop));
       count_admitted++;
@@ -579,6 +593,10 @@ module tb_atomic_unit;
                  want.poison
                  ));
         end
+        if (timeout_answers_left[index] != 0 && --timeout_answers_left[index] == 0
+            && timeout_drained[index]) begin
+          losses_possible[index] = 0;
+        end
         if (far_mode[index] && pending[index].size() == 0 && expected[index].size() == 0
             && far_inflight[index] == 0) begin
           far_mode[index] = 1'b0;
@@ -606,6 +624,18 @@ module tb_atomic_unit;
         // Two losses in a row switch the granule to far mode, which never acquires. An atomic
         // admitted while the far queue drained may find the granule near again.
         if (far_exit_open[index]) begin
+          while (pending[index].size() != 0 && pending[index][0].admitted < far_exit_cycle[index])
+          begin
+            op_t skipped;
+            result_t answer;
+            skipped = pending[index].pop_front();
+            answer.port = skipped.port;
+            answer.txn = skipped.txn;
+            answer.data = '0;
+            answer.poison = 1'b1;
+            expected[index].push_back(answer);
+            count_far_answers++;
+          end
           far_mode[index] = 1'b0;
           far_exit_open[index] = 1'b0;
           losses_in_row[index] = 0;
@@ -1008,6 +1038,10 @@ module tb_atomic_unit;
       expected[index].push_back(result);
       count_timeout_answers++;
     end
+    // The queue has drained near only if no atomic joins it before the last of these answers.
+    losses_in_row[index] = 0;
+    timeout_answers_left[index] = expected[index].size();
+    timeout_drained[index] = 1'b1;
     count_timeouts++;
   endfunction
 
