@@ -1273,8 +1273,10 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
     const Atomic* atomic = head(state, port);
     return atomic && !atomic->far && atomic->answered ? atomic : nullptr;
   };
-  // Near atomics that leave the value as it is, and skipped ones, take their
+  // Near atomics that leave the value as it is, and timed-out ones, take their
   // earliest place, which never narrows the choices of the atomics behind them.
+  // A poisoned atomic answered zero may instead have run near later, on a word
+  // that was zero and poisoned by then, so its skip is a branch of the search.
   auto settle_heads = [&](State& state) {
     for (bool moved = true; moved;) {
       moved = false;
@@ -1282,12 +1284,23 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
         const Atomic* atomic = near_head(state, port);
         if (!atomic) continue;
         bool fits = matches(*atomic, state.value);
-        if ((fits && same(apply(*atomic, state.value), state.value)) || (!fits && skippable(*atomic))) {
+        if ((fits && same(apply(*atomic, state.value), state.value)) ||
+            (!fits && atomic->timed_out && skippable(*atomic))) {
           state.heads[port]++;
           moved = true;
         }
       }
     }
+  };
+  // Where a port has to move on, its skippable heads were skipped
+  auto skip_heads = [&](State& state, int port) {
+    bool moved = false;
+    for (const Atomic* atomic = near_head(state, port); atomic && skippable(*atomic); atomic = near_head(state, port)) {
+      state.heads[port]++;
+      moved = true;
+    }
+    if (moved) settle_heads(state);
+    return moved;
   };
 
   // Depth-first search over the events and, within a line, over the port
@@ -1342,6 +1355,10 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
     }
     if (index == history.events.size()) {
       settle_heads(state);
+      for (bool moved = true; moved;) {
+        moved = false;
+        for (int port = 0; port < NUM_SLICES; port++) moved |= skip_heads(state, port);
+      }
       for (int port = 0; port < NUM_SLICES; port++)
         if (near_head(state, port)) return false;
       return true;
@@ -1360,6 +1377,7 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
       case EV_FAR: {
         const Atomic& atomic = atomics_[event.atomic];
         settle_heads(state);
+        if (head(state, atomic.slice) != &atomic) skip_heads(state, atomic.slice);
         if (head(state, atomic.slice) != &atomic) return false;
         int word = int((atomic.addr >> 3) & 7);
         if (atomic_field(state.value.word[word], atomic.addr, atomic.asize) != event.result ||

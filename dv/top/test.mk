@@ -61,8 +61,10 @@ TOP_KNOWN := $(TOP_DV)/known_issues.tsv
 # Extra plusargs for every run (+assert_after_reset=N holds assertions off
 # until N reset edges have passed, for triage only)
 TOP_PLUSARGS :=
+# Random runs on seeds that a seed sweep found failing
+TOP_FIXED_SEEDS := atomic_random_cpu:15
 TOP_RUNS := $(foreach test,$(TOP_DIRECTED),$(test):1) \
-	$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS),$(test):$(seed)))
+	$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) $(TOP_FIXED_SEEDS)
 
 # FLIT LAYOUT
 # The harness packs flits itself, so its layout is held against the package.
