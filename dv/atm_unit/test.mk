@@ -6,7 +6,7 @@ TESTS += test-atm-unit
 ATM_UNIT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSINIT
 
 ATM_UNIT_DIR := build/atm_unit
-ATM_UNIT_SEEDS := 1 2 3 8
+ATM_UNIT_SEEDS := 1 2 3 8 13
 ATM_UNIT_SRCS := -F rtl/rpf_sim.f dv/atm_unit/tb_atm_unit.sv
 
 .PHONY: test-atm-unit

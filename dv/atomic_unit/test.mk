@@ -3,7 +3,7 @@ TESTS += test-atomic-unit
 # ATOMIC_UNIT_RTL names the folder holding the rtl/ tree under test.
 ATOMIC_UNIT_RTL ?= .
 ATOMIC_UNIT_DIR := build/atomic_unit
-ATOMIC_UNIT_SEEDS := 1 2 3
+ATOMIC_UNIT_SEEDS := 1 2 3 7 42
 # Testbench build only. The shared packages hold parameters for other units,
 # and the model keeps its state in blocking assignments inside clocked processes.
 ATOMIC_UNIT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ
