@@ -164,8 +164,11 @@ mutants 720 s, test 679 s, coverage 73 s).
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
-`make test-top` has 156 runs. On the design as merged, 155 pass and one is a listed known
+`make test-top` had 156 runs. On the design as merged, 155 pass and one is a listed known
 failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Known issues).
+A seed sweep of the random tests added `atomic_random_cpu` seed 15 as a 157th run, with a fix
+of the reference model, and the 157 runs were run again only in a build without coverage
+(see the top-level testbench notes).
 `make test` passes all 21 targets, and `.ci/run` on a fresh clone with an empty `HOME` passed
 lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
 the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
