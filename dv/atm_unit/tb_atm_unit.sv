@@ -349,7 +349,8 @@ module tb_atm_unit;
     if (busy != 0) fail($sformatf("%0d atomics still outstanding after the drain", busy));
     foreach (far_done[granule]) begin
       if (far_done[granule].size() != 0)
-        fail($sformatf("far atomic of granule %h executed at the home and never answered", granule));
+        fail($sformatf("far atomic of granule %h executed at the home and never answered",
+                       granule));
     end
   endtask
 

@@ -1295,7 +1295,8 @@ void Ref::replay_atomics(u64 granule, AtomicHistory& history) {
   // Where a port has to move on, its skippable heads were skipped
   auto skip_heads = [&](State& state, int port) {
     bool moved = false;
-    for (const Atomic* atomic = near_head(state, port); atomic && skippable(*atomic); atomic = near_head(state, port)) {
+    for (const Atomic* atomic = near_head(state, port); atomic && skippable(*atomic);
+         atomic = near_head(state, port)) {
       state.heads[port]++;
       moved = true;
     }
