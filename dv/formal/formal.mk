@@ -9,10 +9,11 @@ FORMAL_TASKS := \
   rr_arb-n3 rr_arb-n4 rr_arb-n5 \
   secded-data64 secded-data31 \
   rcl_slots-full \
-  dir_arb-all
+  dir_arb-all \
+  dir_decide-all
 
 # Simulation of the concurrent twins: one random driver per set, run by the recipe in tools/
-FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb
+FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb dir_decide
 FORMAL_SIM_fifo_SRCS := rtl/common/rpf_fifo.sv dv/formal/fifo_formal.sv dv/formal/tb_formal_fifo.sv
 FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
   dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
@@ -26,6 +27,9 @@ FORMAL_KNOWN_SIM_SETS :=
 FORMAL_SIM_dir_arb_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/dir/rpf_dir_pkg.sv \
   rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv rtl/dir/rpf_dir_arb.sv \
   dv/formal/dir_arb_formal.sv dv/formal/tb_formal_dir_arb.sv
+FORMAL_SIM_dir_decide_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/dir/rpf_dir_pkg.sv \
+  rtl/common/rpf_pick_first.sv rtl/dir/rpf_dir_decide.sv \
+  dv/formal/dir_decide_formal.sv dv/formal/tb_formal_dir_decide.sv
 
 .PHONY: formal formal-proofs formal-known
 
