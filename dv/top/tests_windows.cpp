@@ -1,0 +1,512 @@
+#include <cinttypes>
+#include <memory>
+#include <set>
+
+#include "atomic.h"
+#include "tests.h"
+
+namespace tb {
+namespace {
+
+constexpr int RELEASE = 1, SYSTEM = 1;
+
+// GRANULE WATCH
+// What the ports show of one granule's recall, snoop and writeback
+struct GranuleWatch {
+  u64 granule = 0;
+  int recall_id = -1;
+  u64 recall_cycle = 0;
+  u64 answer_cycle = 0;    // last beat of the slice's answer to the recall
+  bool answer_dirty = false;
+  int snoop_txn = -1;
+  u64 snoop_cycle = 0;     // RXSNP flit
+  u64 answered_cycle = 0;
+  bool answer_data = false;
+  int answer_state = -1;
+  int wb_txn = -1;
+  int wb_dbid = -1;
+  int writebacks = 0;      // WriteBackFull flits
+  u64 wb_cycle = 0;        // first WriteBackFull flit
+  u64 dbid_cycle = 0;
+  u64 comp_cycle = 0;
+  int valid_beats = 0;     // SnpRespData and WriteData beats with data_valid
+  int poisoned_beats = 0;  // WriteData beats with data_valid and every word poisoned
+};
+
+void watch_granule(Bench& b, GranuleWatch& watch) {
+  auto previous = b.monitor;
+  b.monitor = [&b, &watch, previous](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    int slice = owner_slice(watch.granule);
+    if (out.ssnp_valid[slice] && in.ssnp_ready[slice] && out.ssnp[slice].granule == watch.granule &&
+        out.ssnp[slice].op == SSNP_RECALL && watch.recall_id < 0) {
+      watch.recall_id = out.ssnp[slice].id;
+      watch.recall_cycle = now;
+    }
+    if (in.ssnp_rsp_valid[slice] && out.ssnp_rsp_ready[slice] && in.ssnp_rsp[slice].id == watch.recall_id &&
+        !watch.answer_cycle) {
+      const SSnpRsp& answer = in.ssnp_rsp[slice];
+      if (!answer.dirty || answer.beat == 1) {
+        watch.answer_cycle = now;
+        watch.answer_dirty = answer.dirty;
+      }
+    }
+    if (in.rxsnp_valid && in.rxsnp.granule == watch.granule && watch.snoop_txn < 0) {
+      watch.snoop_txn = in.rxsnp.txn;
+      watch.snoop_cycle = now;
+    }
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_SNP_RESP && out.txrsp.txn == watch.snoop_txn && !watch.answered_cycle) {
+      watch.answered_cycle = now;
+      watch.answer_state = out.txrsp.state;
+    }
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.txn == watch.snoop_txn && !watch.answered_cycle) {
+      watch.valid_beats += out.txdat.data_valid;
+      if (out.txdat.beat == 1) {
+        watch.answered_cycle = now;
+        watch.answer_data = true;
+        watch.answer_state = out.txdat.state;
+      }
+    }
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == watch.granule) {
+      if (!watch.writebacks++) watch.wb_cycle = now;
+      watch.wb_txn = out.txreq.txn;
+    }
+    if (in.rxrsp_valid && in.rxrsp.txn == watch.wb_txn && watch.wb_txn >= 0) {
+      if (in.rxrsp.op == FRXRSP_DBID_RESP) {
+        watch.wb_dbid = in.rxrsp.dbid;
+        if (!watch.dbid_cycle) watch.dbid_cycle = now;
+      }
+      if (in.rxrsp.op == FRXRSP_COMP && !watch.comp_cycle) watch.comp_cycle = now;
+    }
+    if (out.txdat_valid && out.txdat.op == FDAT_WRITE_DATA && out.txdat.txn == watch.wb_dbid && watch.wb_dbid >= 0 &&
+        !watch.comp_cycle) {
+      watch.valid_beats += out.txdat.data_valid;
+      if (out.txdat.data_valid && out.txdat.poison == 15) watch.poisoned_beats++;
+    }
+  };
+}
+
+void flush_all(Bench& b) {
+  for (auto& slice : b.slices) slice->flush();
+  settle(b, 20000);
+}
+
+// Regions for background traffic, outside the directory set of every excluded region
+std::vector<u64> regions_outside(int first, int count, const std::vector<u64>& excluded) {
+  std::vector<u64> regions;
+  for (int number = first; int(regions.size()) < count; number++) {
+    u64 region = region_number(number);
+    bool clash = false;
+    for (u64 other : excluded)
+      clash = clash || (set_of_region(region) == set_of_region(other) && dslice_of_region(region) == dslice_of_region(other));
+    if (!clash) regions.push_back(region);
+  }
+  return regions;
+}
+
+// SNOOP AFTER THE RECALL ANSWER
+// The owning slice holds G unique and dirty and answers the recall message for
+// it with the data. The home snoops G for a CPU read (SnpShared) or write
+// (SnpUnique) 0 to 12 cycles after the answer's last beat, so some snoops find
+// the data claimed by the recall and not yet written back. Such a snoop must
+// carry the data (SnpRespData I), and the dirty data leaves the agent once.
+void recall_answer_snoop(Bench& b, bool uncorrectable) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  const int snoop_ops[2] = {FSNP_UNIQUE, FSNP_SHARED};
+  int iteration = 0;
+  for (int snoop_op : snoop_ops) {
+    int in_window = 0, with_data = 0;
+    for (int delay = 0; delay <= 12; delay++, iteration++) {
+      GranuleWatch watch;
+      std::vector<u64> regions;
+      int owner = 0;
+      if (uncorrectable) {
+        regions.push_back(region_number(160 + iteration));
+        owner = 3;
+        watch.granule = granule_in(regions[0], owner, 0);
+        issue(b, 6, SREQ_READ_SHARED, granule_in(regions[0], 6, 0));
+      } else {
+        regions = conflict_regions(20 + iteration, 9);
+        owner = 2;
+        watch.granule = granule_in(regions[0], owner, 0);
+      }
+      u64 granule = watch.granule;
+      issue(b, owner, SREQ_READ_UNIQUE, granule);
+      settle(b);
+      if (!b.slices[owner]->store(granule)) b.env.error("test: slice %d cannot store to granule %" PRIx64, owner, granule);
+      if (!uncorrectable) fill_set(b, regions);
+      auto base = b.monitor;
+      watch_granule(b, watch);
+
+      bool fired = false;
+      auto previous = b.monitor;
+      b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+        if (previous) previous(in, out);
+        if (fired || !watch.answer_cycle || b.env.cycle < watch.answer_cycle + u64(delay)) return;
+        fired = true;
+        b.home.cpu_request(0, snoop_op == FSNP_SHARED ? Home::CPU_READ : Home::CPU_WRITE, granule, snoop_op);
+      };
+      if (uncorrectable)
+        inject_error(b, regions[0], 0, 0, 3ull << 40);
+      else
+        take_victim(b, regions);
+      b.run_until([&] { return fired; }, 5000, "the slice's answer to the recall");
+      settle(b, 20000);
+      b.monitor = base;
+
+      bool held = !watch.dbid_cycle || watch.snoop_cycle < watch.dbid_cycle;
+      bool window = fired && watch.snoop_cycle > watch.answer_cycle && (!watch.writebacks || watch.snoop_cycle < watch.wb_cycle);
+      in_window += window;
+      with_data += watch.answer_data;
+      printf("%s delay %2d: answer %" PRIu64 ", RXSNP %" PRIu64 ", WriteBackFull %" PRIu64 ", DBIDResp %" PRIu64
+             ", snoop answered %" PRIu64 " %s%s%s\n",
+             fsnp_name(snoop_op), delay, watch.answer_cycle, watch.snoop_cycle, watch.wb_cycle, watch.dbid_cycle,
+             watch.answered_cycle, watch.answer_data ? "SnpRespData " : "SnpResp ",
+             watch.answer_state >= 0 ? gstate_name(watch.answer_state) : "-", window ? " (in the window)" : "");
+      if (watch.recall_id < 0 || !watch.answer_dirty)
+        b.env.error("test: %s delay %d: no dirty answer to a recall message for granule %" PRIx64, fsnp_name(snoop_op), delay, granule);
+      if (!watch.answered_cycle) b.env.error("test: %s delay %d: snoop not answered", fsnp_name(snoop_op), delay);
+      if (held && !watch.answer_data)
+        b.env.error("test: %s delay %d: snoop in cycle %" PRIu64 " answered without the dirty data, whose writeback had no DBIDResp",
+                    fsnp_name(snoop_op), delay, watch.snoop_cycle);
+      if (watch.answer_state != GS_I)
+        b.env.error("test: %s delay %d: snoop answered keeping %s after the recall", fsnp_name(snoop_op), delay,
+                    watch.answer_state >= 0 ? gstate_name(watch.answer_state) : "nothing");
+      if (watch.valid_beats != 2)
+        b.env.error("test: %s delay %d: %d beats of dirty data left the agent, expected one send of 2", fsnp_name(snoop_op), delay,
+                    watch.valid_beats);
+      expect_state(b, owner, granule, GS_I);
+      flush_all(b);
+    }
+    printf("%s: %d of 13 snoops in the window between the recall answer and the writeback, %d answered with data\n",
+           fsnp_name(snoop_op), in_window, with_data);
+    if (!in_window) b.env.error("test: cover not reached: a %s between the recall answer and its writeback", fsnp_name(snoop_op));
+  }
+  b.flush_and_check();
+}
+
+TestRegistration recall_answer_snoop_ue("recall_answer_snoop_ue", [](Bench& b) { recall_answer_snoop(b, true); }, false,
+                                        400000);
+TestRegistration recall_answer_snoop_victim("recall_answer_snoop_victim", [](Bench& b) { recall_answer_snoop(b, false); },
+                                            false, 600000);
+
+// RELEASE AFTER A WRITEBACK WHOSE DATA A RECALL TOOK
+// Region 0 of a conflict set holds G dirty on slice 2 and becomes the victim.
+// Slice 2 keeps the recall message at its port while 59 slow reads take the
+// other read-class entries, then sends three reads and WriteBackFull G on
+// stream 6, which wait at its port. A release on stream 6 follows. Slice 2
+// then answers the recall from its writeback buffer, so the recall claims the
+// data and its writeback reaches the home, whose Comp is held 2,500 cycles.
+// The slice's writeback is checked once the slow reads return, after that
+// writeback's DBIDResp. Whether its check also comes before the Comp depends
+// on when the granule's chain moves on, which the specification leaves open.
+// Either way the release may complete only after the Comp.
+TestRegistration fence_wb_after_claim_dbid("fence_wb_after_claim_dbid", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  std::vector<u64> regions = conflict_regions(40, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 2, 0);
+  u64 granule = watch.granule;
+  issue(b, 2, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  if (!b.slices[2]->store(granule)) b.env.error("test: slice 2 cannot store to granule %" PRIx64, granule);
+  fill_set(b, regions);
+  watch_granule(b, watch);
+
+  int reads_sent = 0;
+  u64 wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0;
+  bool message_waiting = false;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) reads_sent++;
+    if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule) message_waiting = true;
+    if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+        granule_of(in.sreq[2].addr) == granule)
+      wb_accepted = now;
+    if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+    if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+    if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && !wb_comp) wb_comp = now;
+  };
+
+  b.slices[2]->cfg.ssnp_ready_prob = 0;
+  b.slices[2]->cfg.answer_delay_max = 0;
+  take_victim(b, regions);
+  b.run_until([&] { return message_waiting; }, 3000, "recall message for G at slice 2");
+
+  const int readers[] = {0, 1, 3, 4, 6, 7};
+  b.home.cfg.latency = 1500;
+  reads_sent = 0;
+  for (int slice : readers)
+    for (int index = 0; index < 10; index++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+  b.run_until([&] { return reads_sent >= 59; }, 3000, "59 slow reads at the home");
+  b.run(2);
+  b.home.cfg.latency = 30;
+  b.home.cfg.write_comp_delay = 2500;
+  for (int index = 0; index < 3; index++) issue(b, 2, SREQ_READ_SHARED, granule_on(2, 76, index));
+  b.slices[2]->cfg.write_stream = 6;
+  issue(b, 2, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+  if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+  b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+  b.slices[2]->cfg.ssnp_ready_prob = 1;
+  settle(b, 20000);
+  b.monitor = previous;
+  b.slices[2]->cfg.answer_delay_max = 4;
+  b.home.cfg.latency = 96;
+  b.home.cfg.write_comp_delay = 2;
+
+  printf("writeback accepted %" PRIu64 ", release accepted %" PRIu64 ", recall answer %" PRIu64 ", claimed WriteBackFull %" PRIu64
+         ", DBIDResp %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64 ", Comp %" PRIu64 ", release completed %" PRIu64 "\n",
+         wb_accepted, release_accepted, watch.answer_cycle, watch.wb_cycle, watch.dbid_cycle, wb_comp, watch.comp_cycle,
+         release_done);
+  if (!watch.answer_dirty) b.env.error("test: slice 2 did not answer the recall with the dirty data");
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for G, expected the recall's only", watch.writebacks);
+  if (watch.valid_beats != 2) b.env.error("test: %d beats of G's data with data_valid, expected 2", watch.valid_beats);
+  if (!(watch.dbid_cycle && wb_comp > watch.dbid_cycle))
+    b.env.error("test: cover not reached: the slice's writeback checked after the claimed writeback's DBIDResp");
+  printf("slice writeback checked %s the claimed writeback's Comp\n", wb_comp < watch.comp_cycle ? "before" : "after");
+  if (release_accepted < wb_accepted) b.env.error("test: the release was accepted before the writeback");
+  if (!release_done)
+    b.env.error("test: the release did not complete");
+  else if (release_done <= watch.comp_cycle)
+    b.env.error("test: release completed in cycle %" PRIu64 ", not after the Comp of the writeback carrying its data in cycle %" PRIu64,
+                release_done, watch.comp_cycle);
+  if (b.ref.fence_stats.releases_waiting < 1) b.env.error("test: cover not reached: the release waited for its write");
+  b.flush_and_check(80000);
+}, false, 200000);
+
+
+// RECALL TIMEOUT UNDER WRITEBACK TRAFFIC
+// As the recall timeout case, with slices 1 to 4, 6 and 7 storing and writing back
+// granules of six other regions and sending ADD atomics to two more, so the
+// poisoned writeback competes with that traffic for the tracker and the line
+// buffer. The specification gives no bound for the poisoned write yet, so the
+// region's return to service, seen as the fill of a read of it sent with the
+// recall message (home latency 40), is held to the firing limit plus 200
+// cycles and the write to 2,000 cycles after the message.
+TestRegistration recall_timeout_wb_traffic("recall_timeout_wb_traffic", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.allow_far_atomics = true;
+  b.home.cfg.unique_on_shared_prob = 0;
+  const int threshold = 4;
+  const u64 fire_limit = 16 * threshold + 16;
+  const u64 service_limit = fire_limit + 200;
+  const u64 write_limit = 2000;
+  b.apb_write(reg::SNP_TIMEOUT, threshold);
+  std::vector<u64> regions = conflict_regions(53, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 0, 0);
+  u64 granule = watch.granule;
+  issue(b, 0, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  if (!b.slices[0]->store(granule)) b.env.error("test: slice 0 cannot store to granule %" PRIx64, granule);
+  fill_set(b, regions);
+  auto base = b.monitor;
+  watch_granule(b, watch);
+
+  // Traffic
+  std::vector<u64> traffic = regions_outside(130, 6, {regions[0]});
+  std::vector<u64> atomic_granules = {granule_in(traffic[4], 1, 3), granule_in(traffic[5], 4, 3)};
+  const int writers[] = {1, 2, 3, 4, 6, 7};
+  for (int slice : writers) {
+    Slice& s = *b.slices[slice];
+    for (u64 region : traffic)
+      for (int index = 0; index < 3; index++) s.cfg.pool.push_back(granule_in(region, slice, index));
+    s.cfg.request_prob = 0.3;
+    s.cfg.store_prob = 0.4;
+    s.cfg.unique_prob = 0.7;
+    s.cfg.drop_prob = 0.4;
+    s.cfg.capacity = 64;
+  }
+  int atomics_sent = 0;
+  b.pre_drive = [&](AgentIn&) {
+    for (int slice : writers) {
+      if (!b.env.rng.chance(0.02)) continue;
+      u64 target = atomic_granules[b.env.rng.range(0, 1)];
+      atomics_sent += b.slices[slice]->atomic((target << 6) | u64(8 * b.env.rng.range(0, 1)), AOP_ADD, 1,
+                                              1ull << b.env.rng.range(0, 40));
+    }
+  };
+  int slice_writebacks = 0;
+  u64 irq_cycle = 0, fill_cycle = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) != granule && watch.recall_cycle &&
+        !watch.dbid_cycle)
+      slice_writebacks++;
+    if (out.irq && watch.recall_cycle && !irq_cycle) irq_cycle = b.env.cycle - 1;
+  };
+  b.run(2000);
+
+  // A read of another granule of the recalled region, sent with the recall
+  // message, fills only once the region is back in service.
+  u64 probe = granule_in(regions[0], 5, 1);
+  on_message(b, granule, SSNP_RECALL, [&] { issue(b, 5, SREQ_READ_SHARED, probe); });
+  auto traffic_step = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    traffic_step(in);
+    if (!fill_cycle && b.slices[5]->state(probe) != GS_I) fill_cycle = b.env.cycle - 1;
+  };
+  b.home.cfg.latency = 40;
+  b.slices[0]->cfg.answer_delay_min = b.slices[0]->cfg.answer_delay_max = 1500;
+  b.ref.cfg.timeouts = true;
+  take_victim(b, regions);
+  b.run_until([&] { return fill_cycle != 0 && watch.poisoned_beats >= 2; }, 4000, "return to service and the poisoned writeback");
+  u64 message = watch.recall_cycle;
+  printf("recall message %" PRIu64 ", interrupt +%" PRId64 ", fill of a read of the region +%" PRId64
+         ", poisoned WriteBackFull +%" PRId64 ", DBIDResp +%" PRId64 ", %d slice writebacks and %d atomics sent meanwhile\n",
+         message, int64_t(irq_cycle - message), int64_t(fill_cycle - message), int64_t(watch.wb_cycle - message),
+         int64_t(watch.dbid_cycle - message), slice_writebacks, atomics_sent);
+  if (!message) b.env.error("test: no recall message for the dirty granule");
+  if (!irq_cycle || irq_cycle < message + 48 || irq_cycle > message + fire_limit + 4)
+    b.env.error("test: recall timeout interrupt in cycle %" PRIu64 ", window %" PRIu64 " to %" PRIu64, irq_cycle, message + 48,
+                message + fire_limit + 4);
+  if (!fill_cycle || fill_cycle > message + service_limit)
+    b.env.error("test: read of the recalled region filled in cycle %" PRIu64 ", limit %" PRIu64 " for its return to service",
+                fill_cycle, message + service_limit);
+  if (!watch.wb_cycle || watch.poisoned_beats != 2)
+    b.env.error("test: poisoned WriteBackFull not seen (%d WriteBackFull flits, %d poisoned beats)", watch.writebacks,
+                watch.poisoned_beats);
+  else if (watch.wb_cycle > message + write_limit)
+    b.env.error("test: poisoned WriteBackFull in cycle %" PRIu64 ", limit %" PRIu64, watch.wb_cycle, message + write_limit);
+  if (!b.slices[0]->answers_pending()) b.env.error("test: the slice answered before the checks, so the timeout was not needed");
+  if (slice_writebacks < 5) b.env.error("test: cover not reached: only %d slice writebacks during the recall", slice_writebacks);
+
+  // Late answer, then the traffic stops
+  b.run_until([&] { return !b.slices[0]->answers_pending(); }, 2000, "late recall answer");
+  b.run(100);
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for the timed-out granule, expected 1", watch.writebacks);
+  b.pre_drive = nullptr;
+  b.monitor = base;
+  b.stop_traffic();
+  b.run_until([&] {
+    for (auto& slice : b.slices)
+      if (slice->atomics_outstanding()) return false;
+    return true;
+  }, 20000, "atomic results");
+  for (u64 line : atomic_granules) b.home.cpu_request(0, Home::CPU_READ, line, FSNP_UNIQUE);
+  settle(b, 20000);
+  int results = 0;
+  for (auto& slice : b.slices) results += slice->atomic_results;
+  if (results < 10) b.env.error("test: cover not reached: only %d atomic results", results);
+  b.slices[0]->cfg.answer_delay_min = 0;
+  b.slices[0]->cfg.answer_delay_max = 4;
+  b.home.cfg.latency = 96;
+  b.flush_and_check(80000);
+}, false, 200000);
+
+// BOTH TAG COPIES OF ONE WAY
+// Region R sits in way 1 of its set and every slice holds a granule of it.
+// Two-bit errors are injected into tag copy 0 and then tag copy 1 of that way.
+// Each injection is followed at once by the scrub read, which repairs the
+// corrupted copy from the other one, so both are correctable and nothing is
+// fatal. The way then stays in service: snoops are answered as usual and a
+// fill of the set recalls the way 0 region with the fewest present granules.
+void expect_register(Bench& b, u32 addr, u32 value, const char* name, const char* when) {
+  u32 seen = b.apb_read(addr);
+  if (seen != value) b.env.error("test: %s: %s reads %08x, expected %08x", when, name, seen, value);
+}
+
+TestRegistration ras_ue_both_tags("ras_ue_both_tags", [](Bench& b) {
+  start(b);
+  Tap record;
+  tap(b, record);
+  b.home.cfg.unique_on_shared_prob = 0;
+  std::vector<u64> regions = conflict_regions(61, 9);
+  u64 region = regions[1];
+  u64 first = granule_in(regions[0], 0, 0);
+  issue(b, 0, SREQ_READ_SHARED, first);
+  settle(b);
+  std::vector<u64> held;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    held.push_back(granule_in(region, slice, 0));
+    issue(b, slice, slice % 2 ? SREQ_READ_UNIQUE : SREQ_READ_SHARED, held.back());
+  }
+  settle(b);
+  for (int slice = 1; slice < NUM_SLICES; slice += 2) b.slices[slice]->store(held[slice]);
+  int irq_high = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    irq_high += out.irq;
+  };
+
+  const u32 dslice = u32(dslice_of_region(region)), set = u32(set_of_region(region));
+  for (int copy = 1; copy <= 2; copy++) {
+    size_t messages = record.messages.size();
+    inject_error(b, region, 1, copy, 3ull << 20);
+    b.run(40);
+    const char* when = copy == 1 ? "after the error in tag copy 0" : "after the error in tag copy 1";
+    u32 info = 1u | (copy == 2 ? 2u : 0u) | 11u << 4 | 2u << 8 | dslice << 12 | set << 16 | 1u << 24 | 1u << 28;
+    expect_register(b, reg::IRQ_RAW, 1u << reg::DIR_CE, "IRQ_RAW", when);
+    expect_register(b, reg::STATUS, 1, "STATUS", when);
+    expect_register(b, reg::CNT_DIR_CE, u32(copy), "CNT_DIR_CE", when);
+    expect_register(b, reg::CNT_DIR_UE, 0, "CNT_DIR_UE", when);
+    expect_register(b, reg::ERR_INFO, info, "ERR_INFO", when);
+    expect_register(b, reg::ERR_ADDR_LO, u32(region << 11), "ERR_ADDR_LO", when);
+    expect_register(b, reg::ERR_ADDR_HI, u32(region >> 21), "ERR_ADDR_HI", when);
+    u32 syndrome = b.apb_read(reg::ERR_SYNDROME);
+    if (!syndrome || (syndrome & ~0xFFu))
+      b.env.error("test: %s: ERR_SYNDROME reads %08x, expected a nonzero SECDED syndrome in 7:0", when, syndrome);
+    for (size_t index = messages; index < record.messages.size(); index++)
+      b.env.error("test: %s: %s for granule %" PRIx64 " after a correctable error", when, ssnp_name(record.messages[index].op),
+                  record.messages[index].granule);
+  }
+  if (irq_high) b.env.error("test: o_irq high for %d cycles, only DIR_CE was raised and it is not enabled", irq_high);
+  for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, held[slice], slice % 2 ? GS_U : GS_S);
+
+  // Snoops after the errors
+  size_t messages = record.messages.size();
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    b.home.raw_snoop(FSNP_SHARED, held[slice]);
+    b.home.raw_snoop(FSNP_SHARED, granule_in(region, slice, 2));
+  }
+  settle(b);
+  std::set<u64> reached;
+  for (size_t index = messages; index < record.messages.size(); index++) reached.insert(record.messages[index].granule);
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (!reached.count(held[slice])) b.env.error("test: snoop of held granule %" PRIx64 " did not reach slice %d", held[slice], slice);
+    if (reached.count(granule_in(region, slice, 2)))
+      b.env.error("test: snoop of granule %" PRIx64 ", which no slice holds, reached slice %d", granule_in(region, slice, 2), slice);
+  }
+
+  // Ways 2 to 7 with two granules each, then a ninth region needs a victim
+  messages = record.messages.size();
+  for (int way = 2; way < 8; way++) {
+    issue(b, way % 8, SREQ_READ_SHARED, granule_in(regions[way], way % 8, 0));
+    issue(b, (way + 3) % 8, SREQ_READ_SHARED, granule_in(regions[way], (way + 3) % 8, 1));
+    settle(b);
+  }
+  u64 last = granule_in(regions[8], 5, 0);
+  issue(b, 5, SREQ_READ_SHARED, last);
+  settle(b, 20000);
+  int recalls = 0;
+  for (size_t index = messages; index < record.messages.size(); index++) {
+    if (record.messages[index].op != SSNP_RECALL) continue;
+    recalls++;
+    if (record.messages[index].granule != first)
+      b.env.error("test: recall of granule %" PRIx64 ", expected only the way 0 region's granule %" PRIx64,
+                  record.messages[index].granule, first);
+  }
+  if (recalls != 1) b.env.error("test: %d recall messages for the ninth region, expected 1", recalls);
+  expect_state(b, 5, last, GS_S);
+  expect_state(b, 0, first, GS_I);
+  expect_register(b, reg::CNT_DIR_CE, 2, "CNT_DIR_CE", "at the end");
+  expect_register(b, reg::STATUS, 1, "STATUS", "at the end");
+  b.monitor = previous;
+  b.flush_and_check();
+}, false, 150000);
+
+}  // namespace
+}  // namespace tb
