@@ -53,11 +53,13 @@ module rpf_dir_decide_formal
 
   // MODEL OF WHAT A SLICE MAY HOLD
   // An uncorrectable hit way and a miss in a quarantined set hide the state, so a slice may hold
-  // the granule. So may it under a recall entry that still has it, or whose state is lost.
+  // the granule. So may it under a recall entry that still has it, or whose state is lost. An
+  // atomic line or a claim on the data also keeps the answer from the directory.
   logic    row_hit;
   logic    row_ue;
   gstate_e row_state;
   logic    slice_may_hold;
+  logic    data_elsewhere;
 
   always_comb begin
     row_hit = 1'b0;
@@ -74,6 +76,8 @@ module rpf_dir_decide_formal
 
   assign slice_may_hold = row_ue || (i_quarantined && !row_hit) || (row_hit && row_state != GS_I)
       || (i_lookup.rcl.hit && (i_lookup.rcl.ue || i_lookup.rcl.gstate != GS_I));
+  assign data_elsewhere = i_lookup.atm.held || i_lookup.trk.wb_claimed
+      || (i_lookup.rcl.hit && (i_lookup.rcl.claimed || i_lookup.rcl.orphan));
 
   // SNOOP LOOKUP
   logic lookup_op;
@@ -83,7 +87,7 @@ module rpf_dir_decide_formal
 
   assign lookup_op = i_valid && (i_op.opc == DOP_SNP_LOOKUP);
   assign answer_ok = !lookup_op || (decision.res.res != DRES_ANSWER_DIR)
-      || (!slice_may_hold && decision.res.state == GS_I);
+      || (!slice_may_hold && !data_elsewhere && decision.res.state == GS_I);
 
   always_comb begin
     forward_ok = 1'b1;
