@@ -5,7 +5,9 @@ A mutant is killed when its test fails at run time, the testbench's cycle
 watchdog included, and the same test passes on an unchanged copy, which runs
 first. A mutant that does not build, or whose line has changed,
 is reported as such and counts as neither. A wall-clock time-out is no kill.
-The run fails when any mutant survives without a waiver, or cannot be run.
+A survivor listed in proved.tsv is proved again by its script in dv/mutants/equiv.
+The run fails when any mutant survives without a waiver or a proof that holds,
+or cannot be run.
 """
 
 import argparse
@@ -31,6 +33,12 @@ BUILD_ERROR = re.compile(
 # loaded cores.
 WALL_LIMIT_S = 1800
 EQUIV_LIMIT_S = 3600
+
+
+def where(row):
+    """File and line of a row, and the line its code was found at if edits moved it."""
+    moved = row.get("at", row["line"])
+    return f"{row['file']}:{row['line']}" + (f" (now line {moved})" if moved != row["line"] else "")
 
 
 def read_rows():
@@ -92,6 +100,7 @@ def prepare(row):
     number = locate(lines, row)
     if number is None:
         return None
+    row["at"] = number
     text = lines[number - 1]
     code, sep, comment = text.partition("//")
     indent = code[: len(code) - len(code.lstrip())]
@@ -146,13 +155,22 @@ def run_one(row):
     return row, "survived", ""
 
 
-def prove_one(row):
-    """Equivalence of the original and the faulty copy by the row's Yosys script.
+def equiv_script(ident):
+    """The row's proof script, a Yosys script or a Python script that runs Yosys, if any."""
+    for suffix in (".ys", ".py"):
+        if (EQUIV / f"{ident}{suffix}").exists():
+            return EQUIV / f"{ident}{suffix}"
+    return None
 
-    The script reads the original under gold/ and the faulty copy under gate/ of its work folder.
-    Only a script that runs to its end counts: its last command fails unless the proof holds.
+
+def prove_one(row):
+    """Equivalence of the original and the faulty copy by the row's script.
+
+    The script reads the original under gold/ and the faulty copy under gate/ of its work folder,
+    and its last Yosys step writes equiv.log there. Only a script that runs to its end counts: its
+    last command fails unless the proof holds.
     """
-    script = EQUIV / f"{row['id']}.ys"
+    script = equiv_script(row["id"])
     copy = prepare(row)
     if copy is None:
         return row, "line-gone", ""
@@ -161,8 +179,11 @@ def prove_one(row):
     (work / "gold").symlink_to(ROOT)
     (work / "gate").symlink_to(copy)
     try:
+        command = ["yosys", "-q", "-l", "equiv.log", "-s", str(script)]
+        if script.suffix == ".py":
+            command = [sys.executable, str(script)]
         result = subprocess.run(
-            ["yosys", "-q", "-l", "equiv.log", "-s", str(script)],
+            command,
             cwd=work,
             capture_output=True,
             text=True,
@@ -193,14 +214,14 @@ def main():
     proved = read_waivers(PROVED)
 
     if args.equiv:
-        rows = [row for row in rows if (EQUIV / f"{row['id']}.ys").exists()]
+        rows = [row for row in rows if equiv_script(row["id"])]
         if args.proved:
             rows = [row for row in rows if row["id"] in proved]
         failures = 0
         with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
             for row, outcome, script in pool.map(prove_one, rows):
                 failures += outcome != "proved"
-                print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{script}")
+                print(f"{row['id']}\t{where(row)}\t{outcome}\t{script}")
         print(f"{len(rows) - failures} passed, {failures} failed")
         return 1 if failures or not rows else 0
 
@@ -220,16 +241,31 @@ def main():
             failures += 1
             print(f"{row['id']}\t{row['file']}:{row['line']}\tnot-run\tits test fails on the unchanged design")
 
+    to_prove = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, test in pool.map(run_one, rows_run):
             note = ""
             if outcome == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
-            elif outcome == "survived" and row["id"] in proved:
-                note = f" (proved equivalent: {proved[row['id']]})"
+            elif outcome == "survived" and row["id"] in proved and equiv_script(row["id"]):
+                to_prove.append((row, test))
+                continue
             elif outcome != "killed":
                 failures += 1
-            print(f"{row['id']}\t{row['file']}:{row['line']}\t{outcome}\t{test}{note}")
+            print(f"{row['id']}\t{where(row)}\t{outcome}\t{test}{note}", flush=True)
+
+    # A survivor listed as proved counts only if its proof holds on the design as it is now. The
+    # proofs run one at a time, because each takes several gigabytes.
+    for row, test in to_prove:
+        start = time.monotonic()
+        _, proof, script = prove_one(row)
+        seconds = time.monotonic() - start
+        note = f"{proof} by {script} in {seconds:.0f} s"
+        if proof == "proved":
+            note += f": {proved[row['id']]}"
+        else:
+            failures += 1
+        print(f"{row['id']}\t{where(row)}\tsurvived\t{test} ({note})", flush=True)
     print(f"{len(rows) + len(tests) - failures} passed, {failures} failed")
     return 1 if failures else 0
 
