@@ -1,11 +1,10 @@
 # Planted faults: dv/mutants/mutants.tsv, drawn by dv/mutants/draw.py
 
-# Units whose rows are all caught, waived or proved equivalent; their rows run in CI. The recall
-# engine stays out while M24 survives. M24 is equivalent on reachable states by the reasoning in
-# the README's known issues, which no tool has proved. M26 and M27 are proved by their scripts in
-# dv/mutants/equiv, which run with mutants-equiv (about 8 CPU minutes and 4.4 GB each).
+# Units whose rows are all caught, waived or proved equivalent; their rows run in CI. A survivor
+# listed in proved.tsv is proved again in the same run by its script in dv/mutants/equiv, one at a
+# time, because each proof takes 2 to 7 GB.
 MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm rtl/ras \
-  rtl/snp
+  rtl/snp rtl/rcl
 MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants mutants-all mutants-equiv mutants-proved
@@ -20,6 +19,6 @@ mutants-all:
 mutants-equiv:
 	python3 dv/mutants/run.py --jobs 1 --equiv
 
-# The proofs behind the rows of proved.tsv in the units CI runs, run again by make formal
+# The proofs behind the rows of proved.tsv alone
 mutants-proved:
-	python3 dv/mutants/run.py --jobs 2 --equiv --proved --units $(MUTANT_UNITS)
+	python3 dv/mutants/run.py --jobs 1 --equiv --proved --units $(MUTANT_UNITS)
