@@ -19,6 +19,37 @@ A line that no run can reach is listed in ``dv/cov/exclusions.tsv`` with what ma
 that only the assertions or the cover points read and that synthesis leaves out, functions that
 run only at elaboration for a parameter, and functions that no module calls.
 
+Formal proofs
+-------------
+
+Some rules are proved for every input rather than covered, by ``make formal`` (the README lists
+each property set with its sizes and proof). The rules below come from the interface
+specification and the fence and snoop sections of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Rule
+     - Property set
+     - Proof
+   * - A snoop is answered from the directory only when no slice can hold the granule, and the
+       slice gets the snoop the fabric sent otherwise (Snoop answers)
+     - ``dir_decide``
+     - exhaustive over the decision's inputs
+   * - A granule's directory state drops only at a snoop outcome, a recall, a writeback or a
+       clean eviction (Snoop answers, Allocation and victims)
+     - ``dir_decide``
+     - exhaustive over the decision's inputs, completions excepted
+   * - A release completes only when its stream's earlier epochs have no write outstanding, and
+       fences of a stream complete in order (Fences)
+     - ``fence``
+     - k-induction at reduced counter width
+   * - Requests to one granule leave their chain once and in admission order (Ordering where
+       operations meet)
+     - none
+     - not proved; the tracker's chain assertion runs in simulation
+
 Cover points
 ------------
 

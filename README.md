@@ -170,12 +170,17 @@ failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Kno
 lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
 the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
 unit folders. A fault counts as caught only when its test fails at run time and the same test
-passes on an unchanged copy, which `make mutants` runs first. M13 in the snoop engine and M26
-and M27 in the recall engine are proved equivalent to the original design
-(`dv/mutants/proved.tsv`, `make mutants-equiv`), M16 and M33 are waived with their reasons, and
-M24 in the recall engine survives (known issues). CI runs the rows of the folders in
-`MUTANT_UNITS`, which leave out the recall engine, and `make formal` runs again the proofs of
-those folders. M03 is caught by the snoop engine testbench's own checks from cycle 12, long
+passes on an unchanged copy, which `make mutants` runs first. Six faults survive their tests and
+are proved equivalent to the original design, each by its script in `dv/mutants/equiv` with the
+reason in `dv/mutants/proved.tsv`: M13 in the snoop engine, M16 in the line buffer, M24, M26 and
+M27 in the recall engine and M33 in the atomic unit. M13, M16, M26, M27 and M33 give a loop one
+pass past the end of its array, and M24 changes only the held states of a recall entry that its
+release frees. The proof of M16 covers reads of existing lines only,
+because every line id a unit holds comes from an allocation. No fault is waived. CI runs the rows
+of every folder (`MUTANT_UNITS`), and `make mutants` proves the six survivors again, one at a
+time, so a proof older than the RTL is never accepted. A row names the line its fault was drawn
+at. When edits move the code, the fault goes to the nearest line with the same text, and the
+report gives that line. M03 is caught by the snoop engine testbench's own checks from cycle 12, long
 before its cycle watchdog.
 
 ## Formal proofs
@@ -185,9 +190,8 @@ and prints a summary (`build/formal/summary.txt`) that fails on any task whose v
 a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
 assertions, which the proof front end does not take. Each property is written twice, as a
 one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
-that runs both forms in the simulator (commands in `tools/`). `make formal` also runs again the
-equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for the units that
-`make mutants` covers.
+that runs both forms in the simulator (commands in `tools/`). The equivalence proofs of the
+planted faults run in `make mutants` (below).
 
 | set | properties | sizes | proof |
 |---|---|---|---|
@@ -196,6 +200,8 @@ equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for t
 | `secded` | every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected | 64 and 31 data bits, as the directory uses them | exhaustive, combinational |
 | `rcl_slots` | no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot | the recall engine's 16 entries and four slices | bounded, 6 steps from reset (ABC `bmc3`) |
 | `dir_arb` | a request held at the directory slice arbiter is served within the limit (0 counts as 1) plus 13 cycles, while at most eight snoops arrive once a source starves | `rpf_dir_arb`, every `STARVE_LIMIT` from 0 to 255 | k-induction, k = 4 |
+| `dir_decide` | a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a snoop lookup writes nothing; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks | `rpf_dir_decide` as built (8 ways, 32 granules a region), every input | exhaustive, combinational |
+| `fence` | a completing fence is the oldest open fence of its stream and was admitted; a release completes only when no epoch of its stream up to the one it closed has a write outstanding | `rpf_fence_engine` with 5-bit counters and two sources of performed writes (16 streams, 8 epochs, rings of four and eight ports as built) | k-induction, k = 1 |
 
 A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16
 entries in use, but no later state. The induction of `fifo`, `rr_arb` and `dir_arb` is strengthened
@@ -204,6 +210,35 @@ arbiter's mask shape, the directory arbiter's wait counters and age order), whic
 counts as assertions like the others. The `dir_arb` bound is the limit plus 13: eight snoops and
 one grant to each of the five other sources that waited longer. Its random driver measured a
 longest wait of 13 cycles past the limit.
+
+The `dir_decide` proof takes the lookup as the view builds it: at most one hit way, which is
+valid, and each way's state of the granule and other-granule flag read from the way's own
+states. A slice answers a snoop with I or S. The decision does not see which snoop an outcome
+belongs to, so that the granule is I after SnpUnique or SnpCleanInvalid rests on the slice
+answering those with I, which this proof does not cover. A completion writes the granted state
+over the row, so a slice asking for less than it holds would lower it. The proof leaves that case
+to the slices. The unit's own immediate assertions are taken out of this proof, because they hold
+only in the slice's context: on free inputs, a writeback check of a granule that the atomic unit
+holds and whose writeback is already claimed gives an atomic and a tracker command together.
+They still run in the simulator, where the random driver keeps to that context.
+
+The `fence` proof models the crossbar's stamps: a write takes its stream's current epoch, a fence
+the next sequence number, a release closes the current epoch, at most one fence of a stream opens
+in a cycle and at most four are open. A fence is admitted once after it opens, a performed write
+was counted, and the counters stay in range, which the write block keeps in the design but this
+proof assumes. The induction is strengthened with the engine's counters, ring heads and slots
+against the model, the open fences filling the ring from its head, the open releases having
+closed the epochs just below the current one, and only those epochs and the current one holding
+writes.
+
+The tracker's chains (one head, each request leaving once and in admission order for its
+granule) have no proof yet. They are checked by the tracker's concurrent chain assertion in
+simulation only.
+
+| task | CPU time on a loaded eight-core machine |
+|---|---|
+| `dir_decide-all` | 3 s |
+| `fence-small` | 156 s |
 
 ## Coverage
 
@@ -240,6 +275,5 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The tracker top is past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has about 1,170 lines and is not split |
-| Planted fault M24 in the recall engine survives | Only `RCMD_RELEASE` behaves differently under it, and it frees the entry in the same cycle, so no test can see the change. No inductive proof was written, so the recall engine's rows stay out of CI. The proofs of M26 and M27 (`make mutants-equiv`) ran on the recall engine before its message timers, and the rows now name the same loops at their new lines |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
