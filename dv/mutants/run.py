@@ -199,6 +199,7 @@ def prove_one(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", nargs="*", default=None, help="only rows in these unit folders")
+    parser.add_argument("--ids", nargs="*", default=None, help="only these rows")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--equiv", action="store_true", help="run the equivalence proofs of dv/mutants/equiv")
     parser.add_argument("--proved", action="store_true", help="with --equiv, only the rows of proved.tsv")
@@ -207,6 +208,8 @@ def main():
     rows = read_rows()
     if args.units:
         rows = [row for row in rows if any(row["file"].startswith(unit + "/") for unit in args.units)]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
     if not rows:
         print("mutants: no rows selected")
         return 1
