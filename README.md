@@ -59,7 +59,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make test-top-pending` | top-level tests of features not built yet, outside `make test` |
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS`, and the equivalence proofs of the survivors listed in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes, a summary that fails on any task not proved, and the properties' concurrent twins in simulation |
 | `make coverage` | line, branch and cover-point coverage of the counts that the last `make test` wrote (test plan in `doc/test_plan.rst`) |
 | `make model` | the protocol models, outside CI |
@@ -235,10 +235,14 @@ The tracker's chains (one head, each request leaving once and in admission order
 granule) have no proof yet. They are checked by the tracker's concurrent chain assertion in
 simulation only.
 
-| task | CPU time on a loaded eight-core machine |
+The two new tasks took these process times in `make formal`, on an eight-core machine that other
+builds kept busy. The whole of `make -j3 formal` took 393 s of CPU there, with all eleven tasks
+proved and every random driver passing.
+
+| task | process time |
 |---|---|
 | `dir_decide-all` | 3 s |
-| `fence-small` | 156 s |
+| `fence-small` | 156 s and 189 s in two runs |
 
 ## Coverage
 
