@@ -251,7 +251,7 @@ def main():
             if outcome == "survived" and row["id"] in waivers:
                 note = f" (waived: {waivers[row['id']]})"
             elif outcome == "survived" and row["id"] in proved and equiv_script(row["id"]):
-                to_prove.append((row, test))
+                to_prove.append((row, " ".join(row["tests"])))
                 continue
             elif outcome != "killed":
                 failures += 1

@@ -8,7 +8,9 @@ states (gst_r) of free entries. The proof reads both copies flattened with their
 into inputs and outputs, as the scripts beside this one do, and checks one step from every pair of
 related states: the faulty copy reads its free entries' held states from inputs of their own, the
 outputs must match, and the next states must match except the held states of entries that are
-free in the next state. An undefined bit of the original matches anything. Run in a folder holding the original under gold/ and the faulty copy under gate/; the
+free in the next state. An undefined bit of the original matches anything. Commands carry one of
+the seven codes the directory sends: under the unused code 7 the faulty copy would set a live
+entry's granules to U. Run in a folder holding the original under gold/ and the faulty copy under gate/; the
 last step writes equiv.log.
 """
 
@@ -34,6 +36,9 @@ SOURCES = [
 TOP = "rpf_recall_engine"
 ENTRIES = 16
 GRANULES = 32
+DIR_SLICES = 4
+COMMAND_W = 3  # top bits of each slice's command record
+TAKEN = 5
 HELD = re.compile(r"^gst_r\[(\d+):(\d+)\]\.([qd])$")
 PORT = re.compile(r"^\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
 
@@ -103,6 +108,21 @@ def miter(gold_ports):
         out.append(f"  wire [{width - 1}:0] \\gold.{name} ;")
         out.append(f"  wire [{width - 1}:0] \\gate.{name} ;")
 
+    # Both copies see the seven command codes only, as the directory sends them. The unused
+    # code 7 is given as TAKEN, which the engine ignores.
+    command_width = dict((name, width) for _, name, width in inputs)["i_cmd"]
+    record = command_width // DIR_SLICES
+    if record * DIR_SLICES != command_width:
+        raise SystemExit("M24: i_cmd is not one record a directory slice")
+    out.append(f"  wire [{command_width - 1}:0] \\fixed.i_cmd ;")
+    for slice_index in range(DIR_SLICES):
+        low = slice_index * record
+        code = f"\\i_cmd [{low + record - 1}:{low + record - COMMAND_W}]"
+        out.append(f"  assign \\fixed.i_cmd [{low + record - COMMAND_W - 1}:{low}] = "
+                   f"\\i_cmd [{low + record - COMMAND_W - 1}:{low}];")
+        out.append(f"  assign \\fixed.i_cmd [{low + record - 1}:{low + record - COMMAND_W}] = "
+                   f"({code} == {COMMAND_W}'d7) ? {COMMAND_W}'d{TAKEN} : {code};")
+
     for _, name, width in inputs:
         match = HELD.match(name)
         if match:
@@ -113,7 +133,11 @@ def miter(gold_ports):
     for side in ("gold", "gate"):
         connections = []
         for _, name, _ in inputs:
-            source = f"\\masked.{name} " if side == "gate" and HELD.match(name) else f"\\{name} "
+            source = f"\\{name} "
+            if side == "gate" and HELD.match(name):
+                source = f"\\masked.{name} "
+            elif name == "i_cmd":
+                source = "\\fixed.i_cmd "
             connections.append(f"    .\\{name} ({source})")
         for _, name, _ in outputs:
             connections.append(f"    .\\{name} (\\{side}.{name} )")
