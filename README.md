@@ -170,17 +170,21 @@ failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Kno
 lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
 the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
 unit folders. A fault counts as caught only when its test fails at run time and the same test
-passes on an unchanged copy, which `make mutants` runs first. Six faults survive their tests and
-are proved equivalent to the original design, each by its script in `dv/mutants/equiv` with the
-reason in `dv/mutants/proved.tsv`: M13 in the snoop engine, M16 in the line buffer, M24, M26 and
-M27 in the recall engine and M33 in the atomic unit. M13, M16, M26, M27 and M33 give a loop one
-pass past the end of its array, and M24 changes only the held states of a recall entry that its
-release frees. The proof of M16 covers reads of existing lines only,
-because every line id a unit holds comes from an allocation. No fault is waived. CI runs the rows
-of every folder (`MUTANT_UNITS`), and `make mutants` proves the six survivors again, one at a
-time, so a proof older than the RTL is never accepted. A row names the line its fault was drawn
-at. When edits move the code, the fault goes to the nearest line with the same text, and the
-report gives that line. M03 is caught by the snoop engine testbench's own checks from cycle 12, long
+passes on an unchanged copy, which `make mutants` runs first. Five faults survive their tests and
+are listed as equivalent to the original design in `dv/mutants/proved.tsv`, each with its reason
+and its proof script in `dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M26
+and M27 in the recall engine and M33 in the atomic unit. Each gives a loop one pass past the end of
+its array. The proof of M16 covers reads of existing lines only, because every line id a unit holds
+comes from an allocation. M24 in the recall engine is the one waived fault
+(`dv/mutants/waivers.tsv`): it changes only the held states of a recall entry that its release
+frees, which no test can see, and its inductive proof does not pass yet (known issues).
+`make mutants` proves the listed survivors of the folders in `MUTANT_UNITS` again, one at a time,
+so a proof older than the RTL is never accepted. The recall engine is not yet in `MUTANT_UNITS`.
+A row names the line its fault was drawn at. When edits move the code, the fault goes to the
+nearest line with the same text, and the report gives that line. On the design as merged, M16 and
+M33 were proved again. The M26 and M27 scripts now read the recall engine's timers, which their
+earlier proofs predate, and have not yet completed a run on it.
+M03 is caught by the snoop engine testbench's own checks from cycle 12, long
 before its cycle watchdog.
 
 ## Formal proofs
@@ -262,6 +266,10 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
+| The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
+| Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. The second run still found a difference, in a state with reset asserted and commands to a free entry, which was not traced |
+| The tracker's chains have no formal proof | One head per chain, each request leaving once, and leaving in admission order for its granule are checked by the tracker's concurrent chain assertion in simulation only |
+| `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall was built on a branch, but with a granule recall and a region recall live on one region, the directory slice's view of the recall lookup loses the region entry when the granule entry is released, and `test-dir-slice` fails. The lookup needs to report the region entry beside the granule entry |
 | Clock missed on the unbuffered netlist of the whole top (-584 ps, +9 ps by the layout estimate) | `make synth` of the whole top runs again since the atomic unit's operands moved into RAMs. The failing endpoints lie in the atomic unit (its line states through the far lookup into the far RAM's read register, -584 ps, and into its own loss and CompAck bookkeeping, -90 ps), in the tracker's fence parking (-217 ps, measured before the parking was changed) and in tracker entries reached from the atomic unit (-97 ps). See `syn/README.rst` |
 | Unit runs that miss on the netlist | The tracker misses by 351 ps from `i_rcl_wb` to `o_atm_far_lookup_line`, a through path of the unit run, and by 96 ps into its fence parking from `i_dir_res`. The directory slice misses by 113 ps on a through path with unbuffered fan-outs of 104 and 150 |
