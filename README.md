@@ -198,7 +198,7 @@ a time-out or a tool error included. The proofs read copies of the RTL without t
 assertions, which the proof front end does not take. Each property is written twice, as a
 one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
 that runs both forms in the simulator (commands in `tools/`). The equivalence proofs of the
-planted faults run in `make mutants` (below).
+planted faults run in `make mutants` (see Measured results).
 
 | set | properties | sizes | proof |
 |---|---|---|---|
