@@ -40,6 +40,8 @@ DIR_SLICES = 4
 COMMAND_W = 3  # top bits of each slice's command record
 TAKEN = 5
 HELD = re.compile(r"^gst_r\[(\d+):(\d+)\]\.([qd])$")
+# Synthesis keeps a second register for the copy the lookups read, packed with entry 0 at the bottom.
+COPY = re.compile(r"^held_cells\.([qd])$")
 PORT = re.compile(r"^\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
 
 
@@ -99,7 +101,7 @@ def miter(gold_ports):
         raise SystemExit(f"M24: {len(held)} held-state ports, fewer than the entries hold")
 
     # The faulty copy reads the held states of free entries from inputs of their own.
-    free = [(f"free.{name}", width) for _, name, width in inputs if HELD.match(name)]
+    free = [(f"free.{name}", width) for _, name, width in inputs if HELD.match(name) or COPY.match(name)]
     out = ["module m24_miter ("]
     declared = [(name, width) for _, name, width in inputs] + free
     out.append(",\n".join(f"    input [{width - 1}:0] \\{name} " for name, width in declared) + ",")
@@ -124,6 +126,12 @@ def miter(gold_ports):
                    f"({code} == {COMMAND_W}'d7) ? {COMMAND_W}'d{TAKEN} : {code};")
 
     for _, name, width in inputs:
+        if COPY.match(name):
+            span = width // ENTRIES
+            parts = [f"\\valid_r.q [{entry}] ? \\{name} [{entry * span + span - 1}:{entry * span}] : "
+                     f"\\free.{name} [{entry * span + span - 1}:{entry * span}]"
+                     for entry in reversed(range(ENTRIES))]
+            out.append(f"  wire [{width - 1}:0] \\masked.{name} = {{" + ", ".join(f"({part})" for part in parts) + "};")
         match = HELD.match(name)
         if match:
             entry = entry_of(int(match[2]))
@@ -134,7 +142,7 @@ def miter(gold_ports):
         connections = []
         for _, name, _ in inputs:
             source = f"\\{name} "
-            if side == "gate" and HELD.match(name):
+            if side == "gate" and (HELD.match(name) or COPY.match(name)):
                 source = f"\\masked.{name} "
             elif name == "i_cmd":
                 source = "\\fixed.i_cmd "
@@ -149,6 +157,8 @@ def miter(gold_ports):
     for index, (_, name, width) in enumerate(outputs):
         match = HELD.match(name)
         keep = f"\\gold.valid_r.d [{entry_of(int(match[2]))}]" if match else "1'b1"
+        if COPY.match(name):
+            keep = f"\\gold.valid_r.d [bit_{index} / {width // ENTRIES}]"
         out.append(f"  wire [{width - 1}:0] differ_{index};")
         out.append(f"  genvar bit_{index};")
         out.append(f"  for (bit_{index} = 0; bit_{index} < {width}; bit_{index} = bit_{index} + 1) "
