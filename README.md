@@ -243,13 +243,13 @@ granule) have no proof yet. They are checked by the tracker's concurrent chain a
 simulation only.
 
 The two new tasks took these process times in `make formal`, on an eight-core machine that other
-builds kept busy. The whole of `make -j3 formal` took 393 s of CPU there, with all eleven tasks
-proved and every random driver passing.
+builds kept busy. The whole of `make -j3 formal` took 365 s and 393 s of CPU there in two runs,
+with all eleven tasks proved and every random driver passing.
 
 | task | process time |
 |---|---|
 | `dir_decide-all` | 3 s |
-| `fence-small` | 156 s and 189 s in two runs |
+| `fence-small` | 156 s to 189 s in three runs |
 
 ## Coverage
 
