@@ -270,7 +270,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 | issue | reason |
 |---|---|
 | The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
-| Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. The second run still found a difference, in a state with reset asserted and commands to a free entry, which was not traced |
+| Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
 | The tracker's chains have no formal proof | One head per chain, each request leaving once, and leaving in admission order for its granule are checked by the tracker's concurrent chain assertion in simulation only |
 | `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall was built on a branch, but with a granule recall and a region recall live on one region, the directory slice's view of the recall lookup loses the region entry when the granule entry is released, and `test-dir-slice` fails. The lookup needs to report the region entry beside the granule entry |
