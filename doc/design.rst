@@ -388,9 +388,13 @@ in the recall engine, so it names the line of the claimed writeback that its
 tracker lookup shows. A snoop that takes the claim carries the stamp to the
 snoop engine as above.
 
-The tracker lookup shows a claimed writeback only until its DBIDResp. A
-writeback checked after that is counted as performed at its check, although
-the claimed writeback's data may not have reached the home yet.
+The tracker lookup shows a claimed writeback as a claim only until its
+DBIDResp, because a snoop no longer takes the data after that. From the
+DBIDResp to its Comp the lookup marks it as unacknowledged instead, and a
+slice writeback of the granule checked in that time gets ``DRES_WAIT``. It
+is checked again once the claimed writeback has left, finds the data gone
+and is performed at that check, so the write never counts as performed
+before the home has acknowledged the data.
 
 Each stream keeps its open fences in a ring of four indexed by sequence
 number, so fences admitted from different ports in any order still complete

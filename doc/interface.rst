@@ -694,7 +694,7 @@ Atomics from several ports to one address          Executed in admission order, 
 Fences and writes
 ~~~~~~~~~~~~~~~~~
 
-A write and a release on different ports are ordered by their ingress handshakes, never by admission. A write accepted in the same cycle as the release, or earlier, is covered even when it is still queued behind other requests at its port. A write accepted later is not covered. A writeback whose data a recall took is performed when the recall's writeback completes.
+A write and a release on different ports are ordered by their ingress handshakes, never by admission. A write accepted in the same cycle as the release, or earlier, is covered even when it is still queued behind other requests at its port. A write accepted later is not covered. A writeback whose data a recall took is performed when the recall's writeback completes. If the writeback is checked after that claimed writeback's DBIDResp, its check waits until the claimed writeback's Comp has arrived, and the write is performed at the check that follows.
 
 Rules settled by the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

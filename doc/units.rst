@@ -107,7 +107,9 @@ Request checks at P3:
      - ``DRES_WAIT`` while the snoop engine shows a snoop of the granule
        between its lookup and its outcome, else ``DRES_DONE`` and the granule
        set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
-       recall entry holds it U unanswered; otherwise ``DRES_WB_TAKEN``
+       recall entry holds it U unanswered; ``DRES_WAIT`` while a claimed
+       writeback of the granule is between its DBIDResp and its Comp;
+       otherwise ``DRES_WB_TAKEN``
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``

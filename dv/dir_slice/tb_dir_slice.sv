@@ -244,6 +244,7 @@ module tb_dir_slice;
     logic     wb_claimed;
     trk_id_t  wb_entry;
     line_id_t wb_line;
+    logic     wb_unacked;  // the claim is past DBIDResp and waits for its Comp
     logic     up_unsent;
     logic     up_home;
     trk_id_t  up_entry;
@@ -274,6 +275,7 @@ module tb_dir_slice;
   int unsigned       m_orphan_taken    [ granule_t];
   bit                handoff_hold;
   int unsigned       claims_handed;
+  int unsigned       wb_unacked_waits;  // writeback checks held for a claim's Comp
   int unsigned       ue_handoffs;
 
   function automatic int find_recall(region_t region);
@@ -679,6 +681,9 @@ module tb_dir_slice;
               e.new_gs = GS_I;
             end else if (hit_ue && !rcl_hit) begin
               code = DRES_WAIT;
+            end else if (trk.wb_unacked) begin
+              code = DRES_WAIT;
+              wb_unacked_waits++;
             end else if (!(quarantined && hit_way < 0)) begin
               code = DRES_WB_TAKEN;
               // The claim that holds the data, in the recall engine or the tracker, takes the stamp.
@@ -1211,7 +1216,11 @@ module tb_dir_slice;
     end
     foreach (m_trk[granule]) begin
       if (granule_busy(granule)) continue;
-      if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;
+      if (m_trk[granule].wb_unacked && chance(10)) m_trk[granule].wb_unacked = 0;
+      if (m_trk[granule].wb_claimed && chance(5)) begin
+        m_trk[granule].wb_claimed = 0;
+        m_trk[granule].wb_unacked = chance(50);
+      end
       if (m_trk[granule].rsp_held && chance(10)) m_trk[granule].rsp_held = 0;
       if (m_trk[granule].up_unsent && chance(10)) begin
         m_trk[granule].up_unsent = 0;
@@ -1336,6 +1345,7 @@ module tb_dir_slice;
       trk_cam.wb_claimed = row.wb_claimed;
       trk_cam.wb_entry = row.wb_entry;
       trk_cam.wb_line = row.wb_line;
+      trk_cam.wb_unacked = row.wb_unacked;
       trk_cam.upgrade_unsent = row.up_unsent;
       trk_cam.upgrade_at_home = row.up_home;
       trk_cam.upgrade_entry = row.up_entry;
@@ -2540,6 +2550,7 @@ module tb_dir_slice;
           wb_claimed: 0,
           wb_entry: '0,
           wb_line: '0,
+          wb_unacked: 0,
           up_unsent: 0,
           up_home: 1,
           up_entry: trk_id_t'(45),
@@ -3043,6 +3054,9 @@ module tb_dir_slice;
         "dir_slice: %0d checks, %0d operations, %0d victims, %0d uncorrectable hand-offs, %0d injections landed, %0d error reports, %0d cycles",
         checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
     $display("dir_slice: %0d orphan claims handed to the tracker", claims_handed);
+    $display("dir_slice: %0d writeback checks waited for a claimed writeback's Comp",
+             wb_unacked_waits);
+    check(wb_unacked_waits != 0, "no writeback check met a claim past DBIDResp");
     foreach (failure_kinds[kind]) begin
       $display("  %0d x %s", failure_kinds[kind], kind);
     end

@@ -229,6 +229,8 @@ module tb_req_tracker;
     int    p_claim_on_wait;
     int    p_claim;
     int    p_claim_checking;
+    int    p_claim_wb_checking;  // claims ahead of a slice writeback being checked
+    int    dir_delay;            // extra cycles of every directory result
     int    p_snoop;
     int    p_recall;
     int    p_unknown;
@@ -272,6 +274,8 @@ module tb_req_tracker;
     q.p_claim_on_wait = 0;
     q.p_claim = 0;
     q.p_claim_checking = 0;
+    q.p_claim_wb_checking = 0;
+    q.dir_delay = 0;
     q.p_snoop = 0;
     q.p_recall = 0;
     q.p_unknown = 0;
@@ -395,6 +399,8 @@ module tb_req_tracker;
   int     cov_retry;
   int     cov_claim_wait;
   int     cov_claim_bumped;
+  int     cov_wb_unacked_seen;
+  int     cov_wb_wait_claim;
   int     cov_claim_same_cycle;
   int     cov_claim;
   int     cov_unknown;
@@ -457,6 +463,19 @@ module tb_req_tracker;
   function automatic bit claim_live(granule_t g);
     foreach (live_tids[index]) begin
       if ((txns[live_tids[index]].g == g) && (txns[live_tids[index]].kind == K_CWB)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // claimed writeback past DBIDResp whose Comp has not arrived
+  function automatic bit claim_unacked(granule_t g);
+    foreach (live_tids[index]) begin
+      int tid;
+      tid = live_tids[index];
+      if ((txns[tid].g == g) && (txns[tid].kind == K_CWB) && !txns[tid].wb_taken
+          && !txns[tid].timed_out && (txns[tid].st inside {M_WDATA, M_WCOMP})) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -685,8 +704,12 @@ module tb_req_tracker;
     int upgrade_tid;
     bit rsp_expected;
     bit rsp_maybe;
+    bit unacked_expected;
+    bit unacked_maybe;
     members = 0;
     wb_expected = 1'b0;
+    unacked_expected = 1'b0;
+    unacked_maybe = 1'b0;
     wb_tid = -1;
     unsent_expected = 1'b0;
     home_expected = 1'b0;
@@ -704,6 +727,12 @@ module tb_req_tracker;
           ) && !txns[tid].wb_taken && (txns[tid].st inside {M_SEND, M_HOME, M_RETRY})) begin
         wb_expected = 1'b1;
         wb_tid = tid;
+      end
+      if ((txns[tid].kind == K_CWB) && !txns[tid].wb_taken && !txns[tid].timed_out
+          && (txns[tid].st inside {M_WDATA, M_WCOMP})) begin
+        unacked_expected = 1'b1;
+        // A timeout the model has not learned yet hides the claim.
+        if ((k.timeout != 0) && (txns[tid].waited >= 16 * k.timeout - 16)) unacked_maybe = 1'b1;
       end
       if ((txns[tid].kind == K_CU) && !txns[tid].giveback) begin
         upgrade = ((txns[tid].st == M_SEND) && presented(tid)) ? (txreq.op == FREQ_CLEAN_UNIQUE) :
@@ -746,6 +775,12 @@ module tb_req_tracker;
       if (txns[wb_tid].entry < 0) bind_entry(wb_tid, int'(got.wb_entry));
       if (int'(got.wb_entry) != txns[wb_tid].entry) fail($sformatf("%s wb_entry wrong", port));
       if (int'(got.wb_line) != txns[wb_tid].line) fail($sformatf("%s wb_line wrong", port));
+    end
+    if ((got.wb_unacked != unacked_expected) && !(unacked_maybe && !got.wb_unacked)) begin
+      fail($sformatf("%s lookup wb_unacked %0d, expected %0d, granule %h", port, got.wb_unacked,
+                     unacked_expected, g));
+    end else if (unacked_expected) begin
+      cov_wb_unacked_seen++;
     end
     if ((got.upgrade_unsent != unsent_expected) || (got.upgrade_at_home != home_expected)) begin
       fail($sformatf(
@@ -1028,7 +1063,7 @@ module tb_req_tracker;
       fail($sformatf("check of entry %0d has kind %s", entry, op.req.name()));
     txns[tid].st = M_CHECKING;
 
-    event_rec.due = cycle + DIR_LATENCY;
+    event_rec.due = cycle + DIR_LATENCY + k.dir_delay;
     event_rec.tid = tid;
     event_rec.opc = DOP_CHECK;
     event_rec.state = GS_I;
@@ -1088,7 +1123,7 @@ module tb_req_tracker;
            ));
     end
     txns[tid].st = M_UPDATING;
-    event_rec.due = cycle + DIR_LATENCY;
+    event_rec.due = cycle + DIR_LATENCY + k.dir_delay;
     event_rec.tid = tid;
     event_rec.opc = DOP_COMPLETE;
     event_rec.res = chance(k.p_replay) ? DRES_REPLAY : DRES_DONE;
@@ -1931,6 +1966,19 @@ module tb_req_tracker;
         end
       end
     end
+    // The draw is skipped when the knob is off, which keeps the other tests' streams.
+    if (generate_traffic && (k.p_claim_wb_checking != 0) && !rcl_drv && (claim_queue.size() == 0)
+        && rcl_wb_ready && chance(k.p_claim_wb_checking)) begin
+      foreach (live_tids[index]) begin
+        tid = live_tids[index];
+        if ((txns[tid].st == M_CHECKING) && (txns[tid].result_due >= cycle + 3)
+            && (txns[tid].kind == K_WB) && (head_of(txns[tid].g) == tid)
+            && !claim_pending.exists(txns[tid].g)) begin
+          start_claim(txns[tid].g);
+          break;
+        end
+      end
+    end
     if (!rcl_drv && (claim_queue.size() != 0) && rcl_wb_ready) begin
       rcl_cur = claim_queue.pop_front();
       rcl_drv = 1'b1;
@@ -2081,6 +2129,21 @@ module tb_req_tracker;
       drv_res[slice].tid = -1;
       if ((dir_pipe[slice].size() != 0) && (dir_pipe[slice][0].due == next_cycle)) begin
         drv_res[slice] = dir_pipe[slice].pop_front();
+        // A writeback whose check a claim overtook finds the data in that claim. The directory
+        // waits for the claim's Comp once the claim is past DBIDResp, and hands over the stamp
+        // before that.
+        if ((drv_res[slice].opc == DOP_CHECK) && (txns[drv_res[slice].tid].kind == K_WB)
+            && txns[drv_res[slice].tid].bumped && claim_live(txns[drv_res[slice].tid].g)) begin
+          if (claim_unacked(txns[drv_res[slice].tid].g)) begin
+            drv_res[slice].res = DRES_WAIT;
+            drv_res[slice].inherit = 1'b0;
+            cov_wb_wait_claim++;
+          end else begin
+            drv_res[slice].res = DRES_WB_TAKEN;
+            drv_res[slice].line = claim_line_of(txns[drv_res[slice].tid].g);
+            drv_res[slice].inherit = drv_res[slice].line >= 0;
+          end
+        end
         res_flit.opc   = drv_res[slice].opc;
         res_flit.tag   = 8'(txns[drv_res[slice].tid].entry);
         res_flit.res   = drv_res[slice].res;
@@ -2447,6 +2510,8 @@ module tb_req_tracker;
     cov_retry = 0;
     cov_claim_wait = 0;
     cov_claim_bumped = 0;
+    cov_wb_unacked_seen = 0;
+    cov_wb_wait_claim = 0;
     cov_fence_to_entry = 0;
     cov_claim_same_cycle = 0;
     cov_claim = 0;
@@ -2461,7 +2526,7 @@ module tb_req_tracker;
   endtask
 
   // TESTS
-  localparam int NUM_TESTS = 13;
+  localparam int NUM_TESTS = 14;
 
   function automatic knobs_t test_knobs(int test);
     knobs_t knobs;
@@ -2581,6 +2646,18 @@ module tb_req_tracker;
         knobs.p_retry = 20;
         knobs.cycles = 4000;
       end
+      13: begin
+        // claims that pass DBIDResp while a slice writeback of their granule is checked
+        knobs = quiet_knobs("claim-past-dbid");
+        knobs.granules = 8;
+        knobs.p_claim_wb_checking = 60;
+        knobs.dir_delay = 30;
+        knobs.home_min = 4;
+        knobs.home_max = 12;
+        knobs.p_wdata_ready = 30;
+        knobs.p_gen = 40;
+        knobs.cycles = 6000;
+      end
       default: begin
         // read stream at 96 cycles of home latency
         knobs = quiet_knobs("throughput");
@@ -2631,6 +2708,11 @@ module tb_req_tracker;
       end
       7:  require(cov_unknown, "unexpected home response");
       11: require(cov_wb_superseded, "writeback superseded by the slice's own copy");
+      13: begin
+        require(cov_wb_unacked_seen, "lookup showing a claimed writeback past DBIDResp");
+        require(cov_wb_wait_claim, "writeback check waiting for a claimed writeback's Comp");
+        require(cov_fence_to_entry, "stamp moved into a claimed writeback at a check");
+      end
       default: begin
       end
     endcase

@@ -234,6 +234,10 @@ module rpf_dir_decide
               new_gs = GS_I;
             end else if (hit_ue && !recall) begin
               res = DRES_WAIT;
+            end else if (i_lookup.trk.wb_unacked) begin
+              // A claimed writeback past its DBIDResp carries this data to the home. The check
+              // waits for its Comp, so the write is not counted as performed before the home has it.
+              res = DRES_WAIT;
             end else if (!(i_quarantined && !hit_any)) begin
               res = DRES_WB_TAKEN;
               // The recall's claim, held or on its way to the tracker, carries the data on, so

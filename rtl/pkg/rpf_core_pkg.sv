@@ -232,6 +232,7 @@ package rpf_core_pkg;
     logic wb_claimed;  // WriteBackFull checked, DBIDResp not yet seen
     trk_id_t wb_entry;
     line_id_t wb_line;
+    logic wb_unacked;  // claimed writeback past DBIDResp, Comp not yet seen
     logic upgrade_unsent;  // CleanUnique checked but not at the home (Retry held)
     logic upgrade_at_home;
     trk_id_t upgrade_entry;

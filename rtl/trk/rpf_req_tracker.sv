@@ -125,6 +125,7 @@ module rpf_req_tracker
   granule_t           entry_granule   [N];
   line_id_t           entry_line      [N];
   logic       [N-1:0] wb_claimed;
+  logic       [N-1:0] wb_unacked;
   logic       [N-1:0] upgrade_unsent;
   logic       [N-1:0] upgrade_at_home;
   logic       [N-1:0] rsp_unaccepted;
@@ -136,6 +137,7 @@ module rpf_req_tracker
       entry_granule[index] = entry[index].granule;
       entry_line[index] = entry[index].line;
       wb_claimed[index] = view[index].wb_claimed;
+      wb_unacked[index] = view[index].wb_unacked;
       upgrade_unsent[index] = view[index].upgrade_unsent;
       upgrade_at_home[index] = view[index].upgrade_at_home;
       rsp_unaccepted[index] = view[index].rsp_unaccepted;
@@ -1036,6 +1038,7 @@ module rpf_req_tracker
         .i_entry_granule  (entry_granule),
         .i_entry_line     (entry_line),
         .i_wb_claimed     (wb_claimed),
+        .i_wb_unacked     (wb_unacked),
         .i_upgrade_unsent (upgrade_unsent),
         .i_upgrade_at_home(upgrade_at_home),
         .i_rsp_unaccepted (rsp_unaccepted),
@@ -1055,6 +1058,7 @@ module rpf_req_tracker
       .i_entry_granule  (entry_granule),
       .i_entry_line     (entry_line),
       .i_wb_claimed     (wb_claimed),
+      .i_wb_unacked     (wb_unacked),
       .i_upgrade_unsent (upgrade_unsent),
       .i_upgrade_at_home(upgrade_at_home),
       .i_rsp_unaccepted (rsp_unaccepted),

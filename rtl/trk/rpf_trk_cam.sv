@@ -11,6 +11,7 @@ module rpf_trk_cam
     input  granule_t         i_entry_granule  [N],
     input  line_id_t         i_entry_line     [N],
     input  logic     [N-1:0] i_wb_claimed,
+    input  logic     [N-1:0] i_wb_unacked,
     input  logic     [N-1:0] i_upgrade_unsent,
     input  logic     [N-1:0] i_upgrade_at_home,
     input  logic     [N-1:0] i_rsp_unaccepted,
@@ -41,6 +42,7 @@ module rpf_trk_cam
     o_cam = '0;
     o_cam.any = |o_match;
     o_cam.wb_claimed = |wb_hit;
+    o_cam.wb_unacked = |(o_match & i_wb_unacked);
     o_cam.upgrade_unsent = |(o_match & i_upgrade_unsent);
     o_cam.upgrade_at_home = |(o_match & i_upgrade_at_home);
     o_cam.rsp_unaccepted = |(o_match & i_rsp_unaccepted) || |slot_match;

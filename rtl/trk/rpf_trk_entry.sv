@@ -536,6 +536,9 @@ module rpf_trk_entry
 
     o_view.wb_claimed = entry_r.busy && write_op && !entry_r.wb_taken
         && (entry_r.phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY});
+    o_view.wb_unacked = entry_r.busy && (entry_r.kind == KIND_CLAIMED_WB) && !entry_r.wb_taken
+        && !entry_r.timed_out && !entry_r.comp_in
+        && (entry_r.phase inside {PH_WDATA, PH_WDATA_Q, PH_WCOMP});
     o_view.upgrade_unsent = entry_r.busy && upgrade && !entry_r.lost
         && ((entry_r.phase == PH_SEND) || (entry_r.phase == PH_RETRY));
     o_view.upgrade_at_home = entry_r.busy && upgrade

@@ -141,6 +141,7 @@ package rpf_trk_pkg;
     logic expect_dbid;
     logic expect_retry;
     logic wb_claimed;
+    logic wb_unacked;
     logic upgrade_unsent;
     logic upgrade_at_home;
     logic rsp_unaccepted;
