@@ -334,11 +334,28 @@ as the crossbar's with the port in the way field, and leaves when it reaches
 the head. The ``SRSP_ERROR`` takes a response slot, which is marked as
 holding no message.
 
-Once the earlier response is handed over, only its slot knows the granule,
-and the crossbar reports the slice's acceptance a few cycles late, so a
-request arriving then is not checked. Closing that window exactly would need
-the crossbar to stamp each request with its port's count of accepted
-responses, which we left out to keep the crossbar unchanged.
+Once the earlier response is handed over, only its slot knows the granule.
+The crossbar reports the slice's acceptance a few cycles late, and a request
+can wait at its port for many cycles, so the slots are ordered with the
+requests by counts:
+
+- each crossbar port counts the tracked responses its slice has accepted
+  (modulo 256), and every request carries that count from its handshake to
+  admission;
+- the tracker numbers each slot in its port's hand-off order, which is the
+  order the port accepts them, so a slot whose number is below the request's
+  count was accepted before the request was sent and does not flag it;
+- each port also gives the tracker the count of its oldest request not yet
+  admitted, and a slot whose done report has arrived is freed only once its
+  number is below that count, so no request sent before the acceptance can
+  miss it.
+
+A slot hit also keeps the request from the direct check, because the
+request has no chain to join. Snoops and recall messages stop waiting for a
+slot at its done report, as before. When all 32 slots are in use, slots with
+a done report free at once, so a port whose admission stalls cannot hold up
+responses to other ports. A repeat of such a response can then go
+unflagged.
 
 Fences
 ------

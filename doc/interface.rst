@@ -889,7 +889,7 @@ Code        Violation                                                           
 
 The captured instance is the slice port and the syndrome holds the code. An atomic and another request to one granule from one slice is not checked.
 
-Code 6 is checked when the request is admitted to a request tracker, against the progress of the port's earlier request for the granule at that point. The request is flagged while the earlier request's response has not yet been passed to the response channel. A repeat admitted after that, while the earlier response is queued for or waiting at the response channel, is not checked, and the agent's behaviour for it is unspecified. A request sent after the slice has accepted the last flit of the earlier response is never flagged. Requests answered ``SRSP_ERROR`` for codes 1 to 5 do not count as earlier requests.
+Code 6 is checked when the request is admitted to a request tracker. The request is flagged when it was sent before the slice accepted the last flit of the earlier request's response, and a request sent in the same cycle as that acceptance counts as sent before it. A request sent after the slice has accepted the last flit of the earlier response is never flagged. Requests answered ``SRSP_ERROR`` for codes 1 to 5 do not count as earlier requests.
 
 Registers
 ---------

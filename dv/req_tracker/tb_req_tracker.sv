@@ -116,6 +116,7 @@ module tb_req_tracker;
       .o_rsp             (rsp),
       .i_rsp_done_valid  (rsp_done_valid),
       .i_rsp_done_entry  (rsp_done_entry),
+      .i_rsp_cleared     (rsp_cleared),
       .i_lb_alloc_ready  (lb_alloc_ready),
       .i_lb_alloc_line   (lb_alloc_line),
       .o_lb_alloc        (lb_alloc),
@@ -579,11 +580,16 @@ module tb_req_tracker;
     int       stxn;
     granule_t g;
     int       line;
+    int       seen;  // responses of the port handed off before the request
   } slice_req_t;
 
   slice_req_t adm_queue[$];
   bit         adm_drv;
   slice_req_t adm_cur;
+  // The slice model accepts each response at its hand-off, and requests no granule again before
+  // the done report, so every response handed off counts as accepted.
+  int         handoffs     [NUM_SLICES];
+  rsp_seq_t   [NUM_SLICES-1:0] rsp_cleared;
 
   // XBAR MODEL
   typedef struct {
@@ -1241,6 +1247,7 @@ module tb_req_tracker;
       return;
     end
     slot = int'(flit.entry);
+    handoffs[flit.port]++;
     if ((slot >= rpf_trk_pkg::NUM_RSP_SLOTS) || slots[slot].busy) begin
       fail($sformatf("slice response names slot %0d, which is busy or out of range", flit.entry));
       return;
@@ -2169,8 +2176,21 @@ module tb_req_tracker;
         op: adm_cur.op,
         txn: 8'(adm_cur.stxn),
         granule: adm_cur.g,
-        wb_line: line_id_t'((adm_cur.line < 0) ? 0 : adm_cur.line)
+        wb_line: line_id_t'((adm_cur.line < 0) ? 0 : adm_cur.line),
+        rsp_seen: rsp_seq_t'(adm_cur.seen)
     };
+    // Every request still waiting bounds the slots the tracker may free.
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      int oldest;
+      oldest = handoffs[port];
+      if (adm_drv && (adm_cur.port == port)) oldest = adm_cur.seen;
+      foreach (adm_queue[index]) begin
+        if ((adm_queue[index].port == port) && (adm_queue[index].seen < oldest)) begin
+          oldest = adm_queue[index].seen;
+        end
+      end
+      rsp_cleared[port] <= rsp_seq_t'(oldest);
+    end
     lb_alloc_ready <= (offer_line >= 0) && chance(k.p_lb_ready);
     lb_alloc_line <= line_id_t'((offer_line < 0) ? 0 : offer_line);
     rsp_ready <= chance(k.p_rsp_ready);
@@ -2276,6 +2296,7 @@ module tb_req_tracker;
       request.op = SREQ_EVICT;
       request.port = int'(l2_slice_of_granule(request.g));
       request.stxn = slice_txn[request.port]++ % 256;
+      request.seen = handoffs[request.port];
       adm_queue.push_back(request);
       return;
     end
@@ -2301,6 +2322,7 @@ module tb_req_tracker;
     request.g = g;
     request.port = int'(l2_slice_of_granule(g));
     request.stxn = slice_txn[request.port]++ % 256;
+    request.seen = handoffs[request.port];
     outstanding[g] = 1'b1;
     adm_queue.push_back(request);
   endtask
@@ -2326,11 +2348,14 @@ module tb_req_tracker;
     offer_line = -1;
     shadow.delete();
     outstanding.delete();
-    for (int port = 0; port < NUM_SLICES; port++) slice_txn[port] = 0;
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      slice_txn[port] = 0;
+      handoffs[port]  = 0;
+    end
     adm_queue.delete();
     fence_reset();
     adm_drv = 1'b0;
-    adm_cur = '{op: SREQ_READ_SHARED, port: 0, stxn: 0, g: '0, line: -1};
+    adm_cur = '{op: SREQ_READ_SHARED, port: 0, stxn: 0, g: '0, line: -1, seen: 0};
     done_queue.delete();
     fab_queue.delete();
     ack_queue.delete();
@@ -2369,6 +2394,7 @@ module tb_req_tracker;
     rsp_ready <= 1'b0;
     rsp_done_valid <= 1'b0;
     rsp_done_entry <= '0;
+    rsp_cleared <= '0;
     lb_alloc_ready <= 1'b0;
     lb_alloc_line <= '0;
     txreq_ready <= 1'b0;

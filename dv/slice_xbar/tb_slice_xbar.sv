@@ -44,6 +44,7 @@ module tb_slice_xbar;
   trk_rsp_t                                       trk_rsp;
   logic                                           trk_rsp_done_valid;
   trk_id_t                                        trk_rsp_done_entry;
+  rsp_seq_t       [NUM_SLICES-1:0]                trk_rsp_cleared;
   logic                                           atm_adm_valid;
   logic                                           atm_adm_ready;
   xbar_adm_t                                      atm_adm;
@@ -198,6 +199,7 @@ module tb_slice_xbar;
       .i_trk_rsp             (trk_rsp),
       .o_trk_rsp_done_valid  (trk_rsp_done_valid),
       .o_trk_rsp_done_entry  (trk_rsp_done_entry),
+      .o_trk_rsp_cleared     (trk_rsp_cleared),
       .o_atm_adm_valid       (atm_adm_valid),
       .i_atm_adm_ready       (atm_adm_ready),
       .o_atm_adm             (atm_adm),
@@ -565,6 +567,7 @@ module tb_slice_xbar;
         expect_event(1'b0, port, ERR_POISON, {6'b001000, flit.poison[1:0]}, granule_of(flit.addr));
       end
       exp_adm[port].push_back(exp);
+      adm_expected[port][exp.req.txn] = 1'b1;
     end
   endfunction
 
@@ -759,6 +762,14 @@ module tb_slice_xbar;
   int unsigned                   model_tail         [NUM_STREAMS];
   int unsigned                   model_out          [NUM_STREAMS];
   fence_stamp_t                  hs_stamp           [ NUM_SLICES] [256];
+
+  // RESPONSE COUNT MODEL
+  // Tracked responses each port has accepted, and the count each request saw at its handshake.
+  int unsigned                   rsp_accepted       [ NUM_SLICES];
+  rsp_seq_t                      hs_seen            [ NUM_SLICES] [256];
+  bit                            hs_waiting         [ NUM_SLICES] [256];
+  bit                            adm_expected       [ NUM_SLICES] [256];
+  int unsigned                   seen_checked;
   logic         [NUM_SLICES-1:0] exp_write_valid;
   fence_stamp_t                  exp_write          [ NUM_SLICES];
   logic         [NUM_SLICES-1:0] exp_open_valid;
@@ -889,6 +900,10 @@ module tb_slice_xbar;
         if (sreq_valid[port] && sreq_ready[port]) begin
           sreq_t flit = sreq[port];
           int    stream = int'(flit.stream);
+          if (!(flit.op == SREQ_WRITEBACK && flit.beat)) begin
+            hs_seen[port][flit.txn] = rsp_seq_t'(rsp_accepted[port]);
+            hs_waiting[port][flit.txn] = adm_expected[port][flit.txn];
+          end
           if (flit.op == SREQ_FENCE) begin
             check(model_out[stream] < FENCE_SLOTS, $sformatf(
                   "port %0d: fifth fence of stream %0d accepted", port, stream));
@@ -1052,6 +1067,16 @@ module tb_slice_xbar;
       int entry = free_entry();
       check(is_wb ? trk_adm_ready_wb : trk_adm_ready_read, "admission without class ready");
       check_admission(is_wb ? DEST_WB : DEST_READ, '0, trk_adm);
+      check(trk_adm.rsp_seen == hs_seen[trk_adm.port][trk_adm.txn], $sformatf(
+            "port %0d txn %0h admitted with %0d responses accepted, %0d at its handshake",
+            trk_adm.port,
+            trk_adm.txn,
+            trk_adm.rsp_seen,
+            hs_seen[trk_adm.port][trk_adm.txn]
+            ));
+      hs_waiting[trk_adm.port][trk_adm.txn] = 1'b0;
+      adm_expected[trk_adm.port][trk_adm.txn] = 1'b0;
+      seen_checked++;
       if (trk_adm.op == SREQ_WRITEBACK) begin
         check(trk_adm_stamp == hs_stamp[trk_adm.port][trk_adm.txn], $sformatf(
               "writeback port %0d txn %0h stamp %p, expected %p",
@@ -1084,6 +1109,8 @@ module tb_slice_xbar;
     if (atm_adm_valid) begin
       check(atm_adm_ready, "atomic admission without ready");
       check_admission(DEST_ATOMIC, atm_adm, '0);
+      hs_waiting[atm_adm.port][atm_adm.txn] = 1'b0;
+      adm_expected[atm_adm.port][atm_adm.txn] = 1'b0;
       if (adm_log_on) begin
         adm_log_port.push_back(int'(atm_adm.port));
         adm_log_cycle.push_back(longint'(cycle));
@@ -1092,9 +1119,32 @@ module tb_slice_xbar;
     if (fence_adm_valid) begin
       check(fence_adm_ready, "fence admission without ready");
       check_admission(DEST_FENCE, fence_adm, '0);
+      hs_waiting[fence_adm.port][fence_adm.txn] = 1'b0;
+      adm_expected[fence_adm.port][fence_adm.txn] = 1'b0;
       if (adm_log_on) begin
         adm_log_port.push_back(int'(fence_adm.port));
         adm_log_cycle.push_back(longint'(cycle));
+      end
+    end
+
+    // The count the tracker may free slots under never passes a request still waiting for
+    // admission, nor the responses accepted.
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      rsp_seq_t ahead;
+      ahead = rsp_seq_t'(rsp_accepted[port]) - trk_rsp_cleared[port];
+      check(!ahead[RSP_SEQ_W-1], $sformatf("port %0d cleared count %0d passes %0d accepted", port,
+                                           trk_rsp_cleared[port], rsp_accepted[port]));
+      for (int txn = 0; txn < 256; txn++) begin
+        if (hs_waiting[port][txn]) begin
+          ahead = hs_seen[port][txn] - trk_rsp_cleared[port];
+          check(!ahead[RSP_SEQ_W-1], $sformatf(
+                "port %0d cleared count %0d passes txn %0h, which saw %0d and waits for admission",
+                port,
+                trk_rsp_cleared[port],
+                txn,
+                hs_seen[port][txn]
+                ));
+        end
       end
     end
 
@@ -1207,6 +1257,7 @@ module tb_slice_xbar;
                 $sformatf("port %0d data beat %0d differs from the line", port, rsp_beat[port]));
           end
           if (last) begin
+            rsp_accepted[port]++;
             rsp_beat[port] = 0;
             done_due[exp.rsp.entry] = longint'(cycle);
             txn_busy[port][exp.rsp.txn] = 1'b0;
@@ -1592,6 +1643,11 @@ module tb_slice_xbar;
 
   task automatic clear_models();
     for (int port = 0; port < NUM_SLICES; port++) begin
+      rsp_accepted[port] = 0;
+      for (int txn = 0; txn < 256; txn++) begin
+        hs_waiting[port][txn]   = 1'b0;
+        adm_expected[port][txn] = 1'b0;
+      end
       send_q[port].delete();
       exp_adm[port].delete();
       exp_req_evt[port].delete();
@@ -2055,6 +2111,7 @@ module tb_slice_xbar;
           wb_line_frees
           ));
     check(wb_line_frees == broken_wb, "a broken writeback kept its line");
+    check(seen_checked > 0, "no tracker admission carried a response count");
     foreach (events_seen[key]) begin
       $display("  event type %0d code %0d: %0d", key / 16, key % 16, events_seen[key]);
     end

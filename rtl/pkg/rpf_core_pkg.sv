@@ -69,12 +69,19 @@ package rpf_core_pkg;
   } lb_rdata_t;
 
   // XBAR TO TRACKER: ADMISSION
+  // Tracked responses a port has accepted, counted modulo 256. Two counts of one port never
+  // differ by 128 or more (64 entries and 32 response slots), so they compare by difference.
+  localparam int unsigned RSP_SEQ_W = 8;
+
+  typedef logic [RSP_SEQ_W-1:0] rsp_seq_t;
+
   typedef struct packed {
     slice_id_t port;
     sreq_op_e op;
     logic [SLICE_TXN_W-1:0] txn;
     granule_t granule;
     line_id_t wb_line;  // WriteBackFull: both beats already written
+    rsp_seq_t rsp_seen;  // responses the port had accepted at the request's handshake
   } trk_adm_t;
 
   // TRACKER TO XBAR: SLICE RESPONSE

@@ -137,6 +137,7 @@ module rpf_top
   trk_rsp_t trk_rsp;
   logic rsp_done_valid;
   trk_id_t rsp_done_entry;
+  rsp_seq_t [NUM_SLICES-1:0] rsp_cleared;
   logic txreq_valid;
   logic txreq_ready;
   trk_txreq_t txreq;
@@ -387,6 +388,7 @@ module rpf_top
       .i_trk_rsp             (trk_rsp),
       .o_trk_rsp_done_valid  (rsp_done_valid),
       .o_trk_rsp_done_entry  (rsp_done_entry),
+      .o_trk_rsp_cleared     (rsp_cleared),
       .o_atm_adm_valid       (atm_adm_valid),
       .i_atm_adm_ready       (atm_adm_ready),
       .o_atm_adm             (atm_adm),
@@ -554,6 +556,7 @@ module rpf_top
       .o_rsp             (trk_rsp),
       .i_rsp_done_valid  (rsp_done_valid),
       .i_rsp_done_entry  (rsp_done_entry),
+      .i_rsp_cleared     (rsp_cleared),
       .i_lb_alloc_ready  (lb_alloc_ready[LCLASS_FILL]),
       .i_lb_alloc_line   (lb_alloc_line[LCLASS_FILL]),
       .o_lb_alloc        (lb_alloc[LCLASS_FILL]),

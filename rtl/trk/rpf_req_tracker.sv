@@ -25,6 +25,7 @@ module rpf_req_tracker
     output trk_rsp_t o_rsp,
     input  logic     i_rsp_done_valid,
     input  trk_id_t  i_rsp_done_entry,
+    input  rsp_seq_t [NUM_SLICES-1:0] i_rsp_cleared,
 
     // LINE BUFFER
     input  logic     i_lb_alloc_ready,
@@ -171,6 +172,7 @@ module rpf_req_tracker
   logic       [D-1:0] adm_check_offer;
   dir_op_t            adm_check;
   logic       [D-1:0] check_direct;
+  logic               adm_slot_repeat;  // a response slot still owes the port this granule
 
   rpf_trk_admit #(
       .N(N),
@@ -191,6 +193,7 @@ module rpf_req_tracker
       .i_rcl_wb        (i_rcl_wb),
       .i_entry         (entry),
       .i_reads         (read_class),
+      .i_slot_repeat   (adm_slot_repeat),
       .i_free          (free_vec),
       .o_check_offer   (adm_check_offer),
       .o_check         (adm_check),
@@ -316,17 +319,33 @@ module rpf_req_tracker
   // the hand-off to the crossbar. The slot keeps the granule until the crossbar reports the last
   // flit accepted, so snoops and recall messages for it still wait, while the entry goes on to
   // its CompAck. The done report names the slot.
+  //
+  // A request of the port sent before that acceptance may still be on its way to admission, and
+  // it must find the slot for the repeated-request check. The slot is numbered in its port's
+  // hand-off order, which is the order the port accepts them, and is freed once the crossbar
+  // shows every request of the port sent before the acceptance admitted. When every slot is in
+  // use, accepted ones free at once, so a port that stalls admission cannot hold up responses.
   localparam int unsigned S = NUM_RSP_SLOTS;
 
   logic      [S-1:0] slot_valid_r;
   logic      [S-1:0] slot_holds_r;  // not an SRSP_ERROR, so snoop and recall messages wait
   logic      [S-1:0] slot_holding;
+  logic      [S-1:0] slot_out_r;  // handed to the crossbar
+  logic      [S-1:0] slot_done_r;  // last flit accepted by the slice
+  logic      [S-1:0] slot_release;
+  logic      [S-1:0] slot_repeat;  // the admitted request repeats this response's granule
+  slice_id_t         slot_port_r   [S];
+  rsp_seq_t          slot_seq_r    [S];
+  rsp_seq_t          handoff_seq_r [NUM_SLICES];
+  rsp_seq_t          cleared_r     [NUM_SLICES];
+  rsp_slot_t         handoff_slot;
   logic              rsp_load_holds;
   granule_t          slot_granule_r[S];
   rsp_slot_t         slot_pick;
   logic              slot_avail;
   logic              rsp_loaded;
   granule_t          rsp_load_granule;
+  slice_id_t         rsp_load_port;
   trk_id_t           rsp_load_idx;
   trk_id_t           rsp_owner_r;
   logic              rsp_handoff;
@@ -712,10 +731,12 @@ module rpf_req_tracker
 
   always_comb begin
     rsp_load_granule = '0;
+    rsp_load_port = '0;
     rsp_load_idx = '0;
     for (int unsigned index = 0; index < N; index++) begin
       if (rsp_load[index]) begin
         rsp_load_granule = rsp_load_granule | entry[index].granule;
+        rsp_load_port = rsp_load_port | entry[index].port;
         rsp_load_idx = rsp_load_idx | trk_id_t'(index);
       end
     end
@@ -723,18 +744,67 @@ module rpf_req_tracker
 
   assign rsp_loaded  = |rsp_load;
   assign rsp_handoff = o_rsp_valid && i_rsp_ready;
+  assign handoff_slot = o_rsp.entry[RSP_SLOT_W-1:0];
+
+  // Sequence differences below 128 count as not yet reached.
+  function automatic logic seq_before(rsp_seq_t first, rsp_seq_t second);
+    rsp_seq_t diff;
+    diff = second - first - 1'b1;
+    return !diff[RSP_SEQ_W-1];
+  endfunction
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < S; slot++) begin
+      slot_release[slot] = slot_done_r[slot] &&
+          (!slot_avail || seq_before(slot_seq_r[slot], cleared_r[slot_port_r[slot]]));
+      slot_repeat[slot] = slot_valid_r[slot] && (i_adm.op != SREQ_ATOMIC) &&
+          (slot_granule_r[slot] == i_adm.granule) &&
+          (slot_port_r[slot] == i_adm.port) &&
+          (!slot_out_r[slot] || !seq_before(slot_seq_r[slot], i_adm.rsp_seen));
+    end
+  end
+
+  assign adm_slot_repeat = |slot_repeat;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
+      slot_out_r <= '0;
+      slot_done_r <= '0;
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        handoff_seq_r[port] <= '0;
+        cleared_r[port] <= '0;
+      end
     end else begin
       for (int unsigned slot = 0; slot < S; slot++) begin
         if (rsp_loaded && (slot_pick == rsp_slot_t'(slot))) begin
           slot_valid_r[slot] <= 1'b1;
-        end else if (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(slot))) begin
+          slot_out_r[slot] <= 1'b0;
+          slot_done_r[slot] <= 1'b0;
+        end else if (slot_release[slot]) begin
           slot_valid_r[slot] <= 1'b0;
+          slot_done_r[slot] <= 1'b0;
+        end else begin
+          if (rsp_handoff && (handoff_slot == rsp_slot_t'(slot))) begin
+            slot_out_r[slot] <= 1'b1;
+          end
+          if (i_rsp_done_valid && (i_rsp_done_entry == trk_id_t'(slot))) begin
+            slot_done_r[slot] <= 1'b1;
+          end
         end
       end
+      if (rsp_handoff) begin
+        handoff_seq_r[o_rsp.port] <= handoff_seq_r[o_rsp.port] + 1'b1;
+      end
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        cleared_r[port] <= i_rsp_cleared[port];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_handoff) begin
+      slot_seq_r[handoff_slot] <= handoff_seq_r[o_rsp.port];
     end
   end
 
@@ -745,7 +815,7 @@ module rpf_req_tracker
     end
   end
 
-  assign slot_holding = slot_valid_r & slot_holds_r;
+  assign slot_holding = slot_valid_r & slot_holds_r & ~slot_done_r;
 
   always_ff @(posedge i_clk) begin
     if (rsp_loaded) begin
@@ -756,6 +826,7 @@ module rpf_req_tracker
   always_ff @(posedge i_clk) begin
     if (rsp_loaded) begin
       slot_granule_r[slot_pick] <= rsp_load_granule;
+      slot_port_r[slot_pick] <= rsp_load_port;
       rsp_owner_r <= rsp_load_idx;
     end
   end

@@ -14,7 +14,10 @@ module rpf_trk_admit
     input  logic     i_adm_valid,
     output logic     o_adm_ready_read,
     output logic     o_adm_ready_wb,
+    // The response count is compared with the slots in the tracker.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  trk_adm_t i_adm,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic     i_adm_far,
     input  logic     i_lb_alloc_ready,
     input  line_id_t i_lb_alloc_line,
@@ -26,6 +29,7 @@ module rpf_trk_admit
     // ENTRY STATE
     input trk_entry_t         i_entry[N],
     input logic       [N-1:0] i_reads,
+    input logic               i_slot_repeat,  // a response slot owes the slice this granule
     input logic       [N-1:0] i_free,
 
     // DIRECT CHECK
@@ -200,7 +204,8 @@ module rpf_trk_admit
   // Coherent requests for a granule all arrive on its owning slice's port, so any entry of the
   // granule whose requester has not yet accepted its response makes a new one a protocol error.
   // The flag only goes into the new entry, and the request joins the chain as usual, which keeps
-  // the compare off the direct check.
+  // the entry compare off the direct check. A response that has left its entry is found in its
+  // slot, which has no chain, so that hit does stop the direct check.
   logic [N-1:0] dup_hit;
   logic         adm_dup;
 
@@ -212,7 +217,7 @@ module rpf_trk_admit
     end
   end
 
-  assign adm_dup = (i_adm.op != SREQ_ATOMIC) && (|dup_hit);
+  assign adm_dup = (i_adm.op != SREQ_ATOMIC) && ((|dup_hit) || i_slot_repeat);
 
   trk_alloc_t adm_info;
   trk_alloc_t rcl_info;
@@ -267,7 +272,7 @@ module rpf_trk_admit
         line: i_adm.wb_line
     };
     for (int unsigned slice = 0; slice < D; slice++) begin
-      adm_check_offer[slice] = adm_fire && !adm_tail_found && !same_granule
+      adm_check_offer[slice] = adm_fire && !adm_tail_found && !same_granule && !i_slot_repeat
           && (adm_dslice == dslice_id_t'(slice));
     end
   end
@@ -343,10 +348,11 @@ module rpf_trk_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_adm_valid && i_adm_far |-> i_adm.op == SREQ_ATOMIC);
 
-  // The first request is still in the granule's chain, so a second one is never checked directly.
+  // The first request is still in the granule's chain or in a response slot, so a second one is
+  // never checked directly.
   a_dup_chained :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    adm_fire && adm_dup |-> adm_info.has_prev && (adm_check_offer == '0));
+    adm_fire && adm_dup |-> (adm_info.has_prev || i_slot_repeat) && (adm_check_offer == '0));
 
   a_direct_check_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_check_taken));

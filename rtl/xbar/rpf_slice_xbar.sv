@@ -31,6 +31,7 @@ module rpf_slice_xbar
     input  trk_rsp_t                                       i_trk_rsp,
     output logic                                           o_trk_rsp_done_valid,
     output trk_id_t                                        o_trk_rsp_done_entry,
+    output rsp_seq_t       [ NUM_SLICES-1:0]               o_trk_rsp_cleared,
     // atomic unit and fence engine admission
     output logic                                           o_atm_adm_valid,
     input  logic                                           i_atm_adm_ready,
@@ -157,6 +158,7 @@ module rpf_slice_xbar
   logic           [NUM_SLICES-1:0]                    rcl_rpt_grant;
 
   logic           [NUM_SLICES-1:0]                    wr_grant_rsp;
+  logic           [NUM_SLICES-1:0]                    rsp_accepted;
   logic           [NUM_SLICES-1:0]                    wr_grant_wb;
 
   // PORTS
@@ -193,6 +195,8 @@ module rpf_slice_xbar
         .o_head_valid   (head_valid[port]),
         .o_head         (head[port]),
         .i_head_pop     (head_pop[port]),
+        .i_rsp_accepted (rsp_accepted[port]),
+        .o_rsp_cleared  (o_trk_rsp_cleared[port]),
         .i_atomic_taken (atomic_taken[port])
     );
 
@@ -216,6 +220,7 @@ module rpf_slice_xbar
         .o_done_req    (done_req[port]),
         .o_done_entry  (done_entry[port]),
         .i_done_grant  (done_grant[port]),
+        .o_rsp_accepted(rsp_accepted[port]),
         .o_srsp_valid  (o_srsp_valid[port]),
         .i_srsp_ready  (i_srsp_ready[port]),
         .o_srsp        (o_srsp[port]),

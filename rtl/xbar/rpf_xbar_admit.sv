@@ -136,6 +136,7 @@ module rpf_xbar_admit
   assign o_trk_adm.txn = trk_head.req.txn;
   assign o_trk_adm.granule = granule_of(trk_head.req.addr);
   assign o_trk_adm.wb_line = trk_head.wb_line;
+  assign o_trk_adm.rsp_seen = trk_head.rsp_seen;
   assign o_trk_adm_stamp = trk_head.req.stamp;
 
   assign o_atm_adm_valid = dest_first[DEST_ATOMIC];

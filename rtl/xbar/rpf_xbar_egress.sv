@@ -28,6 +28,7 @@ module rpf_xbar_egress
     output logic        o_done_req,
     output trk_id_t     o_done_entry,
     input  logic        i_done_grant,
+    output logic        o_rsp_accepted,  // last flit of a tracked response taken by the slice
     // slice response channel
     output logic        o_srsp_valid,
     input  logic        i_srsp_ready,
@@ -231,6 +232,7 @@ module rpf_xbar_egress
   assign o_srsp = out_head.rsp;
   assign out_pop = o_srsp_valid && i_srsp_ready;
   assign done_push = out_pop && out_head.tracked;
+  assign o_rsp_accepted = done_push;
   assign o_fence_taken = out_pop && out_head.rsp.op == SRSP_FENCE;
   assign o_atomic_taken = out_pop && out_head.rsp.op == SRSP_ATOMIC;
 

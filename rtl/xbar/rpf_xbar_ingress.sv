@@ -41,6 +41,9 @@ module rpf_xbar_ingress
     output logic o_head_valid,
     output req_entry_t o_head,
     input logic i_head_pop,
+    // tracked responses accepted, and the count every request sent before is admitted under
+    input logic i_rsp_accepted,
+    output rsp_seq_t o_rsp_cleared,
     // atomics outstanding
     input logic i_atomic_taken  // the slice accepted SRSP_ATOMIC
 );
@@ -48,8 +51,8 @@ module rpf_xbar_ingress
   localparam slice_id_t THIS_PORT = slice_id_t'(PORT);
 
   // PIN BUFFER
-  // Each flit keeps the fence stamp it was given at its handshake, and an atomic the mark of a
-  // fifth outstanding one.
+  // Each flit keeps the fence stamp it was given at its handshake, an atomic the mark of a
+  // fifth outstanding one, and every flit the count of tracked responses accepted before it.
   logic                      pin_push_ready;
   logic                      pin_valid;
   logic                      pin_pop;
@@ -57,27 +60,39 @@ module rpf_xbar_ingress
   logic  [FENCE_EPOCH_W-1:0] pin_epoch;
   logic                      pin_fifth;
   logic                      fifth;
+  rsp_seq_t                  pin_seen;
+  rsp_seq_t                  accepted_r;
 
   assign o_pin_room   = pin_push_ready && i_init_done;
   assign o_sreq_ready = o_pin_room && i_allow;
 
   rpf_fifo #(
-      .WIDTH(1 + FENCE_EPOCH_W + $bits(sreq_t)),
+      .WIDTH(RSP_SEQ_W + 1 + FENCE_EPOCH_W + $bits(sreq_t)),
       .DEPTH(PIN_DEPTH)
   ) u_pin_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_sreq_valid && o_sreq_ready),
       .o_push_ready(pin_push_ready),
-      .i_push_data ({fifth, i_epoch, i_sreq}),
+      .i_push_data ({accepted_r, fifth, i_epoch, i_sreq}),
       .o_pop_valid (pin_valid),
       .i_pop_ready (pin_pop),
-      .o_pop_data  ({pin_fifth, pin_epoch, pin_flit}),
+      .o_pop_data  ({pin_seen, pin_fifth, pin_epoch, pin_flit}),
       // The occupancy of the pin buffer is not needed.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // RESPONSES ACCEPTED
+  // A request sent in the cycle a response is accepted counts as sent before it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      accepted_r <= '0;
+    end else if (i_rsp_accepted) begin
+      accepted_r <= accepted_r + 1'b1;
+    end
+  end
 
   // ATOMICS OUTSTANDING
   // A well-formed atomic counts from its handshake until its slice accepts SRSP_ATOMIC. Those
@@ -119,6 +134,7 @@ module rpf_xbar_ingress
   addr_t                            open_addr_r;
   logic         [     STREAM_W-1:0] open_stream_r;
   logic         [FENCE_EPOCH_W-1:0] open_epoch_r;
+  rsp_seq_t                         open_seen_r;
   logic                             line_held_r;
   logic                             line_held_nxt;
   line_id_t                         line_r;
@@ -255,6 +271,7 @@ module rpf_xbar_ingress
       open_addr_r   <= pin_flit.addr;
       open_stream_r <= pin_flit.stream;
       open_epoch_r  <= pin_epoch;
+      open_seen_r   <= pin_seen;
     end
   end
 
@@ -295,6 +312,7 @@ module rpf_xbar_ingress
     entry.req.stamp.stream   = pin_flit.stream;
     entry.req.stamp.epoch    = is_wb ? open_epoch_r : pin_epoch;
     entry.wb_line            = is_wb ? line_r : '0;
+    entry.rsp_seen           = is_wb ? open_seen_r : pin_seen;
   end
 
   rpf_fifo #(
@@ -314,6 +332,19 @@ module rpf_xbar_ingress
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  // The oldest request not yet admitted bounds the responses whose slots the tracker may free.
+  always_comb begin
+    if (o_head_valid) begin
+      o_rsp_cleared = o_head.rsp_seen;
+    end else if (open_r) begin
+      o_rsp_cleared = open_seen_r;
+    end else if (pin_valid) begin
+      o_rsp_cleared = pin_seen;
+    end else begin
+      o_rsp_cleared = accepted_r;
+    end
+  end
 
   // EVENTS
   always_comb begin

@@ -67,6 +67,7 @@ package rpf_xbar_pkg;
     adm_dest_e dest;
     xbar_adm_t req;
     line_id_t  wb_line;
+    rsp_seq_t  rsp_seen;
   } req_entry_t;
 
   // RESPONSE BEATS
