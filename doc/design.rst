@@ -301,8 +301,11 @@ the issue stage picks another granule meanwhile.
 - A clean granule (state S) counts as answered I when its timer fires.
 - A possibly dirty granule already has its reserved line. A small writer
   fills it with zero data and every poison bit set, one granule at a time,
-  on the crossbar's line-buffer write port, which it takes only when the
-  crossbar and the atomic unit leave it idle. The granule stays
+  on the crossbar's line-buffer write port. It takes the port when the
+  crossbar and the atomic unit leave it idle, and ahead of them once a beat
+  has waited 8 cycles and no stalled transfer of theirs holds the port, so
+  steady writeback and atomic traffic cannot delay the region's return to
+  service without bound. The granule stays
   ``GR_SLICE`` until beat 1 is written, then turns ``GR_DIRTY`` with that
   line, and the outcome, claim and writeback go on as for a dirty answer.
   If a command ended the granule meanwhile, the line is freed instead.

@@ -859,7 +859,7 @@ Evict                       Nothing at the slice                                
 
 The Evict and WriteBackFull sent after a late response are sent whatever ``CONFIG.EVICT_TO_HOME`` holds, and are claimed writebacks for the ordering rules.
 
-The snoop timer runs from the RXSNP flit, paused while the snoop is held for a response to its owning slice not yet accepted. When it fires, the agent answers SnpRespData with state I, data zero, ``data_valid`` 1 and every poison bit set, and records the granule as I. A recall message's timer runs from the cycle its message is first valid. When it fires, the granule counts as answered I, and if it may be dirty, as dirty with all words poisoned, so the home later receives a poisoned WriteBackFull. A late answer from the slice is discarded, and the message stays outstanding until it arrives, so no other message for that granule goes to the slice until then. Its ID stays in use as well, so a later recall message that would carry the same ID waits for that answer.
+The snoop timer runs from the RXSNP flit, paused while the snoop is held for a response to its owning slice not yet accepted. When it fires, the agent answers SnpRespData with state I, data zero, ``data_valid`` 1 and every poison bit set, and records the granule as I. A recall message's timer runs from the cycle its message is first valid. When it fires, the granule counts as answered I, and if it may be dirty, as dirty with all words poisoned, so the home later receives a poisoned WriteBackFull. The poisoned data is written into a line through the crossbar's line-buffer write port, where each beat goes ahead of writeback and atomic-unit data once it has waited 8 cycles. A late answer from the slice is discarded, and the message stays outstanding until it arrives, so no other message for that granule goes to the slice until then. Its ID stays in use as well, so a later recall message that would carry the same ID waits for that answer.
 
 After a tracker, snoop or recall timeout the invariants no longer hold for the granule concerned, and software is expected to reset the agent.
 

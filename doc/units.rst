@@ -219,7 +219,7 @@ Units
    recall timeouts it watches the slice snoop and snoop-response pins, and
    writes poisoned data into the reserved line of a timed-out granule on the
    crossbar's line-buffer write port, behind the crossbar and the atomic
-   unit.
+   unit until a beat has waited 8 cycles and ahead of them after that.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the

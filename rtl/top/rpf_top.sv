@@ -53,6 +53,8 @@ module rpf_top
 );
 
   localparam int unsigned D = NUM_DIR_SLICES;
+  localparam int unsigned RCL_WR_WAIT = 8;  // cycles before a poisoned recall write goes first
+  localparam int unsigned RCL_WR_AGE_W = $clog2(RCL_WR_WAIT + 1);
 
   // CONFIGURATION AND STATUS
   cfg_t         cfg;
@@ -281,6 +283,9 @@ module rpf_top
   lb_wr_t rcl_lb_wr;
   logic lb_wr_rcl_wait_r;  // recall engine's poisoned write offered, not taken
   logic lb_wr_pick_rcl;
+  logic lb_wr_atm_wait_r;  // atomic-unit write offered, not taken
+  logic [RCL_WR_AGE_W-1:0] lb_wr_rcl_age_r;  // cycles the poisoned write has waited
+  logic lb_wr_rcl_first;
   logic rcl_wb_atm_wait_r;  // atomic-unit writeback offered, not taken
   logic rcl_wb_pick_rcl;
 
@@ -309,11 +314,16 @@ module rpf_top
   // A write or claimed writeback that was offered and not taken keeps its port
   // until it transfers, because the sources hold their payload while they wait
   // and a switch to the other source would change it under a valid.
-  assign lb_wr_pick_atm = atm_lb_wr_valid && !lb_wr_xbar_wait_r && !lb_wr_rcl_wait_r;
+  assign lb_wr_pick_atm = atm_lb_wr_valid && !lb_wr_xbar_wait_r && !lb_wr_rcl_wait_r &&
+      !lb_wr_rcl_first;
 
-  // The recall engine's poisoned data after a recall timeout takes the port only when it is idle.
+  // The recall engine's poisoned data after a recall timeout takes the port when it is idle, and
+  // ahead of the other two once it has waited RCL_WR_WAIT cycles, so steady writeback and atomic
+  // traffic cannot hold back the region's return to service.
+  assign lb_wr_rcl_first = rcl_lb_wr_valid && (lb_wr_rcl_age_r == RCL_WR_AGE_W'(RCL_WR_WAIT)) &&
+      !lb_wr_xbar_wait_r && !lb_wr_atm_wait_r;
   assign lb_wr_pick_rcl = rcl_lb_wr_valid &&
-      (lb_wr_rcl_wait_r || (!atm_lb_wr_valid && !xbar_lb_wr_valid));
+      (lb_wr_rcl_wait_r || lb_wr_rcl_first || (!atm_lb_wr_valid && !xbar_lb_wr_valid));
   assign rcl_wb_pick_rcl = rcl_wb_out_valid && !rcl_wb_atm_wait_r;
 
   always_ff @(posedge i_clk) begin
@@ -321,13 +331,30 @@ module rpf_top
       lb_wr_xbar_wait_r <= 1'b0;
       rcl_wb_atm_wait_r <= 1'b0;
       lb_wr_rcl_wait_r  <= 1'b0;
+      lb_wr_atm_wait_r  <= 1'b0;
+      lb_wr_rcl_age_r   <= '0;
     end else begin
       lb_wr_xbar_wait_r <= !lb_wr_pick_atm && !lb_wr_pick_rcl && xbar_lb_wr_valid &&
           !lb_wr_ready[LB_PORT_XBAR];
       lb_wr_rcl_wait_r  <= lb_wr_pick_rcl && !lb_wr_ready[LB_PORT_XBAR];
+      lb_wr_atm_wait_r  <= lb_wr_pick_atm && !lb_wr_ready[LB_PORT_XBAR];
+      if (!rcl_lb_wr_valid || lb_wr_pick_rcl) begin
+        lb_wr_rcl_age_r <= '0;
+      end else if (lb_wr_rcl_age_r != RCL_WR_AGE_W'(RCL_WR_WAIT)) begin
+        lb_wr_rcl_age_r <= lb_wr_rcl_age_r + 1'b1;
+      end
       rcl_wb_atm_wait_r <= !rcl_wb_pick_rcl && atm_wb_valid && !rcl_wb_ready;
     end
   end
+
+  lb_wr_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({lb_wr_pick_atm, lb_wr_pick_rcl}));
+
+  lb_wr_stalled_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lb_wr_valid[LB_PORT_XBAR] && !lb_wr_ready[LB_PORT_XBAR] |=>
+        lb_wr_valid[LB_PORT_XBAR] && $stable(lb_wr[LB_PORT_XBAR]));
 
   // FENCE ENGINE CHANNELS
   // The admission payload carries atomic fields that a fence leaves unused.

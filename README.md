@@ -234,7 +234,6 @@ and branches that no run reached to `build/cov/missed.txt`.
 | Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it (known failure R11, `ras_repeat_request`) | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors), and the test, written before that sentence, asks for the check in it. Closing it needs the crossbar to tell the tracker which responses each port has accepted, in order with the port's requests |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
-| The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
 | The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
