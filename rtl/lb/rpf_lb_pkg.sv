@@ -30,14 +30,6 @@ package rpf_lb_pkg;
     return lines & (~lines + line_vec_t'(1));
   endfunction
 
-  function automatic line_vec_t highest_one(line_vec_t lines);
-    line_vec_t reversed;
-    line_vec_t picked;
-    reversed = {<<{lines}};
-    picked   = lowest_one(reversed);
-    return {<<{picked}};
-  endfunction
-
   function automatic line_id_t line_of(line_vec_t one_hot);
     line_id_t line;
     line = '0;
