@@ -164,8 +164,9 @@ mutants 720 s, test 679 s, coverage 73 s).
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
-`make test-top` has 156 runs. On the design as merged, 155 pass and one is a listed known
-failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Known issues).
+`make test-top` has 161 runs. On the design as merged, 160 pass in the build without coverage
+and one is a listed known failure, `recall_answer_snoop_ue` (W1 of the top-level known-failures
+note).
 `make test` passes all 21 targets, and `.ci/run` on a fresh clone with an empty `HOME` passed
 lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
 the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
@@ -231,7 +232,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning, not reached by any test. The slice then holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads wait through that window, snoops do not |
 | Reads of a region under uncorrectable-error recovery wait for each granule's recall answer | A read's check waits while a recall holds its granule U, which closes the window where a dirty answer is neither sent nor claimed. Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles) |
-| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it (known failure R11, `ras_repeat_request`) | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors), and the test, written before that sentence, asks for the check in it. Closing it needs the crossbar to tell the tracker which responses each port has accepted, in order with the port's requests |
+| Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
 | The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
