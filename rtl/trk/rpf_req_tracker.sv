@@ -20,11 +20,11 @@ module rpf_req_tracker
     input  logic         i_adm_far,
 
     // SLICE RESPONSES
-    output logic     o_rsp_valid,
-    input  logic     i_rsp_ready,
-    output trk_rsp_t o_rsp,
-    input  logic     i_rsp_done_valid,
-    input  trk_id_t  i_rsp_done_entry,
+    output logic                      o_rsp_valid,
+    input  logic                      i_rsp_ready,
+    output trk_rsp_t                  o_rsp,
+    input  logic                      i_rsp_done_valid,
+    input  trk_id_t                   i_rsp_done_entry,
     input  rsp_seq_t [NUM_SLICES-1:0] i_rsp_cleared,
 
     // LINE BUFFER

@@ -29,8 +29,10 @@ module rpf_trk_admit
     // ENTRY STATE
     input trk_entry_t         i_entry[N],
     input logic       [N-1:0] i_reads,
-    input logic               i_slot_repeat,  // a response slot owes the slice this granule
     input logic       [N-1:0] i_free,
+
+    // RESPONSE SLOTS
+    input logic i_slot_repeat,  // a slot still owes the slice this granule
 
     // DIRECT CHECK
     output logic    [D-1:0] o_check_offer,

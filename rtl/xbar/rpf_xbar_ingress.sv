@@ -53,15 +53,15 @@ module rpf_xbar_ingress
   // PIN BUFFER
   // Each flit keeps the fence stamp it was given at its handshake, an atomic the mark of a
   // fifth outstanding one, and every flit the count of tracked responses accepted before it.
-  logic                      pin_push_ready;
-  logic                      pin_valid;
-  logic                      pin_pop;
-  sreq_t                     pin_flit;
-  logic  [FENCE_EPOCH_W-1:0] pin_epoch;
-  logic                      pin_fifth;
-  logic                      fifth;
-  rsp_seq_t                  pin_seen;
-  rsp_seq_t                  accepted_r;
+  logic                         pin_push_ready;
+  logic                         pin_valid;
+  logic                         pin_pop;
+  sreq_t                        pin_flit;
+  logic     [FENCE_EPOCH_W-1:0] pin_epoch;
+  logic                         pin_fifth;
+  logic                         fifth;
+  rsp_seq_t                     pin_seen;
+  rsp_seq_t                     accepted_r;
 
   assign o_pin_room   = pin_push_ready && i_init_done;
   assign o_sreq_ready = o_pin_room && i_allow;
