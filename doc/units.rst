@@ -109,7 +109,9 @@ Request checks at P3:
      - ``DRES_WAIT`` while the snoop engine shows a snoop of the granule
        between its lookup and its outcome, else ``DRES_DONE`` and the granule
        set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
-       recall entry holds it U unanswered; otherwise ``DRES_WB_TAKEN``
+       recall entry holds it U unanswered; ``DRES_WAIT`` while a claimed
+       writeback of the granule is between its DBIDResp and its Comp;
+       otherwise ``DRES_WB_TAKEN``
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
@@ -227,7 +229,7 @@ Units
    timeouts it watches the slice snoop and snoop-response pins, and
    writes poisoned data into the reserved line of a timed-out granule on the
    crossbar's line-buffer write port, behind the crossbar and the atomic
-   unit.
+   unit until a beat has waited 8 cycles and ahead of them after that.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
