@@ -36,3 +36,9 @@ export PLACE_DENSITY ?= 0.60
 ifeq ($(PNR_UNIT),rpf_dir_slice)
 export HOLD_SLACK_MARGIN = 40
 endif
+
+# The line buffer and the fabric port repaired to zero came out of routing 0.8 and 1.9 ps above
+# hold at BC, which leaves nothing for another seed or utilization.
+ifneq ($(filter rpf_line_buffer rpf_fabric_port,$(PNR_UNIT)),)
+export HOLD_SLACK_MARGIN = 20
+endif
