@@ -3,11 +3,12 @@
 
 PNR_DIR := build/pnr
 CLEAN_DIRS += $(PNR_DIR)
-PNR_UNITS ?= rpf_regs rpf_ras rpf_fence_engine rpf_line_buffer rpf_fabric_port rpf_snoop_engine rpf_dir_slice
+PNR_UNITS ?= rpf_regs rpf_ras rpf_fence_engine rpf_line_buffer rpf_fabric_port rpf_snoop_engine rpf_dir_slice \
+  rpf_req_tracker rpf_recall_engine rpf_slice_xbar rpf_atomic_unit
 PNR_CONFIG := syn/layout.mk
 PNR_SDC := syn/layout.sdc
 PNR_REPORT := syn/layout_report.tcl
-PNR_THREADS ?= 2
+PNR_THREADS ?= 3
 PNR_OUT = $(PNR_DIR)/$(UNIT)
 PNR_FLOW = $(abspath $(PNR_OUT)/flow)
 comma := ,
@@ -26,7 +27,9 @@ pnr: pnr-tools
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	python3 tools/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+	summary=$${PIPESTATUS[0]}; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	exit $$summary
 
 # Synthesis and layout come first. The checks of a finished layout all run, whatever each finds.
 pnr-unit:
@@ -130,6 +133,7 @@ pnr-gates:
 # One seed of the unit's own testbench on the routed netlist. The copy drops parameter overrides
 # that equal the defaults, and fails on any other. A bench parameter named in PNR_TEST_SHIPPED is
 # set to the unit's default first, so the netlist is tested at the size that is shipped.
+# PNR_TEST_SOURCES names RTL that the bench itself instantiates beside the unit.
 PNR_TEST_PACKAGES := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv
 PNR_TEST_rpf_line_buffer := dv/line_buffer/rpf_line_buffer_tb.sv
 PNR_TEST_PACKAGES_rpf_line_buffer := rtl/lb/rpf_lb_pkg.sv
@@ -150,13 +154,34 @@ PNR_TEST_ARGS_rpf_snoop_engine := +seed=1
 PNR_TEST_rpf_regs := dv/regs/tb_regs.sv
 PNR_TEST_PACKAGES_rpf_regs := rtl/regs/rpf_regs_pkg.sv
 PNR_TEST_TOP_rpf_regs := tb_regs
+PNR_TEST_rpf_dir_slice := dv/dir_slice/tb_dir_slice.sv
+PNR_TEST_SOURCES_rpf_dir_slice := rtl/common/rpf_pick_first.sv rtl/ras/rpf_ras_scrub.sv rtl/ras/rpf_ras_ue_queue.sv
+PNR_TEST_TOP_rpf_dir_slice := tb_dir_slice
+PNR_TEST_ARGS_rpf_dir_slice := +first=1 +seeds=2
+PNR_TEST_SHIPPED_rpf_dir_slice := DSLICE
+PNR_TEST_rpf_req_tracker := dv/req_tracker/tb_req_tracker.sv
+PNR_TEST_PACKAGES_rpf_req_tracker := rtl/trk/rpf_trk_pkg.sv
+PNR_TEST_TOP_rpf_req_tracker := tb_req_tracker
+PNR_TEST_ARGS_rpf_req_tracker := +seed=1
+PNR_TEST_rpf_recall_engine := dv/recall_engine/tb_recall_engine.sv
+PNR_TEST_PACKAGES_rpf_recall_engine := rtl/rcl/rpf_rcl_pkg.sv
+PNR_TEST_TOP_rpf_recall_engine := tb_recall_engine
+PNR_TEST_ARGS_rpf_recall_engine := +seed=1
+PNR_TEST_rpf_slice_xbar := dv/slice_xbar/tb_slice_xbar.sv
+PNR_TEST_PACKAGES_rpf_slice_xbar := rtl/xbar/rpf_xbar_pkg.sv
+PNR_TEST_TOP_rpf_slice_xbar := tb_slice_xbar
+PNR_TEST_ARGS_rpf_slice_xbar := +seed=1
+PNR_TEST_rpf_atomic_unit := dv/atomic_unit/tb_atomic_unit.sv
+PNR_TEST_PACKAGES_rpf_atomic_unit := rtl/atm/rpf_atm_pkg.sv
+PNR_TEST_TOP_rpf_atomic_unit := tb_atomic_unit
+PNR_TEST_ARGS_rpf_atomic_unit := +seed=1
 
 pnr-gates-test:
 	@echo "pnr $(UNIT): $(PNR_TEST_TOP_$(UNIT)) on the routed netlist"
 	@python3 dv/gates/netlist_bench.py $(PNR_TEST_$(UNIT)) $(wildcard rtl/*/$(UNIT).sv) $(UNIT) $(PNR_GATES)/bench.sv \
 	  $(PNR_TEST_SHIPPED_$(UNIT))
 	@nice poppy sim -nospecify -D RPF_NETLIST $(PNR_CELL_MODELS) $(PNR_MACRO_MODELS) $(PNR_FINAL) $(PNR_TEST_PACKAGES) \
-	  $(PNR_TEST_PACKAGES_$(UNIT)) $(PNR_GATES)/bench.sv --top $(PNR_TEST_TOP_$(UNIT)) --seed 1 $(PNR_TEST_ARGS_$(UNIT)) \
+	  $(PNR_TEST_PACKAGES_$(UNIT)) $(PNR_TEST_SOURCES_$(UNIT)) $(PNR_GATES)/bench.sv --top $(PNR_TEST_TOP_$(UNIT)) --seed 1 $(PNR_TEST_ARGS_$(UNIT)) \
 	  > $(PNR_GATES)/test.log 2>&1 \
 	  || { tail -n 30 $(PNR_GATES)/test.log; echo "pnr: $(PNR_TEST_TOP_$(UNIT)) failed on the $(UNIT) netlist"; exit 1; }
 	@tail -n 3 $(PNR_GATES)/test.log
