@@ -10,6 +10,7 @@ module tb_dir_slice;
   import rpf_pkg::*;
   import rpf_core_pkg::*;
 
+  localparam int unsigned DSLICE = 1;
   localparam int unsigned NUM_SRC = 6;
   localparam int unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned OP_WAIT_LIMIT = 3000;
@@ -64,7 +65,7 @@ module tb_dir_slice;
   ras_dir_t   ras_dir;
 
   rpf_dir_slice #(
-      .DSLICE(1)
+      .DSLICE(DSLICE)
   ) dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -1086,6 +1087,18 @@ module tb_dir_slice;
   flight_t p2;
   flight_t p3;
   flight_t accepted;
+
+  // Scrub ops are issued by the slice itself when the scrub port handshakes, so they are
+  // mirrored from that port beside the ops of the sources.
+  typedef struct {
+    bit   valid;
+    set_t set;
+  } scrub_flight_t;
+
+  scrub_flight_t scrub_now;
+  scrub_flight_t scrub_p1;
+  scrub_flight_t scrub_p2;
+  scrub_flight_t scrub_p3;
   bit      slot_next;
   bit      slot_block;
   bit      slot_always;
@@ -1263,7 +1276,7 @@ module tb_dir_slice;
     second = (first + 1 + rnd(width - 1)) % width;
     request = '0;
     request.valid = 1;
-    request.dslice = 2'd1;
+    request.dslice = dslice_id_t'(DSLICE);
     request.set = set_t'(set);
     request.way = way_t'(way);
     request.tag_copy = code != CW_STATE;
@@ -1287,6 +1300,9 @@ module tb_dir_slice;
   int unsigned                 poke_set;
   logic        [MACROS*64-1:0] poke_row;
 
+  // The macros of a netlist have flat instance names, so the backdoor and the tests that need it
+  // are left out there.
+`ifndef RPF_NETLIST
   for (genvar column = 0; column < MACROS; column++) begin : g_poke
     always @(negedge clk) begin
       if (poke_now) begin
@@ -1294,6 +1310,7 @@ module tb_dir_slice;
       end
     end
   end
+`endif
 
   // Flips bits of one codeword in the RAM. The pipeline must be empty.
   task automatic poke(int unsigned set, int unsigned way, int unsigned code, int unsigned bits);
@@ -1495,11 +1512,11 @@ module tb_dir_slice;
     bit keep[NUM_WAYS];
     bit written[NUM_WAYS];
     bit any;
-    if (!(dut.p3_r.valid && dut.p3_r.src == DSRC_SCRUB)) begin
+    if (!scrub_p3.valid) begin
       check(!err.valid && !evt_ce && !evt_ue, "error report with no operation in P3");
       return;
     end
-    set = set_of_region(region_of_granule(dut.p3_r.op.granule));
+    set = scrub_p3.set;
     check(!err.valid || err.set == set_t'(set), "scrub report of another set");
     any = 0;
     for (int way = 0; way < NUM_WAYS; way++) begin
@@ -1603,6 +1620,8 @@ module tb_dir_slice;
     bit one;
     check_starvation();
     // acceptance
+    scrub_now.valid = ras_dir.scrub_valid && dir_ras.scrub_ready;
+    scrub_now.set = ras_dir.scrub_set;
     accepted = empty_flight();
     one = 0;
     for (int src = 0; src < NUM_SRC; src++) begin
@@ -1628,9 +1647,14 @@ module tb_dir_slice;
       any_valid = 0;
       for (int src = 1; src < NUM_SRC; src++) any_valid |= src_valid[src];
       // A starving scrub may take the slot ahead of the sources.
-      check(!any_valid || one || (dut.issue.valid && dut.issue.src == DSRC_SCRUB),
-            "free slot left unused");
+      check(!any_valid || one || scrub_now.valid, "free slot left unused");
     end
+    check(!(one && scrub_now.valid), "a scrub and a source accepted in one cycle");
+`ifndef RPF_NETLIST
+    check(dut.issue.valid == (one || scrub_now.valid) && dut.p3_r.valid == (p3.valid || scrub_p3.valid)
+          && (!scrub_now.valid || dut.issue.src == DSRC_SCRUB)
+          && (!scrub_p3.valid || dut.p3_r.src == DSRC_SCRUB), "pipeline mirror out of step");
+`endif
 
     slot_next = !slot_block && (free_recalls() > 0) && (slot_always || chance(85));
 
@@ -1643,23 +1667,22 @@ module tb_dir_slice;
     cover_pairs();
   endtask
 
-  // Pair coverage from the pipeline registers
+  function automatic void mirror_stage(flight_t flight, scrub_flight_t scrub, output bit valid,
+                                       output int kind, output int set);
+    valid = flight.valid || scrub.valid;
+    kind = scrub.valid ? KIND_SCRUB : kind_of(flight.op.opc);
+    set = scrub.valid ? int'(scrub.set) : int'(set_of_region(region_of_granule(flight.op.granule)));
+  endfunction
+
+  // Pair coverage from the pipeline mirror
   function automatic void cover_pairs();
     int kind [4];
     int set  [4];
     bit valid[4];
-    valid[0] = dut.issue.valid;
-    valid[1] = dut.p1_r.valid;
-    valid[2] = dut.p2_r.valid;
-    valid[3] = dut.p3_r.valid;
-    kind[0]  = kind_of(dut.issue.op.opc);
-    kind[1]  = kind_of(dut.p1_r.op.opc);
-    kind[2]  = kind_of(dut.p2_r.op.opc);
-    kind[3]  = kind_of(dut.p3_r.op.opc);
-    set[0]   = int'(set_of_region(region_of_granule(dut.issue.op.granule)));
-    set[1]   = int'(set_of_region(region_of_granule(dut.p1_r.op.granule)));
-    set[2]   = int'(set_of_region(region_of_granule(dut.p2_r.op.granule)));
-    set[3]   = int'(set_of_region(region_of_granule(dut.p3_r.op.granule)));
+    mirror_stage(accepted, scrub_now, valid[0], kind[0], set[0]);
+    mirror_stage(p1, scrub_p1, valid[1], kind[1], set[1]);
+    mirror_stage(p2, scrub_p2, valid[2], kind[2], set[2]);
+    mirror_stage(p3, scrub_p3, valid[3], kind[3], set[3]);
     for (int younger = 0; younger < 3; younger++) begin
       for (int older = younger + 1; older <= 3; older++) begin
         if (valid[younger] && valid[older] && set[younger] == set[older]) begin
@@ -1682,6 +1705,10 @@ module tb_dir_slice;
       p3 = p2;
       p2 = p1;
       p1 = accepted;
+      scrub_p3 = scrub_p2;
+      scrub_p2 = scrub_p1;
+      scrub_p1 = scrub_now;
+      scrub_now = '{default: 0};
       #1;
       drive_inputs();
       #6;
@@ -1737,6 +1764,10 @@ module tb_dir_slice;
     p1 = empty_flight();
     p2 = empty_flight();
     p3 = empty_flight();
+    scrub_now = '{default: 0};
+    scrub_p1 = '{default: 0};
+    scrub_p2 = '{default: 0};
+    scrub_p3 = '{default: 0};
   endtask
 
   task automatic do_reset(int unsigned length);
@@ -2096,6 +2127,7 @@ module tb_dir_slice;
     end
 
     // both tag copies lost: the set is quarantined
+`ifndef RPF_NETLIST
     begin
       int way;
       region_t region;
@@ -2122,6 +2154,7 @@ module tb_dir_slice;
       drain(100);
       expect_last(DRES_DONE, "completion in a quarantined set");
     end
+`endif
   endtask
 
   task automatic test_starve();
@@ -3013,7 +3046,9 @@ module tb_dir_slice;
     test_victim();
     test_errors();
     test_starve();
+`ifndef RPF_NETLIST
     test_scrub_walk();
+`endif
     test_bypass();
     test_pairs();
     test_scrub_pairs();
