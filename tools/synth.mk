@@ -89,3 +89,25 @@ synth-gates:
 	@grep -q "^every control output of $(SYNTH_TOP) known" $(SYNTH_GATES)/reset.log \
 	  || { tail -n 30 $(SYNTH_GATES)/reset.log; echo "synth-gates: reset run ended without its verdict"; exit 1; }
 	@tail -n 1 $(SYNTH_GATES)/reset.log
+
+# TOP-LEVEL TESTS ON THE SYNTHESIZED NETLIST
+# The netlist of the last make synth, with the kit's cell models and the register file's model,
+# under the same C++ harness as test-top. The netlist carries none of the design's assertions, so
+# only the harness checks. Outside CI.
+TOP_GATES_DIR := build/top/gates
+TOP_GATES_NETLIST = $(SYNTH_TOP_OUT)/$(SYNTH_TOP).v
+TOP_GATES_TESTS ?= read_flow snoop_miss writeback_flow
+TOP_GATES_SEEDS ?= 1
+
+$(TOP_GATES_DIR)/Vrpf_top: $(TOP_GATES_NETLIST) $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
+	@mkdir -p $(TOP_GATES_DIR)
+	nice poppy verilate --cc --exe --build -j $(JOBS) --x-initial unique --x-assign unique \
+	  --top-module rpf_top --Mdir $(TOP_GATES_DIR)/obj -o ../Vrpf_top \
+	  -CFLAGS "$(TOP_CXXFLAGS) -DTB_RTL -I$(CURDIR)/$(TOP_DV)" $(SYNTH_CELL_MODELS) $(MACRO_MODELS) \
+	  $(TOP_GATES_NETLIST) $(abspath $(TOP_CPP) $(TOP_DV)/dut_vl.cpp) > $(TOP_GATES_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TOP_GATES_DIR)/build.log; exit 1; }
+
+.PHONY: test-top-gates
+test-top-gates: $(TOP_GATES_DIR)/Vrpf_top
+	@sh $(TOP_DV)/run_suite.sh $(TOP_GATES_DIR)/Vrpf_top $(TOP_GATES_DIR)/logs \
+	  "$(foreach test,$(TOP_GATES_TESTS),$(foreach seed,$(TOP_GATES_SEEDS),$(test):$(seed)))"
