@@ -172,7 +172,7 @@ PNR_TEST_PACKAGES_rpf_slice_xbar := rtl/xbar/rpf_xbar_pkg.sv
 PNR_TEST_TOP_rpf_slice_xbar := tb_slice_xbar
 PNR_TEST_ARGS_rpf_slice_xbar := +seed=1
 PNR_TEST_rpf_atomic_unit := dv/atomic_unit/tb_atomic_unit.sv
-PNR_TEST_PACKAGES_rpf_atomic_unit := rtl/atm/rpf_atm_pkg.sv
+PNR_TEST_PACKAGES_rpf_atomic_unit := rtl/xbar/rpf_xbar_pkg.sv
 PNR_TEST_TOP_rpf_atomic_unit := tb_atomic_unit
 PNR_TEST_ARGS_rpf_atomic_unit := +seed=1
 
