@@ -1300,8 +1300,8 @@ module tb_dir_slice;
   int unsigned                 poke_set;
   logic        [MACROS*64-1:0] poke_row;
 
-  // The macros of a netlist have flat instance names, so the backdoor and the tests that need it
-  // are left out there.
+  // The macros of a netlist have flat instance names, so there the backdoor is left out, a poke
+  // corrupts nothing, and the scrub walk runs over clean codewords.
 `ifndef RPF_NETLIST
   for (genvar column = 0; column < MACROS; column++) begin : g_poke
     always @(negedge clk) begin
@@ -1326,9 +1326,11 @@ module tb_dir_slice;
     poke_row[base+first] = 1'b1;
     if (bits == 2) poke_row[base+second] = 1'b1;
     poke_set = set;
+`ifndef RPF_NETLIST
     poke_now = 1;
     m_err[set][way][code] = bits;
     m_err_from[set][way] = cycle + 3;
+`endif
     step();
     poke_now = 0;
     run(3);
@@ -3046,9 +3048,7 @@ module tb_dir_slice;
     test_victim();
     test_errors();
     test_starve();
-`ifndef RPF_NETLIST
     test_scrub_walk();
-`endif
     test_bypass();
     test_pairs();
     test_scrub_pairs();
