@@ -157,7 +157,7 @@ PNR_TEST_TOP_rpf_regs := tb_regs
 PNR_TEST_rpf_dir_slice := dv/dir_slice/tb_dir_slice.sv
 PNR_TEST_SOURCES_rpf_dir_slice := rtl/common/rpf_pick_first.sv rtl/ras/rpf_ras_scrub.sv rtl/ras/rpf_ras_ue_queue.sv
 PNR_TEST_TOP_rpf_dir_slice := tb_dir_slice
-PNR_TEST_ARGS_rpf_dir_slice := +first=1 +seeds=2
+PNR_TEST_ARGS_rpf_dir_slice := +first=1 +seeds=6
 PNR_TEST_SHIPPED_rpf_dir_slice := DSLICE
 PNR_TEST_rpf_req_tracker := dv/req_tracker/tb_req_tracker.sv
 PNR_TEST_PACKAGES_rpf_req_tracker := rtl/trk/rpf_trk_pkg.sv
