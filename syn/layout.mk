@@ -38,7 +38,11 @@ export HOLD_SLACK_MARGIN = 40
 endif
 
 # The line buffer and the fabric port repaired to zero came out of routing 0.8 and 1.9 ps above
-# hold at BC, which leaves nothing for another seed or utilization.
-ifneq ($(filter rpf_line_buffer rpf_fabric_port,$(PNR_UNIT)),)
+# hold at BC, which leaves nothing for another seed or utilization. With 20 ps the line buffer's
+# hold repair reached the flow's buffer limit and stopped 23 ps short, so it asks for less.
+ifeq ($(PNR_UNIT),rpf_line_buffer)
+export HOLD_SLACK_MARGIN = 8
+endif
+ifeq ($(PNR_UNIT),rpf_fabric_port)
 export HOLD_SLACK_MARGIN = 20
 endif
