@@ -43,15 +43,18 @@ def rtl_types(ast_path, top):
         ast = json.load(ast_file)
     aliases = {}
     ports = {}
+    enums = set()
 
     def visit(node):
         if node.get("kind") == "TypeAlias" and isinstance(node.get("target"), dict):
             aliases[node["name"]] = node["target"]
+        if node.get("kind") == "EnumType" and node.get("name"):
+            enums.add(node["name"])
         if node.get("kind") == "Port":
             ports.setdefault(node["name"], node["type"])
 
     walk(ast, visit)
-    return aliases, ports
+    return aliases, ports, enums
 
 
 def resolve(type_node, aliases):
@@ -68,7 +71,11 @@ def resolve(type_node, aliases):
     return None
 
 
-def control_mask(name, width, type_node, aliases, qualified_ports):
+def type_name(type_node):
+    return type_node.split()[-1].split("::")[-1] if isinstance(type_node, str) else None
+
+
+def control_mask(name, width, type_node, aliases, enums, qualified_ports):
     """Bit mask of the control bits of one output, as an integer."""
     if width == 1 or CONTROL_NAME.search(name):
         return (1 << width) - 1
@@ -84,14 +91,16 @@ def control_mask(name, width, type_node, aliases, qualified_ports):
     if members is None or width % count:
         return 0
     element_width = width // count
-    # In a struct with a valid flag the other one-bit fields are payload too.
+    # In a struct with a valid flag the other one-bit fields are payload too. A one-bit enum names
+    # a value rather than a flag (the access size of an atomic), so it is payload as well.
     qualified = any(re.search(r"(^|_)valid$", member["name"]) for member in members)
     mask = 0
     upper = element_width
     for member in members:
         offset = member["bitOffset"]
         field_width = upper - offset
-        if CONTROL_NAME.search(member["name"]) or (field_width == 1 and not qualified):
+        flag = field_width == 1 and not qualified and type_name(member.get("type")) not in enums
+        if CONTROL_NAME.search(member["name"]) or flag:
             for index in range(count):
                 mask |= ((1 << field_width) - 1) << (index * element_width + offset)
         upper = offset
@@ -103,7 +112,7 @@ def main():
         sys.exit("usage: reset_bench.py NETLIST AST.json TOP OUT.sv")
     netlist, ast_path, top, out = sys.argv[1:]
     port_list = netlist_ports(netlist, top)
-    aliases, rtl_ports = rtl_types(ast_path, top)
+    aliases, rtl_ports, enums = rtl_types(ast_path, top)
     names = [name for _, name, _ in port_list]
     for needed in ("i_clk", "i_rst_n"):
         if needed not in names:
@@ -122,7 +131,7 @@ def main():
             continue
         if name not in rtl_ports:
             sys.exit(f"reset_bench: output {name} of the netlist is not a port of the RTL")
-        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases, qualified_ports)))
+        outputs.append((name, width, control_mask(name, width, rtl_ports[name], aliases, enums, qualified_ports)))
     if not any(mask for _, _, mask in outputs):
         sys.exit(f"reset_bench: no control output found on {top}")
 
