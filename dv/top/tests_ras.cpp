@@ -75,6 +75,7 @@ struct ErrorEvent {
   bool syndrome_known = true;
   bool check_addr = true;
   int set = 0, way = 0, codeword = 0;
+  bool either_tag_copy = false;  // CODEWORD may name tag copy 0 or 1
 };
 
 class ErrorLog {
@@ -152,7 +153,14 @@ class ErrorLog {
     bool directory = first.type == ERR_DIR_UE || first.type == ERR_DIR_CE || first.type == ERR_TAG_FATAL;
     u32 info = 1u | (overflow ? 2u : 0u) | u32(first.type) << 4 | u32(first.unit) << 8 | u32(first.instance) << 12;
     if (directory) info |= u32(first.set) << 16 | u32(first.way) << 24 | u32(first.codeword) << 28;
-    expect(REG_ERR_INFO, info, "ERR_INFO");
+    if (first.either_tag_copy) {
+      u32 seen = b.apb_read(REG_ERR_INFO);
+      u32 codeword = (seen >> 28) & 3;
+      if ((seen & ~(3u << 28)) != info || (codeword != 1 && codeword != 2))
+        b.env.error("test: %s: ERR_INFO reads %08x, expected %08x with CODEWORD 1 or 2", when, seen, info | 1u << 28);
+    } else {
+      expect(REG_ERR_INFO, info, "ERR_INFO");
+    }
     if (first.check_addr) {
       expect(REG_ERR_ADDR_LO, u32(first.addr), "ERR_ADDR_LO");
       expect(REG_ERR_ADDR_HI, u32(first.addr >> 32), "ERR_ADDR_HI");
@@ -163,8 +171,10 @@ class ErrorLog {
         b.env.error("test: %s: ERR_SYNDROME reads %08x, expected %08x", when, syndrome, first.syndrome);
     } else {
       u32 field = first.type == ERR_TAG_FATAL ? 0xFFFF : 0xFF;
-      if (!syndrome || (syndrome & ~field))
-        b.env.error("test: %s: ERR_SYNDROME reads %08x, expected a nonzero SECDED syndrome in %x", when, syndrome, field);
+      bool each_copy = first.type != ERR_TAG_FATAL || ((syndrome & 0xFF) && (syndrome & 0xFF00));
+      if (!syndrome || (syndrome & ~field) || !each_copy)
+        b.env.error("test: %s: ERR_SYNDROME reads %08x, expected a nonzero SECDED syndrome in %x%s", when, syndrome, field,
+                    first.type == ERR_TAG_FATAL ? " for each copy" : "");
     }
   }
 };
@@ -492,12 +502,14 @@ static TestRegistration apb_registers("apb_registers", [](Bench& b) {
     b.apb_write(reg.offset, original);
   }
 
-  // W1S: CNT_CTRL reads zero, and ARM with CODEWORD 3 arms nothing and clears at once
+  // W1S: CNT_CTRL reads zero, and ARM clears after an injection into both tag
+  // copies of way 0 of set 0. The mask is zero, so nothing is corrupted.
   b.apb_write(REG_CNT_CTRL, 0xFFFFFFFF);
   if (b.apb_read(REG_CNT_CTRL) != 0) b.env.error("test: CNT_CTRL does not read zero after a write");
   b.apb_write(REG_INJ_CTRL, 0x00300001);
   u32 ctrl = b.apb_read(REG_INJ_CTRL);
-  if (ctrl != 0x00300000) b.env.error("test: INJ_CTRL with CODEWORD 3 and ARM reads %08x, expected 00300000", ctrl);
+  for (int poll = 0; poll < 500 && (ctrl & 1); poll++) ctrl = b.apb_read(REG_INJ_CTRL);
+  if (ctrl != 0x00300000) b.env.error("test: INJ_CTRL with CODEWORD 3 and ARM reads %08x 1,000 cycles on, expected 00300000", ctrl);
   b.apb_write(REG_INJ_CTRL, 0);
 
   // IRQ_ENABLE.FATAL stays 1
@@ -980,6 +992,200 @@ static TestRegistration ras_scrub_ce("ras_scrub_ce", [](Bench& b) {
   log.check(b, "at the end");
   b.flush_and_check();
 }, true, 150000);
+
+// Both tag copies of way 1 made uncorrectable by one injection with CODEWORD 3.
+// Region R sits in way 1 behind the way 0 region and every slice holds a
+// granule of it, the odd slices dirty. The error is fatal and quarantines the
+// set: every later snoop to a region of the set reaches its owning slice, and
+// way 1 is never allocated again. The way 0 region holds 9 granules, and six
+// regions then fill ways 2 to 7 with 10 to 15 granules each, so every later
+// region needs a victim. R, with 8, would be the victim if way 1 were still in
+// use. Each new region is given more granules than any other, so the victims
+// are ways 0 and 2 to 7 in turn. R's granules are taken back by CPU reads
+// before the flush, because the directory no longer knows them.
+static TestRegistration ras_ue_both_tags_fatal("ras_ue_both_tags_fatal", [](Bench& b) {
+  start(b);
+  Tap record;
+  tap(b, record);
+  b.home.cfg.unique_on_shared_prob = 0;
+  std::vector<u64> regions = conflict_regions(63, 16);
+  u64 region = regions[1];
+  for (auto& slice : b.slices) slice->cfg.keep_shared_prob = 1;
+  std::map<u64, std::vector<std::pair<int, u64>>> present;  // usable ways: region to held granules
+  auto read_into = [&](u64 target, int count) {
+    for (int index = 0; index < count; index++) {
+      int slice = (int(target) + index) % NUM_SLICES;
+      u64 granule = granule_in(target, slice, index / NUM_SLICES);
+      issue(b, slice, SREQ_READ_SHARED, granule);
+      present[target].push_back({slice, granule});
+    }
+    settle(b);
+  };
+  read_into(regions[0], 9);
+  std::vector<u64> held;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    held.push_back(granule_in(region, slice, 0));
+    issue(b, slice, slice % 2 ? SREQ_READ_UNIQUE : SREQ_READ_SHARED, held.back());
+  }
+  settle(b);
+  for (int slice = 1; slice < NUM_SLICES; slice += 2) b.slices[slice]->store(held[slice]);
+
+  // Snoops to the set are answered only after a message to their slice
+  std::map<int, u64> snoops;
+  std::set<u64> messaged;
+  int set_snoops = 0;
+  long irq_rise = -1;
+  int irq_falls = 0;
+  bool armed = false;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (out.irq && armed && irq_rise < 0) irq_rise = long(b.env.cycle);
+    if (!out.irq && irq_rise >= 0 && armed) irq_falls++;
+    if (in.rxsnp_valid) {
+      snoops[in.rxsnp.txn] = in.rxsnp.granule;
+      messaged.erase(in.rxsnp.granule);
+    }
+    for (int slice = 0; slice < NUM_SLICES; slice++)
+      if (out.ssnp_valid[slice] && in.ssnp_ready[slice] && out.ssnp[slice].op != SSNP_RECALL) messaged.insert(out.ssnp[slice].granule);
+    std::vector<int> answered;
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_SNP_RESP) answered.push_back(out.txrsp.txn);
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.beat == 0) answered.push_back(out.txdat.txn);
+    for (int txn : answered) {
+      if (!snoops.count(txn)) continue;
+      u64 granule = snoops[txn];
+      snoops.erase(txn);
+      if (!armed || !same_set(region_of(granule), region)) continue;
+      set_snoops++;
+      if (!messaged.count(granule))
+        b.env.error("test: snoop txn %d of granule %" PRIx64 " in the quarantined set answered without a message to slice %d", txn,
+                    granule, owner_slice(granule));
+    }
+  };
+  if (b.out.irq) b.env.error("test: o_irq high before the injection");
+
+  // One injection into both tag copies
+  ErrorLog log;
+  armed = true;
+  if (inject(b, region, 1, 3, 3ull << 20)) b.run_until([&] { return irq_rise >= 0; }, 400, "o_irq after the fatal tag injection");
+  ErrorEvent fatal = directory_event(ERR_TAG_FATAL, region, 1, 1);
+  fatal.addr = 0;
+  fatal.either_tag_copy = true;
+  log.log(fatal);
+  log.check(b, "after the injection into both tag copies");
+  const u32 status_fatal = 1u | STATUS_FATAL | 8u;
+  u32 status = b.apb_read(REG_STATUS);
+  if (status != status_fatal) b.env.error("test: STATUS reads %08x after the fatal tag error, expected %08x", status, status_fatal);
+  const u32 info = b.apb_read(REG_ERR_INFO);
+  const u32 syndrome = b.apb_read(REG_ERR_SYNDROME);
+  // One mask into two copies of one codeword gives one syndrome twice.
+  if ((syndrome & 0xFF) != ((syndrome >> 8) & 0xFF))
+    b.env.error("test: ERR_SYNDROME reads %08x, the copies were corrupted by one mask but their syndromes differ", syndrome);
+  for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, held[slice], slice % 2 ? GS_U : GS_S);
+
+  // Snoops to R, to the way 0 region and to a region of the set that the
+  // directory never held, held or not, and to an untouched region elsewhere
+  size_t messages = record.messages.size();
+  std::vector<u64> targets;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    targets.push_back(held[slice]);
+    targets.push_back(granule_in(region, slice, 2));
+    targets.push_back(granule_in(regions[15], slice, 1));
+  }
+  targets.push_back(present[regions[0]][0].second);
+  targets.push_back(granule_in(regions[0], 3, 3));
+  u64 elsewhere = granule_in(regions_apart(140, 1, {region})[0], 4, 0);
+  for (u64 granule : targets) b.home.raw_snoop(FSNP_SHARED, granule);
+  b.home.raw_snoop(FSNP_SHARED, elsewhere);
+  settle(b);
+  std::set<u64> reached;
+  for (size_t index = messages; index < record.messages.size(); index++)
+    if (record.message_slice[index] == owner_slice(record.messages[index].granule)) reached.insert(record.messages[index].granule);
+  for (u64 granule : targets)
+    if (!reached.count(granule))
+      b.env.error("test: snoop of granule %" PRIx64 " in the quarantined set did not reach slice %d", granule, owner_slice(granule));
+  printf("%d snoops to the set answered after the first round\n", set_snoops);
+  if (reached.count(elsewhere)) b.env.error("test: snoop of granule %" PRIx64 " outside the set, which no slice holds, reached a slice", elsewhere);
+
+  // Ways 2 to 7, with no victim while way 1 stays out of use
+  messages = record.messages.size();
+  for (int way = 2; way < 8; way++) read_into(regions[way], way + 8);
+  for (size_t index = messages; index < record.messages.size(); index++)
+    if (record.messages[index].op == SSNP_RECALL)
+      b.env.error("test: recall of granule %" PRIx64 " while ways 0 and 2 to 7 were being filled", record.messages[index].granule);
+
+  // Seven more regions, each recalling the region with the fewest present granules
+  for (int step = 0; step < 7; step++) {
+    u64 victim = 0;
+    size_t fewest = 64;
+    for (const auto& [other, granules] : present)
+      if (granules.size() < fewest) fewest = granules.size(), victim = other;
+    u64 incoming = regions[8 + step];
+    messages = record.messages.size();
+    read_into(incoming, 1);
+    for (const auto& [slice, granule] : present[victim]) expect_state(b, slice, granule, GS_I);
+    expect_state(b, present[incoming][0].first, present[incoming][0].second, GS_S);
+    for (int more = 0; more < 15 + step; more++) {
+      int slice = (int(incoming) + 1 + more) % NUM_SLICES;
+      u64 granule = granule_in(incoming, slice, (1 + more) / NUM_SLICES);
+      issue(b, slice, SREQ_READ_SHARED, granule);
+      present[incoming].push_back({slice, granule});
+    }
+    settle(b);
+    std::set<u64> expected, recalled;
+    for (const auto& [slice, granule] : present[victim]) expected.insert(granule);
+    for (size_t index = messages; index < record.messages.size(); index++)
+      if (record.messages[index].op == SSNP_RECALL) recalled.insert(record.messages[index].granule);
+    if (recalled != expected)
+      b.env.error("test: region %" PRIx64 " recalled %zu granules, expected the %zu of region %" PRIx64 " (fewest present)", incoming,
+                  recalled.size(), expected.size(), victim);
+    present.erase(victim);
+    printf("region %" PRIx64 " in: victim %" PRIx64 " with %zu granules, %zu recall messages\n", incoming, victim, fewest,
+           recalled.size());
+  }
+
+  // Snoops to every region of the set once more, then CPU reads take R back
+  messages = record.messages.size();
+  targets.clear();
+  for (int number = 0; number < 16; number++) targets.push_back(granule_in(regions[number], number % NUM_SLICES, 3));
+  for (u64 granule : targets) b.home.raw_snoop(FSNP_SHARED, granule);
+  settle(b);
+  reached.clear();
+  for (size_t index = messages; index < record.messages.size(); index++) reached.insert(record.messages[index].granule);
+  for (u64 granule : targets)
+    if (!reached.count(granule))
+      b.env.error("test: snoop of granule %" PRIx64 " after the fill did not reach slice %d", granule, owner_slice(granule));
+  printf("%d snoops to the set answered after the second round\n", set_snoops);
+  for (int slice = 0; slice < NUM_SLICES; slice++) b.home.cpu_request(slice % 2, Home::CPU_READ, held[slice], FSNP_UNIQUE);
+  settle(b);
+  for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, held[slice], GS_I);
+
+  // The record stays, later lookups of the set may only add OVERFLOW and count
+  u32 seen = b.apb_read(REG_ERR_INFO);
+  if ((seen | 2u) != (info | 2u)) b.env.error("test: ERR_INFO reads %08x at the end, captured %08x", seen, info);
+  if (b.apb_read(REG_ERR_SYNDROME) != syndrome) b.env.error("test: ERR_SYNDROME changed after the capture");
+  if (b.apb_read(REG_ERR_ADDR_LO) || b.apb_read(REG_ERR_ADDR_HI)) b.env.error("test: ERR_ADDR not zero for a fatal tag error");
+  u32 raw = b.apb_read(REG_IRQ_RAW);
+  if (raw != 1u << IRQ_FATAL) b.env.error("test: IRQ_RAW reads %08x at the end, expected only FATAL", raw);
+  static const char* names[6] = {"CNT_DIR_CE", "CNT_DIR_UE", "CNT_PARITY", "CNT_POISON", "CNT_TIMEOUT", "CNT_PROTOCOL"};
+  for (int counter = 0; counter < 6; counter++) {
+    u32 count = b.apb_read(cnt_reg(counter));
+    if (counter == CNT_DIR_UE ? count < 1 : count != 0) b.env.error("test: %s reads %u at the end", names[counter], count);
+  }
+  if (irq_falls) b.env.error("test: o_irq fell in %d cycles while FATAL was pending", irq_falls);
+
+  // FATAL cleared in IRQ_RAW, STATUS keeps it until reset
+  armed = false;
+  b.apb_write(REG_IRQ_STATUS, 1u << IRQ_FATAL);
+  b.run(4);
+  if (b.out.irq) b.env.error("test: o_irq still high after IRQ_STATUS.FATAL was cleared");
+  status = b.apb_read(REG_STATUS);
+  if (status != status_fatal) b.env.error("test: STATUS reads %08x after the interrupt was cleared, expected %08x", status, status_fatal);
+  printf("interrupt in cycle %ld, %d snoops to the quarantined set answered\n", irq_rise, set_snoops);
+  if (set_snoops < int(3 * NUM_SLICES + 2 + 16 + NUM_SLICES)) b.env.error("test: only %d snoops to the set were answered", set_snoops);
+  b.monitor = previous;
+  b.flush_and_check();
+}, false, 200000);
 
 // Uncorrectable state error in a region that several slices hold dirty, others
 // clean or shared, while a read of one of its granules arrives during the
