@@ -156,6 +156,7 @@ class ErrorLog {
     if (first.either_tag_copy) {
       u32 seen = b.apb_read(REG_ERR_INFO);
       u32 codeword = (seen >> 28) & 3;
+      info &= ~(3u << 28);
       if ((seen & ~(3u << 28)) != info || (codeword != 1 && codeword != 2))
         b.env.error("test: %s: ERR_INFO reads %08x, expected %08x with CODEWORD 1 or 2", when, seen, info | 1u << 28);
     } else {
