@@ -220,15 +220,17 @@ mode. It then holds no data, and its queue is sent to the home one atomic at
 a time through the tracker, on the same channel and offer register as the
 acquisitions. The tracker keeps no operands and reads them from the unit by
 line, so a reissue after Retry sends the same flit. The lookup is registered
-in the unit: the tracker names the line of the flit that its TXREQ register
-will hold in the next cycle, which cut a path of about 260 ps over the
-clock. The Comp's old value goes into the head slot's result register, and
-the head then passes through S1 without touching the RAM, so far results
-leave in order with the near ones.
+in the unit, and the tracker names the line of the flit in its TXREQ
+register and holds a far flit there for one cycle after it loads. Naming the
+line of the flit the register would load next put the unit's line states,
+the tracker's TXREQ choice and the operand RAM on one path, 557 ps over the
+clock on the netlist of the top. The Comp's old value goes into the head
+slot's result register, and the head then passes through S1 without touching
+the RAM, so far results leave in order with the near ones.
 
-The offers leave from registers. The offer register keeps the granule it
-was loaded with, and ``o_acq_pending`` is set a cycle ahead from the next
-line states. The tracker decodes both in the cycle it admits them, and the
+The offers leave from registers, the claimed writebacks' included. The
+offer register keeps the granule it was loaded with, and ``o_acq_pending``
+is set a cycle ahead from the next line states. The tracker decodes both in the cycle it admits them, and the
 decode from the line states was the worst path of the whole top. When the queue is empty the line is freed and
 the next atomic for the granule acquires it near.
 

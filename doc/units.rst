@@ -425,11 +425,11 @@ every state. On every valid/ready output, valid does not depend on ready.
      - in, out
      - ``atm_line_t``, ``atm_far_t``
      - lookup
-     - registered. The line is given a cycle ahead, and ``o_far_lookup``
-       holds the fields of the far atomic at the head of that line's queue
-       in the next cycle. The tracker gives the line of the flit that its
-       TXREQ register will hold, and puts the fields in every TXREQ flit it
-       sends for the far atomic, reissues included
+     - registered. ``o_far_lookup`` holds the fields of the far atomic at
+       the head of the line's queue in the cycle after the line is given.
+       The tracker gives the line of the flit in its TXREQ register, holds
+       a far flit there for one cycle after it loads, and puts the fields in
+       every TXREQ flit it sends for the far atomic, reissues included
    * - ``i_far_comp_valid``, ``i_far_comp``
      - in
      - ``atm_far_comp_t``
@@ -473,8 +473,8 @@ every state. On every valid/ready output, valid does not depend on ready.
      - out
      - ``rcl_wb_t``
      - valid/ready
-     - a claimed writeback for the tracker. The line leaves the unit at the
-       transfer
+     - a claimed writeback for the tracker, from a register. The line
+       leaves the unit at the transfer
    * - ``o_fence_perf_valid``, ``o_fence_perf``
      - out
      - ``fence_stamp_t``

@@ -169,22 +169,57 @@ module rpf_atm_acq
   end
 
   // CLAIMED WRITEBACKS
-  atm_line_t wb_line;
-  logic      wb_any;
+  // The offer leaves from a register, because the tracker matches its granule against every entry
+  // and feeds the match into its TXREQ choice. The line in the register is kept off the pick.
+  logic      [L-1:0] wb_candidates;
+  atm_line_t         wb_pick;
+  logic              wb_any;
+  logic              wb_valid_r;
+  atm_line_t         wb_line_r;
+  rcl_wb_t           wb_r;
+  logic              wb_fire;
+  logic              wb_load;
+
+  always_comb begin
+    wb_candidates = i_wb_wait;
+    if (wb_valid_r) begin
+      wb_candidates[wb_line_r] = 1'b0;
+    end
+  end
 
   rpf_pick_first #(
       .N(L)
   ) u_pick_wb (
-      .i_vec  (i_wb_wait),
-      .o_idx  (wb_line),
+      .i_vec  (wb_candidates),
+      .o_idx  (wb_pick),
       .o_valid(wb_any)
   );
 
-  assign o_wb_valid = wb_any;
-  assign o_wb.granule = i_granule[wb_line];
-  assign o_wb.line = i_data_line[wb_line];
-  assign o_wb_fire = o_wb_valid && i_wb_ready;
-  assign o_wb_line = wb_line;
+  assign wb_fire = wb_valid_r && i_wb_ready;
+  assign wb_load = wb_any && (!wb_valid_r || wb_fire);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else if (wb_load) begin
+      wb_valid_r <= 1'b1;
+    end else if (wb_fire) begin
+      wb_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_load) begin
+      wb_line_r <= wb_pick;
+      wb_r.granule <= i_granule[wb_pick];
+      wb_r.line <= i_data_line[wb_pick];
+    end
+  end
+
+  assign o_wb_valid = wb_valid_r;
+  assign o_wb = wb_r;
+  assign o_wb_fire = wb_fire;
+  assign o_wb_line = wb_line_r;
 
   // ASSERTIONS
   a_acq_stable :
@@ -197,6 +232,17 @@ module rpf_atm_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_far_valid && !i_far_ready |=> o_far_valid && $stable(
       o_far_line
+  ));
+
+  a_wb_offer_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_valid |-> i_wb_wait[wb_line_r] && (o_wb.granule == i_granule[wb_line_r])
+                   && (o_wb.line == i_data_line[wb_line_r]));
+
+  a_wb_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wb_valid && !i_wb_ready |=> o_wb_valid && $stable(
+      o_wb
   ));
 
   a_offer_one_kind :

@@ -41,7 +41,7 @@ module rpf_atm_queue
     // FAR ATOMICS
     input  atm_line_t     i_pick_line,
     output logic          o_pick_poisoned,
-    input  atm_line_t     i_lookup_line,  // line of the far flit in TXREQ next cycle
+    input  atm_line_t     i_lookup_line,  // line of the far flit in the TXREQ register
     output atm_far_t      o_lookup,
     input  logic          i_comp_valid,
     input  atm_far_comp_t i_comp,
@@ -336,8 +336,8 @@ module rpf_atm_queue
   assign o_pick_poisoned = slot_ctl_r[pick_head].operand_poison
       || slot_ctl_r[pick_head].compare_poison;
 
-  // The lookup is registered, with the line given a cycle ahead. The head of a far line stays in
-  // its slot until its result is returned, so every send of the flit reads the same fields.
+  // The lookup is registered, so its fields follow the line by a cycle. The head of a far line
+  // stays in its slot until its result is returned, so every send of the flit reads the same fields.
   atm_line_t lookup_line_r;
   granule_t  lookup_granule_r;
   // The port, txn, poison and stamp of the head stay in the unit.

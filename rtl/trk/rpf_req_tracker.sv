@@ -542,6 +542,8 @@ module rpf_req_tracker
   end
 
   trk_txreq_t txreq_out;
+  logic       txreq_held_valid;
+  logic       far_hold;
 
   rpf_trk_issue #(
       .N(N),
@@ -554,8 +556,8 @@ module rpf_req_tracker
       .i_bypass_valid  (send_offer),
       .i_bypass_idx    (send_entry),
       .i_bypass_payload(tx_payload[send_entry]),
-      .i_ready         (i_txreq_ready),
-      .o_valid         (o_txreq_valid),
+      .i_ready         (i_txreq_ready && !far_hold),
+      .o_valid         (txreq_held_valid),
       .o_payload       (txreq_out),
       .o_load          (tx_load),
       .o_bypass_taken  (send_direct_taken),
@@ -589,18 +591,23 @@ module rpf_req_tracker
   atm_far_comp_t far_comp_r;
   logic          evt_far_r;
   logic          tx_far_first;
+  logic          txreq_loaded_r;
 
-  // The unit registers its lookup, so it gets the line of the flit that the TXREQ register holds
-  // next cycle. Far atomics never take the direct send.
-  always_comb begin
-    o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
-    if (tx_load != '0) begin
-      o_atm_far_lookup_line = '0;
-      for (int unsigned index = 0; index < N; index++) begin
-        o_atm_far_lookup_line |= tx_load[index] ? entry[index].txn[ATM_LINE_W-1:0] : '0;
-      end
+  // The unit registers its lookup of the line in the TXREQ register, so a far flit is held for
+  // its first cycle there. Choosing the line ahead of the register put the unit's line states,
+  // the TXREQ choice and the unit's operand RAM on one path.
+  assign o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txreq_loaded_r <= 1'b0;
+    end else begin
+      txreq_loaded_r <= (tx_load != '0) || send_direct_taken;
     end
   end
+
+  assign far_hold = txreq_loaded_r && (txreq_out.op == FREQ_ATOMIC);
+  assign o_txreq_valid = txreq_held_valid && !far_hold;
 
   always_comb begin
     o_txreq = txreq_out;
@@ -1113,10 +1120,10 @@ module rpf_req_tracker
     (rxrsp_hit == (rxrsp_take ? (N)'(1) << i_rxrsp.entry : '0))
     && (rxdat_hit == (rxdat_take ? (N)'(1) << i_rxdat.entry : '0)));
 
-  a_far_lookup_ahead :
+  a_far_lookup_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txreq_valid && (txreq_out.op == FREQ_ATOMIC)
-    |-> $past(o_atm_far_lookup_line) == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
+    |-> i_atm_far_lookup.line == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
 
   a_far_comp_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
