@@ -665,17 +665,24 @@ module rpf_req_tracker
 
   // TIMEOUTS OF ACQUISITIONS AND FAR ATOMICS
   // One such timeout fires a cycle and the others wait, which the timeout's window allows. The
-  // unit hears of it before any fill beat of the acquisition completes its line.
+  // unit hears of it before any fill beat of the acquisition completes its line. The pick is
+  // made among the entries at their limit, before the fabric responses of the cycle are decoded,
+  // to keep RXRSP off the pick. A picked entry answered in that cycle does not fire.
+  logic [N-1:0] fire_due;
   logic [N-1:0] fire_req;
+  logic [N-1:0] atm_fire_due;
   logic [N-1:0] atm_fire_req;
   logic [N-1:0] fire_hold;
   trk_id_t      atm_fire_idx;
+  logic         atm_fire_any;
   logic         atm_fire;
   logic         atm_tmo_valid_r;
   atm_line_t    atm_tmo_line_r;
 
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
+      atm_fire_due[index] = fire_due[index]
+          && (entry[index].kind inside {KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR});
       atm_fire_req[index] = fire_req[index]
           && (entry[index].kind inside {KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR});
       fire_hold[index] = atm_fire_req[index] && (atm_fire_idx != trk_id_t'(index));
@@ -685,10 +692,12 @@ module rpf_req_tracker
   rpf_pick_first #(
       .N(N)
   ) u_atm_fire_pick (
-      .i_vec  (atm_fire_req),
+      .i_vec  (atm_fire_due),
       .o_idx  (atm_fire_idx),
-      .o_valid(atm_fire)
+      .o_valid(atm_fire_any)
   );
+
+  assign atm_fire = atm_fire_any && fire_req[atm_fire_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -699,7 +708,7 @@ module rpf_req_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    if (atm_fire) begin
+    if (atm_fire_any) begin
       atm_tmo_line_r <= entry[atm_fire_idx].txn[ATM_LINE_W-1:0];
     end
   end
@@ -988,6 +997,7 @@ module rpf_req_tracker
         .i_rxdat_state   (i_rxdat.state),
         .i_reissue       (i_reissue_valid && (i_reissue_entry == trk_id_t'(index))),
         .i_fire_hold     (fire_hold[index]),
+        .o_fire_due      (fire_due[index]),
         .o_fire_req      (fire_req[index]),
         .i_first_beat    (i_first_beat_valid && (i_first_beat_entry == trk_id_t'(index))),
         .o_entry         (entry[index]),

@@ -60,6 +60,7 @@ module rpf_trk_entry
 
     // TIMEOUTS OF ATOMIC-UNIT ENTRIES
     input  logic i_fire_hold,
+    output logic o_fire_due,  // at the limit, whether or not answered this cycle
     output logic o_fire_req,
 
     output trk_entry_t o_entry,
@@ -108,7 +109,8 @@ module rpf_trk_entry
           || (entry_r.phase == PH_WCOMP)
           || (((entry_r.phase == PH_WDATA) || (entry_r.phase == PH_WDATA_Q)) && !entry_r.comp_in));
   assign answered = i_rxrsp_valid || i_rxdat_valid;
-  assign o_fire_req = waiting && !answered && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
+  assign o_fire_due = waiting && ((entry_r.waited + 1'b1) >= {i_timeout, TICK_W'(0)});
+  assign o_fire_req = o_fire_due && !answered;
   assign fire = o_fire_req && !i_fire_hold;
 
   // NEXT STATE

@@ -76,6 +76,7 @@ module rpf_trk_fence
   logic         [        L-1:0] parked_valid_nxt;
   fence_stamp_t                 parked_stamp_r  [L];
   logic         [        L-1:0] park;
+  logic         [        L-1:0] park_write;
   fence_stamp_t                 park_stamp      [L];
   logic         [        D-1:0] parked_take;
   logic                         pickup;
@@ -117,15 +118,19 @@ module rpf_trk_fence
     pickup = (|i_alloc_rcl) && parked_valid_r[i_alloc_rcl_line];
   end
 
+  // The stamp is written under its line even when a claim takes it, because the claim match
+  // missed the clock in front of the write enable. A line with a claim in an entry has no
+  // parked stamp, so nothing valid is overwritten.
   always_comb begin
     park = '0;
+    park_write = '0;
     for (int unsigned l = 0; l < L; l++) begin
       park_stamp[l] = inherit_stamp[0];
       for (int unsigned slice = 0; slice < D; slice++) begin
-        if (inherit[slice] && !inherit_to_entry[slice] && (inherit_line[slice] == LINE_ID_W'(l)))
-        begin
-          park[l] = 1'b1;
+        if (inherit[slice] && (inherit_line[slice] == LINE_ID_W'(l))) begin
+          park_write[l] = 1'b1;
           park_stamp[l] = inherit_stamp[slice];
+          park[l] = !inherit_to_entry[slice];
         end
       end
     end
@@ -142,7 +147,7 @@ module rpf_trk_fence
 
   always_ff @(posedge i_clk) begin
     for (int unsigned l = 0; l < L; l++) begin
-      if (park[l]) begin
+      if (park_write[l]) begin
         parked_stamp_r[l] <= park_stamp[l];
       end
     end
@@ -267,6 +272,10 @@ module rpf_trk_fence
   // A stamp handed on lands in exactly one place, which held none.
   park_into_free_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (park & parked_valid_r) == '0);
+
+  park_write_keeps_parked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (park_write & parked_valid_r & parked_valid_nxt) == '0);
 
   for (genvar slice = 0; slice < D; slice++) begin : g_inherit_assert
     inherit_single :
