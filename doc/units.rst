@@ -117,7 +117,9 @@ A region whose last present granule leaves is invalidated at the same P3.
 P0 priority: snoop lookups, then the three update sources in round robin,
 then request checks, then recall ops, then scrub. A non-snoop source that has
 waited ``cfg.starve_limit`` cycles (0 counts as 1) raises ``o_starve`` until it
-is served, and the fabric port withholds an RXSNP credit for it. While any
+is served, and the fabric port withholds an RXSNP credit for it. The count is
+compared with the limit a cycle ahead, so a new limit applies from the second
+cycle after its write. While any
 source starves, the slots that snoops leave go to the starving sources only,
 the one that has waited longest first. An age matrix of the six sources keeps
 that order: a source whose wait counter is zero has just started to wait and

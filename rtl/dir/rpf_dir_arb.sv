@@ -49,10 +49,28 @@ module rpf_dir_arb
   assign waiting[WAIT_RCL_OP]     = i_enable && i_rcl_op_valid;
   assign waiting[WAIT_SCRUB]      = i_enable && i_scrub_valid;
 
-  // A limit of 0 acts as 1, so a count of zero never starves.
+  // A limit of 0 acts as 1, so a count of zero never starves. The compare is made a cycle ahead
+  // on the count the waiter will have if it keeps waiting, because the limit from the register
+  // file reached the grant too late. A new limit therefore applies a cycle after it is written.
+  logic [NUM_WAITERS-1:0] reached_r;
+
   for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_starving
-    assign starving[waiter] = waiting[waiter] && (wait_count_r[waiter] != '0)
-        && (wait_count_r[waiter] >= i_starve_limit);
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        reached_r[waiter] <= 1'b0;
+      end else if (wait_count_r[waiter] == '1) begin
+        reached_r[waiter] <= (wait_count_r[waiter] >= i_starve_limit);
+      end else begin
+        reached_r[waiter] <= ((wait_count_r[waiter] + 1'b1) >= i_starve_limit);
+      end
+    end
+
+    assign starving[waiter] = waiting[waiter] && (wait_count_r[waiter] != '0) && reached_r[waiter];
+
+    a_reached_ahead :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (wait_count_r[waiter] != '0) && $stable(i_starve_limit)
+      |-> reached_r[waiter] == (wait_count_r[waiter] >= i_starve_limit));
   end
 
   assign o_starve = |starving;

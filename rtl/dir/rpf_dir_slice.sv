@@ -281,6 +281,7 @@ module rpf_dir_slice
       .i_p3_lookup  (p3_lookup_r),
       .i_p3_fatal   (p3_fatal_r),
       .i_decision   (decision),
+      .i_slot_avail (i_rcl_slot_avail),
       .o_target_mask(target_mask),
       .o_p3_ways    (p3_ways),
       .o_write_entry(write_entry),

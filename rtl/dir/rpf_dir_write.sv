@@ -22,6 +22,7 @@ module rpf_dir_write
     /* verilator lint_off UNUSEDSIGNAL */
     input  decision_t  i_decision,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       i_slot_avail,
     // row write
     output way_mask_t  o_target_mask,
     output way_mask_t  o_p3_ways,
@@ -105,8 +106,15 @@ module rpf_dir_write
     assign inj_row_mask[way*WAY_CODE_W+:WAY_CODE_W] = (inj_way_r == way_t'(way)) ? inj_way_mask
                                                                                 : '0;
   end
+  // The landing is decided from the planned write, with the recall slot applied last. The slot
+  // input steers the whole ways mask, and the landing through that mask missed the clock.
+  logic inj_target;
+
+  assign inj_target = (i_decision.planned_write != WR_NONE) && (i_decision.target == inj_way_r)
+      && (!i_decision.planned_alloc || i_slot_avail);
   assign inj_aimed = inj_armed_r && write_set == inj_set_r;
-  assign inj_hit = inj_aimed && write_ways[inj_way_r];
+  assign inj_hit = inj_aimed && (i_init_busy || (i_p3_valid && (i_p3_lookup.ce[inj_way_r]
+      || inj_force || inj_target)));
   assign inj_force = i_p3_valid && inj_armed_r && i_p3_set == inj_set_r
       && !i_p3_lookup.ue[inj_way_r] && !i_p3_fatal[inj_way_r];
   assign inj_force_mask = inj_force ? way_mask_t'(1) << inj_way_r : '0;
@@ -172,6 +180,10 @@ module rpf_dir_write
       o_ram_write.valid && !i_init_busy && o_ram_write.ways[way] && o_write_entry[way].valid
       |-> o_write_entry[way].gstates != '0);
   end
+
+  a_inj_land_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inj_hit == (inj_aimed && write_ways[inj_way_r]));
 
   a_target_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_target_mask));
