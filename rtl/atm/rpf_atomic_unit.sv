@@ -337,6 +337,16 @@ module rpf_atomic_unit
       .o_tap_line     (tap_line)
   );
 
+  // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
+  // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      acq_wait_nxt[line] = (state_nxt[line] == LS_ACQ_WAIT) || (state_nxt[line] == LS_FAR_WAIT);
+    end
+  end
+
+  assign pending_next = (i_adm_valid && o_adm_ready) || (acq_wait_nxt != '0);
+
   // LOOKUP PORTS
   always_comb begin
     for (int unsigned slice = 0; slice < D; slice++) begin
@@ -372,38 +382,6 @@ module rpf_atomic_unit
       end
     end
   end
-
-  // PENDING OFFERS
-  // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
-  // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
-  // The lines that wait next cycle are found from the moves into a wait rather than from the next
-  // line states, because those follow the issue choice through the queue counts and missed the
-  // clock. An assertion holds the two forms equal.
-  logic [L-1:0] wait_others;
-  logic [L-1:0] flush_to_wait;
-  logic [L-1:0] taken_to_wait;
-  logic [L-1:0] far_again;
-  logic         wait_next;
-
-  always_comb begin
-    for (int unsigned line = 0; line < L; line++) begin
-      acq_wait_nxt[line] = (state_nxt[line] == LS_ACQ_WAIT) || (state_nxt[line] == LS_FAR_WAIT);
-      wait_others[line] = acq_wait[line] && (acq_pick != atm_line_t'(line));
-      flush_to_wait[line] = (state_r[line] == LS_ACQ) && flush_r[line] && (flush_left_r[line] == '0)
-          && ((count_r[line] != '0) || enq_here(atm_line_t'(line)));
-      taken_to_wait[line] = (state_r[line] == LS_SURRENDER) && cmd_taken[line]
-          && ((count_r[line] != '0) || enq_here(atm_line_t'(line)));
-      far_again[line] = (state_r[line] == LS_FAR_DONE)
-          && ((count_r[line] != QCOUNT_W'(1)) || enq_here(atm_line_t'(line)));
-    end
-  end
-
-  assign wait_next = enq_new || (wait_others != '0)
-      || (acq_pick_valid && !acq_load && !far_skip)
-      || (flush_to_wait != '0) || (taken_to_wait != '0)
-      || (wb_fire && ((count_r[wb_line] != '0) || enq_here(wb_line)))
-      || (issue && far_again[issue_line]);
-  assign pending_next = (i_adm_valid && o_adm_ready) || wait_next;
 
   // ROOM
   // With no free line left, the least recently used held line with nothing queued is written back.
@@ -639,9 +617,6 @@ module rpf_atomic_unit
   a_pending_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_acq_pending == (adm_pending || acq_pick_valid || o_acq_valid || o_far_valid));
-
-  a_wait_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_next == (acq_wait_nxt != '0));
 
   a_far_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
