@@ -125,7 +125,9 @@ A region whose last present granule leaves is invalidated at the same P3.
 P0 priority: snoop lookups, then the three update sources in round robin,
 then request checks, then recall ops, then scrub. A non-snoop source that has
 waited ``cfg.starve_limit`` cycles (0 counts as 1) raises ``o_starve`` until it
-is served, and the fabric port withholds an RXSNP credit for it. While any
+is served, and the fabric port withholds an RXSNP credit for it. The count is
+compared with the limit a cycle ahead, so a new limit applies from the second
+cycle after its write. While any
 source starves, the slots that snoops leave go to the starving sources only,
 the one that has waited longest first. An age matrix of the six sources keeps
 that order: a source whose wait counter is zero has just started to wait and
@@ -449,11 +451,11 @@ every state. On every valid/ready output, valid does not depend on ready.
      - in, out
      - ``atm_line_t``, ``atm_far_t``
      - lookup
-     - registered. The line is given a cycle ahead, and ``o_far_lookup``
-       holds the fields of the far atomic at the head of that line's queue
-       in the next cycle. The tracker gives the line of the flit that its
-       TXREQ register will hold, and puts the fields in every TXREQ flit it
-       sends for the far atomic, reissues included
+     - registered. ``o_far_lookup`` holds the fields of the far atomic at
+       the head of the line's queue in the cycle after the line is given.
+       The tracker gives the line of the flit in its TXREQ register, holds
+       a far flit there for one cycle after it loads, and puts the fields in
+       every TXREQ flit it sends for the far atomic, reissues included
    * - ``i_far_comp_valid``, ``i_far_comp``
      - in
      - ``atm_far_comp_t``
@@ -497,8 +499,8 @@ every state. On every valid/ready output, valid does not depend on ready.
      - out
      - ``rcl_wb_t``
      - valid/ready
-     - a claimed writeback for the tracker. The line leaves the unit at the
-       transfer
+     - a claimed writeback for the tracker, from a register. The line
+       leaves the unit at the transfer
    * - ``o_fence_perf_valid``, ``o_fence_perf``
      - out
      - ``fence_stamp_t``

@@ -563,6 +563,8 @@ module rpf_req_tracker
   end
 
   trk_txreq_t txreq_out;
+  logic       txreq_held_valid;
+  logic       far_hold;
 
   rpf_trk_issue #(
       .N(N),
@@ -575,8 +577,8 @@ module rpf_req_tracker
       .i_bypass_valid  (send_offer),
       .i_bypass_idx    (send_entry),
       .i_bypass_payload(tx_payload[send_entry]),
-      .i_ready         (i_txreq_ready),
-      .o_valid         (o_txreq_valid),
+      .i_ready         (i_txreq_ready && !far_hold),
+      .o_valid         (txreq_held_valid),
       .o_payload       (txreq_out),
       .o_load          (tx_load),
       .o_bypass_taken  (send_direct_taken),
@@ -610,18 +612,23 @@ module rpf_req_tracker
   atm_far_comp_t far_comp_r;
   logic          evt_far_r;
   logic          tx_far_first;
+  logic          txreq_loaded_r;
 
-  // The unit registers its lookup, so it gets the line of the flit that the TXREQ register holds
-  // next cycle. Far atomics never take the direct send.
-  always_comb begin
-    o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
-    if (tx_load != '0) begin
-      o_atm_far_lookup_line = '0;
-      for (int unsigned index = 0; index < N; index++) begin
-        o_atm_far_lookup_line |= tx_load[index] ? entry[index].txn[ATM_LINE_W-1:0] : '0;
-      end
+  // The unit registers its lookup of the line in the TXREQ register, so a far flit is held for
+  // its first cycle there. Choosing the line ahead of the register put the unit's line states,
+  // the TXREQ choice and the unit's operand RAM on one path.
+  assign o_atm_far_lookup_line = entry[txreq_out.entry].txn[ATM_LINE_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txreq_loaded_r <= 1'b0;
+    end else begin
+      txreq_loaded_r <= (tx_load != '0) || send_direct_taken;
     end
   end
+
+  assign far_hold = txreq_loaded_r && (txreq_out.op == FREQ_ATOMIC);
+  assign o_txreq_valid = txreq_held_valid && !far_hold;
 
   always_comb begin
     o_txreq = txreq_out;
@@ -679,17 +686,24 @@ module rpf_req_tracker
 
   // TIMEOUTS OF ACQUISITIONS AND FAR ATOMICS
   // One such timeout fires a cycle and the others wait, which the timeout's window allows. The
-  // unit hears of it before any fill beat of the acquisition completes its line.
+  // unit hears of it before any fill beat of the acquisition completes its line. The pick is
+  // made among the entries at their limit, before the fabric responses of the cycle are decoded,
+  // to keep RXRSP off the pick. A picked entry answered in that cycle does not fire.
+  logic [N-1:0] fire_due;
   logic [N-1:0] fire_req;
+  logic [N-1:0] atm_fire_due;
   logic [N-1:0] atm_fire_req;
   logic [N-1:0] fire_hold;
   trk_id_t      atm_fire_idx;
+  logic         atm_fire_any;
   logic         atm_fire;
   logic         atm_tmo_valid_r;
   atm_line_t    atm_tmo_line_r;
 
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
+      atm_fire_due[index] = fire_due[index]
+          && (entry[index].kind inside {KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR});
       atm_fire_req[index] = fire_req[index]
           && (entry[index].kind inside {KIND_ATOMIC_ACQ, KIND_ATOMIC_FAR});
       fire_hold[index] = atm_fire_req[index] && (atm_fire_idx != trk_id_t'(index));
@@ -699,10 +713,12 @@ module rpf_req_tracker
   rpf_pick_first #(
       .N(N)
   ) u_atm_fire_pick (
-      .i_vec  (atm_fire_req),
+      .i_vec  (atm_fire_due),
       .o_idx  (atm_fire_idx),
-      .o_valid(atm_fire)
+      .o_valid(atm_fire_any)
   );
+
+  assign atm_fire = atm_fire_any && fire_req[atm_fire_idx];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -713,7 +729,7 @@ module rpf_req_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    if (atm_fire) begin
+    if (atm_fire_any) begin
       atm_tmo_line_r <= entry[atm_fire_idx].txn[ATM_LINE_W-1:0];
     end
   end
@@ -1054,6 +1070,7 @@ module rpf_req_tracker
         .i_rxdat_state   (i_rxdat.state),
         .i_reissue       (i_reissue_valid && (i_reissue_entry == trk_id_t'(index))),
         .i_fire_hold     (fire_hold[index]),
+        .o_fire_due      (fire_due[index]),
         .o_fire_req      (fire_req[index]),
         .i_first_beat    (i_first_beat_valid && (i_first_beat_entry == trk_id_t'(index))),
         .o_entry         (entry[index]),
@@ -1188,10 +1205,10 @@ module rpf_req_tracker
     (rxrsp_hit == (rxrsp_take ? (N)'(1) << i_rxrsp.entry : '0))
     && (rxdat_hit == (rxdat_take ? (N)'(1) << i_rxdat.entry : '0)));
 
-  a_far_lookup_ahead :
+  a_far_lookup_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txreq_valid && (txreq_out.op == FREQ_ATOMIC)
-    |-> $past(o_atm_far_lookup_line) == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
+    |-> i_atm_far_lookup.line == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
 
   a_far_comp_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
