@@ -277,9 +277,10 @@ directory's results.
 - A WriteBackFull check carries its writeback line in ``op.line``, which the
   bypass needs. A CleanUnique that went as ReadUnique completes with
   ``DREQ_READ_UNIQUE``.
-- A miss in a quarantined set is treated as all granules unique: snoops
-  forward, writebacks are done, CleanUnique converts, completions are done
-  without allocating.
+- Every snoop to a quarantined set forwards, a hit in a sound way
+  included. A miss in such a set is treated as all granules unique:
+  writebacks are done, CleanUnique converts, completions are done without
+  allocating. The fatal report carries address zero.
 - A dirty recall outcome is claimed only when the recall entry still holds
   the granule unique and unclaimed and the tracker holds no writeback claim
   for it. A snoop outcome writes the kept state only while the directory

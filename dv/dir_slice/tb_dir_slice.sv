@@ -601,9 +601,10 @@ module tb_dir_slice;
           e.rcl_cmd = '{cmd: RCMD_TAKEN, entry: rcl_entry, granule: op.granule};
         end else if (rcl_hit && (rcl_ue ? rcl_msg : rcl_gs != GS_I)) begin
           code = DRES_WAIT;
-        end else if ((unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) && trk.rsp_held) begin
+        end else if ((unknown || quarantined || rcl_ue || (normal_hit && dir_gs != GS_I))
+            && trk.rsp_held) begin
           code = DRES_HOLD_RSP;
-        end else if (unknown || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
+        end else if (unknown || quarantined || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
           code = DRES_FORWARD;
           fwd = (op.snp_op == FSNP_UNIQUE) ? SSNP_UNIQUE
               : (op.snp_op == FSNP_CLEAN_INVALID) ? SSNP_CLEAN_INVALID : SSNP_SHARED;
@@ -1478,7 +1479,9 @@ module tb_dir_slice;
           "error report %0d set %0d way %0d, want %0d way %0d", err.err, err.set, err.way, kind, way
           ));
       check(err.syndrome != '0, "error report with a zero syndrome");
-      if (kind != ERR_DIR_FATAL) begin
+      if (kind == ERR_DIR_FATAL) begin
+        check(err.addr == '0, $sformatf("fatal error report address %h, want zero", err.addr));
+      end else begin
         check(err.addr == {region_join_tb(tag, set_of_region(region)), 11'b0}, $sformatf(
               "error report address %h, want %h", err.addr, {
               region_join_tb(tag, set_of_region(region)), 11'b0}));
@@ -1518,6 +1521,7 @@ module tb_dir_slice;
           "scrub error event without a report");
     if (err.valid && err.err == ERR_DIR_FATAL) begin
       check(first_set(fatal) == int'(err.way) && !m_quarantine[set], "scrub fatal report");
+      check(err.addr == '0, $sformatf("scrub fatal report address %h, want zero", err.addr));
       m_quarantine[set] = 1;
     end
     if (evt_ue) begin

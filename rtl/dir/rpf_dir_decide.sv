@@ -79,6 +79,7 @@ module rpf_dir_decide
   logic    upgrade;
   logic    invalidating;
   logic    set_dirty;
+  logic    snoop_forward;
 
   assign normal_hit = hit_any && !hit_ue;
   assign unknown = hit_ue || (i_quarantined && !hit_any);
@@ -89,6 +90,10 @@ module rpf_dir_decide
   assign upgrade = i_lookup.trk.upgrade_unsent || i_lookup.trk.upgrade_at_home;
   assign invalidating = (op.snp_op == FSNP_UNIQUE) || (op.snp_op == FSNP_CLEAN_INVALID);
   assign set_dirty = (i_lookup.ce != '0) || (i_lookup.ue != '0) || i_lookup.corrected_ahead;
+
+  // A quarantined set forwards every snoop, a hit in a sound way included.
+  assign snoop_forward = unknown || i_quarantined || (recall && i_lookup.rcl.ue)
+      || (normal_hit && dir_gs != GS_I);
 
   // VICTIM
   dir_entry_t victim_entry;
@@ -159,12 +164,11 @@ module rpf_dir_decide
         end else if (recall && (i_lookup.rcl.orphan
             || (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I))) begin
           res = DRES_WAIT;
-        end else if ((unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I))
-            && i_lookup.trk.rsp_unaccepted) begin
+        end else if (snoop_forward && i_lookup.trk.rsp_unaccepted) begin
           // CompAck leaves at the hand-off of the response, so the home may snoop before the slice
           // has the response. The snoop waits for it, or the slice would answer from stale state.
           res = DRES_HOLD_RSP;
-        end else if (unknown || (recall && i_lookup.rcl.ue) || (normal_hit && dir_gs != GS_I)) begin
+        end else if (snoop_forward) begin
           res = DRES_FORWARD;
           fwd_op = slice_snoop_of(op.snp_op);
           trk_cmd_valid = invalidating && upgrade;

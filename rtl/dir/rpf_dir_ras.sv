@@ -149,6 +149,8 @@ module rpf_dir_ras
     if (new_fatal) begin
       o_err = way_error(ERR_DIR_FATAL, i_p3_set, first_fatal_way, '0,
                         i_p3_syndrome[first_fatal_way][7:0]);
+      // A fatal way has no tag, so its report carries address zero rather than the set alone.
+      o_err.addr = '0;
     end else if (ue_insert) begin
       o_err = way_error(
         ERR_DIR_UE,
