@@ -269,6 +269,12 @@ first-error capture and the counters.
   The RAS unit then asks for a second read of the set, and the register
   file clears ``ARM``. We skip a way that is already uncorrectable, because
   rewriting it from a bad decode would end its recovery without a recall.
+- The request carries one bit per tag copy, taken straight from
+  ``CODEWORD``, and none for the state codeword. With both bits set the
+  same mask goes into both copies in the one write, which is the only way
+  to reach a fatal tag error from the registers. Two separate injections
+  do not add up, because the read after each repairs the copy from the
+  other one.
 - The queue has eight entries shared by the slices. Slice ``d`` inserts
   into the ``(d+1)``-th free entry counted from entry 0 and is full when
   fewer are free. This is worked out from the registers alone, so all four

@@ -21,6 +21,7 @@ module tb_dir_slice;
   localparam int unsigned CW_STATE = 0;
   localparam int unsigned CW_TAG0 = 1;
   localparam int unsigned CW_TAG1 = 2;
+  localparam int unsigned CW_TAG_BOTH = 3;  // injection only: both tag copies in one write
 
   // CLOCK AND DUT
   logic clk;
@@ -952,7 +953,12 @@ module tb_dir_slice;
           m_err[set][way][code] = 0;
         end
         if (m_inj_armed && now >= m_inj_from && m_inj_set == set && m_inj_way == way) begin
-          m_err[set][way][m_inj_code] = m_inj_bits;
+          if (m_inj_code == CW_TAG_BOTH) begin
+            m_err[set][way][CW_TAG0] = m_inj_bits;
+            m_err[set][way][CW_TAG1] = m_inj_bits;
+          end else begin
+            m_err[set][way][m_inj_code] = m_inj_bits;
+          end
           m_err_from[set][way] = now + 1;
           m_inj_armed = 0;
           injections_landed++;
@@ -1267,8 +1273,7 @@ module tb_dir_slice;
     request.dslice = 2'd1;
     request.set = set_t'(set);
     request.way = way_t'(way);
-    request.tag_copy = code != CW_STATE;
-    request.second_copy = code == CW_TAG1;
+    request.tag_copies = 2'(code);
     request.mask = 72'(1) << first;
     if (bits == 2) request.mask |= 72'(1) << second;
     inj_next = request;
@@ -1324,6 +1329,7 @@ module tb_dir_slice;
   int unsigned error_reports;
   int unsigned ce_events;
   int unsigned ue_events;
+  int unsigned fatal_reports;
 
   task automatic drive_inputs();
     // table lookups answer the query of the op now in P2
@@ -2125,6 +2131,59 @@ module tb_dir_slice;
       push(complete_op(make_region(902, set + 1), 3, GS_U), 0);
       drain(100);
       expect_last(DRES_DONE, "completion in a quarantined set");
+    end
+
+    // both tag copies lost through one injection
+    begin
+      int unsigned fatal_set;
+      int way;
+      int sound_way;
+      region_t region;
+      region_t sound;
+      int unsigned reports_before;
+      int unsigned fatal_before;
+      fatal_set = set + 2;
+      sound = make_region(910, fatal_set);
+      region = make_region(911, fatal_set);
+      push(complete_op(sound, 0, GS_S), 0);
+      push(complete_op(region, 2, GS_U), 0);
+      drain(100);
+      way = -1;
+      sound_way = -1;
+      for (int candidate = 0; candidate < NUM_WAYS; candidate++) begin
+        if (m_valid[fatal_set][candidate]) begin
+          if (m_tag[fatal_set][candidate] == tag_of_region(region)) way = candidate;
+          if (m_tag[fatal_set][candidate] == tag_of_region(sound)) sound_way = candidate;
+        end
+      end
+      check(way >= 0 && sound_way >= 0, "fatal test regions not allocated");
+      if (way >= 0 && sound_way >= 0) begin
+        reports_before = error_reports;
+        fatal_before = fatal_reports;
+        inject_and_land(fatal_set, way, CW_TAG_BOTH, 2, region, 2, GS_U);
+        check(error_reports == reports_before + 1 && fatal_reports == fatal_before + 1,
+              $sformatf("both tag copies: %0d reports, %0d fatal", error_reports - reports_before,
+                        fatal_reports - fatal_before));
+        check(dut.u_ras.quarantine_r[fatal_set], "set not quarantined after the injection");
+        // the failed region and a sound way of the set both forward
+        push(lookup_op(region, 2, FSNP_SHARED), 0);
+        drain(100);
+        expect_last(DRES_FORWARD, "snoop of the region whose tag copies are lost");
+        push(lookup_op(sound, 5, FSNP_SHARED), 0);
+        drain(100);
+        expect_last(DRES_FORWARD, "snoop of an absent granule in a sound way of the set");
+        // fills of the set allocate nothing, so the failed way is never reused
+        for (int index = 0; index < NUM_WAYS + 2; index++) begin
+          push(complete_op(make_region(920 + index, fatal_set), 1, GS_U), 0);
+          drain(100);
+          expect_last(DRES_DONE, "completion in a set quarantined by injection");
+        end
+        reports_before = error_reports;
+        push(lookup_op(region, 3, FSNP_UNIQUE), 0);
+        drain(100);
+        check(error_reports == reports_before, "fatal way reported again in a quarantined set");
+        check(p3_fatal_seen[fatal_set][way], "failed way rewritten after the quarantine");
+      end
     end
   endtask
 
@@ -3038,9 +3097,19 @@ module tb_dir_slice;
     tracker_active = 0;
   endtask
 
+  // The ways of a set that P3 last decoded with both tag copies uncorrectable
+  logic [NUM_WAYS-1:0] p3_fatal_seen[NUM_SETS];
+
+  always @(posedge clk) begin
+    if (rst_n && dut.p3_r.valid) begin
+      p3_fatal_seen[set_of_region(region_of_granule(dut.p3_r.op.granule))] <= dut.p3_fatal_r;
+    end
+  end
+
   // Counts every error report.
   always @(posedge clk) begin
     if (rst_n && err.valid) error_reports <= error_reports + 1;
+    if (rst_n && err.valid && err.err == ERR_DIR_FATAL) fatal_reports <= fatal_reports + 1;
     if (rst_n && evt_ce) ce_events <= ce_events + 1;
     if (rst_n && evt_ue) ue_events <= ue_events + 1;
   end

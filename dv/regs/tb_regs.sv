@@ -675,20 +675,28 @@ module tb_regs;
     check(inj_pulses == 1, $sformatf("%0d injection pulses for one ARM", inj_pulses));
     check(
         inj_seen.dslice == 2'd3 && inj_seen.set == 7'h5A && inj_seen.way == 3'd5 &&
-              inj_seen.tag_copy && inj_seen.second_copy &&
+              inj_seen.tag_copies == 2'b10 &&
               inj_seen.mask == {8'hA5, 32'h0123_4567, 32'hDEAD_BEEF},
         $sformatf("injection fields %p", inj_seen));
     expect_read(12'h0C0, 32'h0025_5A30, "INJ_CTRL after the injection");
     // state codeword
     wr(12'h0C0, 32'h0001_0101);
     idle(6);
-    check(inj_pulses == 2 && !inj_seen.tag_copy && inj_seen.way == 3'd1 && inj_seen.set == 7'h1,
-          "state codeword injection");
-    // codeword 3 arms nothing
-    wr(12'h0C0, 32'h0030_0001);
-    idle(3);
-    check(inj_pulses == 2, "codeword 3 made an injection");
-    expect_read(12'h0C0, 32'h0030_0000, "ARM after codeword 3");
+    check(inj_pulses == 2 && inj_seen.tag_copies == 2'b00 && inj_seen.way == 3'd1
+          && inj_seen.set == 7'h1, "state codeword injection");
+    // codeword 3 chooses both tag copies and holds ARM like any other
+    land_delay = 0;
+    wr(12'h0C0, 32'h0036_4221);
+    idle(6);
+    check(inj_pulses == 3 && inj_seen.tag_copies == 2'b11 && inj_seen.dslice == 2'd2
+          && inj_seen.set == 7'h42 && inj_seen.way == 3'd6, $sformatf(
+          "both tag copies injection %0d pulses, fields %p", inj_pulses, inj_seen));
+    expect_read(12'h0C0, 32'h0036_4221, "ARM with codeword 3 while the write is outstanding");
+    @(negedge clk);
+    inj_done = 1'b1;
+    @(negedge clk);
+    inj_done = 1'b0;
+    expect_read(12'h0C0, 32'h0036_4220, "ARM after the write to both tag copies");
     // ARM holds until the corrupting write is reported, and the registers are locked meanwhile
     land_delay = 0;
     wr(12'h0C4, 32'h0000_0003);
@@ -700,7 +708,7 @@ module tb_regs;
     wr(12'h0C0, 32'h0001_0121);
     expect_read(12'h0C4, 32'h0000_0003, "INJ_MASK0 locked while armed");
     expect_read(12'h0C0, 32'h0002_0311, "INJ_CTRL locked while armed");
-    check(inj_pulses == 3, "a second ARM while armed made an injection");
+    check(inj_pulses == 4, "a second ARM while armed made an injection");
     @(negedge clk);
     inj_done = 1'b1;
     @(negedge clk);

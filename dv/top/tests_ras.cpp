@@ -492,12 +492,17 @@ static TestRegistration apb_registers("apb_registers", [](Bench& b) {
     b.apb_write(reg.offset, original);
   }
 
-  // W1S: CNT_CTRL reads zero, and ARM with CODEWORD 3 arms nothing and clears at once
+  // W1S: CNT_CTRL reads zero, and ARM with CODEWORD 3 (both tag copies, zero mask) clears after its write
   b.apb_write(REG_CNT_CTRL, 0xFFFFFFFF);
   if (b.apb_read(REG_CNT_CTRL) != 0) b.env.error("test: CNT_CTRL does not read zero after a write");
+  b.apb_write(REG_INJ_MASK0, 0);
+  b.apb_write(REG_INJ_MASK1, 0);
+  b.apb_write(REG_INJ_MASK2, 0);
   b.apb_write(REG_INJ_CTRL, 0x00300001);
   u32 ctrl = b.apb_read(REG_INJ_CTRL);
-  if (ctrl != 0x00300000) b.env.error("test: INJ_CTRL with CODEWORD 3 and ARM reads %08x, expected 00300000", ctrl);
+  for (int poll = 0; poll < 500 && (ctrl & 1); poll++) ctrl = b.apb_read(REG_INJ_CTRL);
+  if (ctrl != 0x00300000)
+    b.env.error("test: INJ_CTRL with CODEWORD 3 and ARM reads %08x after 500 polls, expected 00300000", ctrl);
   b.apb_write(REG_INJ_CTRL, 0);
 
   // IRQ_ENABLE.FATAL stays 1

@@ -77,8 +77,7 @@ module rpf_dir_write
   logic                         inj_armed_r;
   set_t                         inj_set_r;
   way_t                         inj_way_r;
-  logic                         inj_tag_r;
-  logic                         inj_second_r;
+  logic      [             1:0] inj_copies_r;
   logic      [STATE_CODE_W-1:0] inj_mask_r;
   logic                         inj_aimed;
   logic                         inj_hit;
@@ -91,13 +90,18 @@ module rpf_dir_write
   assign write_ways = i_init_busy ? '1 : o_p3_ways;
   assign write_set  = i_init_busy ? i_init_set : i_p3_set;
 
+  // Both tag copies take the same mask when both are chosen.
   always_comb begin
-    if (!inj_tag_r) begin
+    if (inj_copies_r == '0) begin
       inj_way_mask = way_code_t'(inj_mask_r) << STATE_LSB;
-    end else if (!inj_second_r) begin
-      inj_way_mask = way_code_t'(inj_mask_r[TAG_CODE_W-1:0]) << TAG0_LSB;
     end else begin
-      inj_way_mask = way_code_t'(inj_mask_r[TAG_CODE_W-1:0]) << TAG1_LSB;
+      inj_way_mask = '0;
+      if (inj_copies_r[0]) begin
+        inj_way_mask |= way_code_t'(inj_mask_r[TAG_CODE_W-1:0]) << TAG0_LSB;
+      end
+      if (inj_copies_r[1]) begin
+        inj_way_mask |= way_code_t'(inj_mask_r[TAG_CODE_W-1:0]) << TAG1_LSB;
+      end
     end
   end
 
@@ -117,15 +121,13 @@ module rpf_dir_write
       inj_armed_r <= 1'b0;
       inj_set_r <= '0;
       inj_way_r <= '0;
-      inj_tag_r <= 1'b0;
-      inj_second_r <= 1'b0;
+      inj_copies_r <= '0;
       inj_mask_r <= '0;
     end else if (i_inj.valid && i_inj.dslice == dslice_id_t'(DSLICE)) begin
       inj_armed_r <= 1'b1;
       inj_set_r <= i_inj.set;
       inj_way_r <= i_inj.way;
-      inj_tag_r <= i_inj.tag_copy;
-      inj_second_r <= i_inj.second_copy;
+      inj_copies_r <= i_inj.tag_copies;
       inj_mask_r <= i_inj.mask;
     end else if (inj_hit) begin
       inj_armed_r <= 1'b0;

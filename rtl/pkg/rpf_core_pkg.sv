@@ -345,8 +345,7 @@ package rpf_core_pkg;
     dslice_id_t dslice;
     set_t set;
     way_t way;
-    logic tag_copy;  // 0: state codeword, 1: tag codewords
-    logic second_copy;
+    logic [1:0] tag_copies;  // bit per tag copy, none for the state codeword
     logic [71:0] mask;
   } inj_t;
 

@@ -71,8 +71,7 @@ module rpf_ras
       inj_r.dslice <= i_inj.dslice;
       inj_r.set <= i_inj.set;
       inj_r.way <= i_inj.way;
-      inj_r.tag_copy <= i_inj.tag_copy;
-      inj_r.second_copy <= i_inj.second_copy;
+      inj_r.tag_copies <= i_inj.tag_copies;
       inj_r.mask <= i_inj.mask;
       inj_dslice_r <= i_inj.dslice;
       inj_set_r <= i_inj.set;

@@ -429,7 +429,7 @@ module rpf_regs
   end
 
   // INJECTION
-  // ARM holds until the RAS unit reports the corrupting write. A codeword of 3 arms nothing.
+  // ARM holds until the RAS unit reports the corrupting write.
   logic        inj_arm_r;
   logic        inj_start;
   logic [31:0] inj_ctrl_r;
@@ -447,7 +447,7 @@ module rpf_regs
 
   assign inj_ctrl_nxt = merge(inj_ctrl_r, i_pwdata, byte_mask) & INJ_CTRL_BITS;
   assign inj_mask2_nxt = merge({24'd0, inj_mask2_r}, i_pwdata, byte_mask);
-  assign inj_start = !inj_arm_r && sel_inj_ctrl && write_ones[0] && inj_ctrl_nxt[21:20] != 2'd3;
+  assign inj_start = !inj_arm_r && sel_inj_ctrl && write_ones[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -485,8 +485,8 @@ module rpf_regs
   assign o_inj.dslice = inj_ctrl_r[5:4];
   assign o_inj.set = inj_ctrl_r[14:8];
   assign o_inj.way = inj_ctrl_r[18:16];
-  assign o_inj.tag_copy = inj_ctrl_r[21:20] != 2'd0;
-  assign o_inj.second_copy = inj_ctrl_r[21:20] == 2'd2;
+  // CODEWORD 1, 2 and 3 are already the masks of tag copy 0, copy 1 and both.
+  assign o_inj.tag_copies = inj_ctrl_r[21:20];
   assign o_inj.mask = {inj_mask2_r, inj_mask1_r, inj_mask0_r};
 
   // READ DATA
