@@ -334,8 +334,11 @@ the issue stage picks another granule meanwhile.
 - A clean granule (state S) counts as answered I when its timer fires.
 - A possibly dirty granule already has its reserved line. A small writer
   fills it with zero data and every poison bit set, one granule at a time,
-  on the crossbar's line-buffer write port, which it takes only when the
-  crossbar and the atomic unit leave it idle. The granule stays
+  on the crossbar's line-buffer write port. It takes the port when the
+  crossbar and the atomic unit leave it idle, and ahead of them once a beat
+  has waited 8 cycles and no stalled transfer of theirs holds the port, so
+  steady writeback and atomic traffic cannot delay the region's return to
+  service without bound. The granule stays
   ``GR_SLICE`` until beat 1 is written, then turns ``GR_DIRTY`` with that
   line, and the outcome, claim and writeback go on as for a dirty answer.
   If a command ended the granule meanwhile, the line is freed instead.
@@ -367,11 +370,28 @@ as the crossbar's with the port in the way field, and leaves when it reaches
 the head. The ``SRSP_ERROR`` takes a response slot, which is marked as
 holding no message.
 
-Once the earlier response is handed over, only its slot knows the granule,
-and the crossbar reports the slice's acceptance a few cycles late, so a
-request arriving then is not checked. Closing that window exactly would need
-the crossbar to stamp each request with its port's count of accepted
-responses, which we left out to keep the crossbar unchanged.
+Once the earlier response is handed over, only its slot knows the granule.
+The crossbar reports the slice's acceptance a few cycles late, and a request
+can wait at its port for many cycles, so the slots are ordered with the
+requests by counts:
+
+- each crossbar port counts the tracked responses its slice has accepted
+  (modulo 256), and every request carries that count from its handshake to
+  admission;
+- the tracker numbers each slot in its port's hand-off order, which is the
+  order the port accepts them, so a slot whose number is below the request's
+  count was accepted before the request was sent and does not flag it;
+- each port also gives the tracker the count of its oldest request not yet
+  admitted, and a slot whose done report has arrived is freed only once its
+  number is below that count, so no request sent before the acceptance can
+  miss it.
+
+A slot hit also keeps the request from the direct check, because the
+request has no chain to join. Snoops and recall messages stop waiting for a
+slot at its done report, as before. When all 32 slots are in use, slots with
+a done report free at once, so a port whose admission stalls cannot hold up
+responses to other ports. A repeat of such a response can then go
+unflagged.
 
 Fences
 ------
@@ -421,9 +441,13 @@ in the recall engine, so it names the line of the claimed writeback that its
 tracker lookup shows. A snoop that takes the claim carries the stamp to the
 snoop engine as above.
 
-The tracker lookup shows a claimed writeback only until its DBIDResp. A
-writeback checked after that is counted as performed at its check, although
-the claimed writeback's data may not have reached the home yet.
+The tracker lookup shows a claimed writeback as a claim only until its
+DBIDResp, because a snoop no longer takes the data after that. From the
+DBIDResp to its Comp the lookup marks it as unacknowledged instead, and a
+slice writeback of the granule checked in that time gets ``DRES_WAIT``. It
+is checked again once the claimed writeback has left, finds the data gone
+and is performed at that check, so the write never counts as performed
+before the home has acknowledged the data.
 
 Each stream keeps its open fences in a ring of four indexed by sequence
 number, so fences admitted from different ports in any order still complete

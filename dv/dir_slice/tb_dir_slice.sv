@@ -245,6 +245,7 @@ module tb_dir_slice;
     logic     wb_claimed;
     trk_id_t  wb_entry;
     line_id_t wb_line;
+    logic     wb_unacked;  // the claim is past DBIDResp and waits for its Comp
     logic     up_unsent;
     logic     up_home;
     trk_id_t  up_entry;
@@ -278,6 +279,7 @@ module tb_dir_slice;
   int unsigned       m_orphan_taken    [ granule_t];
   bit                handoff_hold;
   int unsigned       claims_handed;
+  int unsigned       wb_unacked_waits;  // writeback checks held for a claim's Comp
   int unsigned       ue_handoffs;
 
   // The region entry of a region
@@ -709,6 +711,9 @@ module tb_dir_slice;
               e.new_gs = GS_I;
             end else if (hit_ue && !rcl_hit) begin
               code = DRES_WAIT;
+            end else if (trk.wb_unacked) begin
+              code = DRES_WAIT;
+              wb_unacked_waits++;
             end else if (!(quarantined && hit_way < 0)) begin
               code = DRES_WB_TAKEN;
               // The claim that holds the data, in the recall engine or the tracker, takes the stamp.
@@ -1253,7 +1258,11 @@ module tb_dir_slice;
     end
     foreach (m_trk[granule]) begin
       if (granule_busy(granule)) continue;
-      if (m_trk[granule].wb_claimed && chance(5)) m_trk[granule].wb_claimed = 0;
+      if (m_trk[granule].wb_unacked && chance(10)) m_trk[granule].wb_unacked = 0;
+      if (m_trk[granule].wb_claimed && chance(5)) begin
+        m_trk[granule].wb_claimed = 0;
+        m_trk[granule].wb_unacked = chance(50);
+      end
       if (m_trk[granule].rsp_held && chance(10)) m_trk[granule].rsp_held = 0;
       if (m_trk[granule].up_unsent && chance(10)) begin
         m_trk[granule].up_unsent = 0;
@@ -1379,6 +1388,7 @@ module tb_dir_slice;
       trk_cam.wb_claimed = row.wb_claimed;
       trk_cam.wb_entry = row.wb_entry;
       trk_cam.wb_line = row.wb_line;
+      trk_cam.wb_unacked = row.wb_unacked;
       trk_cam.upgrade_unsent = row.up_unsent;
       trk_cam.upgrade_at_home = row.up_home;
       trk_cam.upgrade_entry = row.up_entry;
@@ -2655,6 +2665,7 @@ module tb_dir_slice;
           wb_claimed: 0,
           wb_entry: '0,
           wb_line: '0,
+          wb_unacked: 0,
           up_unsent: 0,
           up_home: 1,
           up_entry: trk_id_t'(45),
@@ -3344,6 +3355,9 @@ module tb_dir_slice;
         checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
     $display("dir_slice: %0d orphan claims handed to the tracker, %0d granule recalls", claims_handed,
              singles_allocated);
+    $display("dir_slice: %0d writeback checks waited for a claimed writeback's Comp",
+             wb_unacked_waits);
+    check(wb_unacked_waits != 0, "no writeback check met a claim past DBIDResp");
     foreach (failure_kinds[kind]) begin
       $display("  %0d x %s", failure_kinds[kind], kind);
     end

@@ -59,7 +59,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make test-top-pending` | top-level tests of features not built yet, outside `make test` |
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS`, and the equivalence proofs of the survivors listed in `dv/mutants/proved.tsv` |
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes, a summary that fails on any task not proved, and the properties' concurrent twins in simulation |
 | `make coverage` | line, branch and cover-point coverage of the counts that the last `make test` wrote (test plan in `doc/test_plan.rst`) |
 | `make model` | the protocol models, outside CI |
@@ -164,21 +164,28 @@ mutants 720 s, test 679 s, coverage 73 s).
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
 
-`make test-top` had 156 runs. On the design as merged, 155 pass and one is a listed known
-failure, `ras_repeat_request` (R11 of the top-level known-failures note, see Known issues).
-A seed sweep of the random tests added `atomic_random_cpu` seed 15 as a 157th run, with a fix
-of the reference model, and the 157 runs were run again only in a build without coverage
-(see the top-level testbench notes).
+`make test-top` has 162 runs. A seed sweep of the random tests added `atomic_random_cpu` seed 15,
+with a fix of the reference model (see the top-level testbench notes). On the design as merged,
+all 162 pass in the build without coverage.
 `make test` passes all 21 targets, and `.ci/run` on a fresh clone with an empty `HOME` passed
 lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
 the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
 unit folders. A fault counts as caught only when its test fails at run time and the same test
-passes on an unchanged copy, which `make mutants` runs first. M13 in the snoop engine and M26
-and M27 in the recall engine are proved equivalent to the original design
-(`dv/mutants/proved.tsv`, `make mutants-equiv`), M16 and M33 are waived with their reasons, and
-M24 in the recall engine survives (known issues). CI runs the rows of the folders in
-`MUTANT_UNITS`, which leave out the recall engine, and `make formal` runs again the proofs of
-those folders. M03 is caught by the snoop engine testbench's own checks from cycle 12, long
+passes on an unchanged copy, which `make mutants` runs first. Five faults survive their tests and
+are listed as equivalent to the original design in `dv/mutants/proved.tsv`, each with its reason
+and its proof script in `dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M26
+and M27 in the recall engine and M33 in the atomic unit. Each gives a loop one pass past the end of
+its array. The proof of M16 covers reads of existing lines only, because every line id a unit holds
+comes from an allocation. M24 in the recall engine is the one waived fault
+(`dv/mutants/waivers.tsv`): it changes only the held states of a recall entry that its release
+frees, which no test can see, and its inductive proof does not pass yet (known issues).
+`make mutants` proves the listed survivors of the folders in `MUTANT_UNITS` again, one at a time,
+so a proof older than the RTL is never accepted. The recall engine is not yet in `MUTANT_UNITS`.
+A row names the line its fault was drawn at. When edits move the code, the fault goes to the
+nearest line with the same text, and the report gives that line. On the design as merged, M16 and
+M33 were proved again. The M26 and M27 scripts now read the recall engine's timers, which their
+earlier proofs predate, and have not yet completed a run on it.
+M03 is caught by the snoop engine testbench's own checks from cycle 12, long
 before its cycle watchdog.
 
 ## Formal proofs
@@ -188,9 +195,8 @@ and prints a summary (`build/formal/summary.txt`) that fails on any task whose v
 a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
 assertions, which the proof front end does not take. Each property is written twice, as a
 one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
-that runs both forms in the simulator (commands in `tools/`). `make formal` also runs again the
-equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for the units that
-`make mutants` covers.
+that runs both forms in the simulator (commands in `tools/`). The equivalence proofs of the
+planted faults run in `make mutants` (see Measured results).
 
 | set | properties | sizes | proof |
 |---|---|---|---|
@@ -199,6 +205,8 @@ equivalence proofs of the planted faults listed in `dv/mutants/proved.tsv` for t
 | `secded` | every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected | 64 and 31 data bits, as the directory uses them | exhaustive, combinational |
 | `rcl_slots` | no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot | the recall engine's 16 entries and four slices | bounded, 6 steps from reset (ABC `bmc3`) |
 | `dir_arb` | a request held at the directory slice arbiter is served within the limit (0 counts as 1) plus 13 cycles, while at most eight snoops arrive once a source starves | `rpf_dir_arb`, every `STARVE_LIMIT` from 0 to 255 | k-induction, k = 4 |
+| `dir_decide` | a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a snoop lookup writes nothing; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks | `rpf_dir_decide` as built (8 ways, 32 granules a region), every input | exhaustive, combinational |
+| `fence` | a completing fence is the oldest open fence of its stream and was admitted; a release completes only when no epoch of its stream up to the one it closed has a write outstanding | `rpf_fence_engine` with 5-bit counters and two sources of performed writes (16 streams, 8 epochs, rings of four and eight ports as built) | k-induction, k = 1 |
 
 A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16
 entries in use, but no later state. The induction of `fifo`, `rr_arb` and `dir_arb` is strengthened
@@ -207,6 +215,39 @@ arbiter's mask shape, the directory arbiter's wait counters and age order), whic
 counts as assertions like the others. The `dir_arb` bound is the limit plus 13: eight snoops and
 one grant to each of the five other sources that waited longer. Its random driver measured a
 longest wait of 13 cycles past the limit.
+
+The `dir_decide` proof takes the lookup as the view builds it: at most one hit way, which is
+valid, and each way's state of the granule and other-granule flag read from the way's own
+states. A slice answers a snoop with I or S. The decision does not see which snoop an outcome
+belongs to, so that the granule is I after SnpUnique or SnpCleanInvalid rests on the slice
+answering those with I, which this proof does not cover. A completion writes the granted state
+over the row, so a slice asking for less than it holds would lower it. The proof leaves that case
+to the slices. The unit's own immediate assertions are taken out of this proof, because they hold
+only in the slice's context: on free inputs, a writeback check of a granule that the atomic unit
+holds and whose writeback is already claimed gives an atomic and a tracker command together.
+They still run in the simulator, where the random driver keeps to that context.
+
+The `fence` proof models the crossbar's stamps: a write takes its stream's current epoch, a fence
+the next sequence number, a release closes the current epoch, at most one fence of a stream opens
+in a cycle and at most four are open. A fence is admitted once after it opens, a performed write
+was counted, and the counters stay in range, which the write block keeps in the design but this
+proof assumes. The induction is strengthened with the engine's counters, ring heads and slots
+against the model, the open fences filling the ring from its head, the open releases having
+closed the epochs just below the current one, and only those epochs and the current one holding
+writes.
+
+The tracker's chains (one head, each request leaving once and in admission order for its
+granule) have no proof yet. They are checked by the tracker's concurrent chain assertion in
+simulation only.
+
+The two new tasks took these process times in `make formal`, on an eight-core machine that other
+builds kept busy. The whole of `make -j3 formal` took 365 s and 393 s of CPU there in two runs,
+with all eleven tasks proved and every random driver passing.
+
+| task | process time |
+|---|---|
+| `dir_decide-all` | 3 s |
+| `fence-small` | 156 s to 189 s in three runs |
 
 ## Coverage
 
@@ -226,6 +267,10 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
+| The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
+| Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
+| The tracker's chains have no formal proof | One head per chain, each request leaving once, and leaving in admission order for its granule are checked by the tracker's concurrent chain assertion in simulation only |
+| `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
 | An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall was built on a branch, but with a granule recall and a region recall live on one region, the directory slice's view of the recall lookup loses the region entry when the granule entry is released, and `test-dir-slice` fails. The lookup needs to report the region entry beside the granule entry |
 | Clock missed on the unbuffered netlist of the whole top (-584 ps, +9 ps by the layout estimate) | `make synth` of the whole top runs again since the atomic unit's operands moved into RAMs. The failing endpoints lie in the atomic unit (its line states through the far lookup into the far RAM's read register, -584 ps, and into its own loss and CompAck bookkeeping, -90 ps), in the tracker's fence parking (-217 ps, measured before the parking was changed) and in tracker entries reached from the atomic unit (-97 ps). See `syn/README.rst` |
 | Unit runs that miss on the netlist | The tracker misses by 351 ps from `i_rcl_wb` to `o_atm_far_lookup_line`, a through path of the unit run, and by 96 ps into its fence parking from `i_dir_res`. The directory slice misses by 113 ps on a through path with unbuffered fan-outs of 104 and 150 |
@@ -234,15 +279,12 @@ and branches that no run reached to `build/cov/missed.txt`.
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning, not reached by any test. The slice then holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads wait through that window, snoops do not |
 | Reads of a region under uncorrectable-error recovery wait for each granule's recall answer | A read's check waits while a recall holds its granule U, which closes the window where a dirty answer is neither sent nor claimed. Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles) |
-| Slice protocol error 6 is not checked for a repeat admitted after the earlier response has left its tracker entry and before the slice accepts it (known failure R11, `ras_repeat_request`) | The tracker checks only entries whose response it still holds, which never gives a false error. The specification states the window (Slice protocol errors), and the test, written before that sentence, asks for the check in it. Closing it needs the crossbar to tell the tracker which responses each port has accepted, in order with the port's requests |
+| Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
-| The poisoned data of a timed-out granule takes the crossbar's line-buffer write port only when it is idle | Continuous writeback and atomic-unit writes could hold back the region's return to service. Not seen in any run |
-| A writeback checked after a claimed writeback's DBIDResp that holds its data counts as performed at its check | The tracker's lookup shows a claimed writeback only until its DBIDResp. Not reached by any test that we know of |
 | The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The tracker top is past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has about 1,170 lines and is not split |
-| Planted fault M24 in the recall engine survives | Only `RCMD_RELEASE` behaves differently under it, and it frees the entry in the same cycle, so no test can see the change. No inductive proof was written, so the recall engine's rows stay out of CI. The proofs of M26 and M27 (`make mutants-equiv`) ran on the recall engine before its message timers, and the rows now name the same loops at their new lines |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
