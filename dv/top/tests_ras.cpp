@@ -507,6 +507,9 @@ static TestRegistration apb_registers("apb_registers", [](Bench& b) {
   // copies of way 0 of set 0. The mask is zero, so nothing is corrupted.
   b.apb_write(REG_CNT_CTRL, 0xFFFFFFFF);
   if (b.apb_read(REG_CNT_CTRL) != 0) b.env.error("test: CNT_CTRL does not read zero after a write");
+  b.apb_write(REG_INJ_MASK0, 0);
+  b.apb_write(REG_INJ_MASK1, 0);
+  b.apb_write(REG_INJ_MASK2, 0);
   b.apb_write(REG_INJ_CTRL, 0x00300001);
   u32 ctrl = b.apb_read(REG_INJ_CTRL);
   for (int poll = 0; poll < 500 && (ctrl & 1); poll++) ctrl = b.apb_read(REG_INJ_CTRL);
