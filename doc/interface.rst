@@ -823,7 +823,7 @@ Each directory way holds a 72-bit state codeword (64 state bits under SECDED) an
 
 - A single-bit error is corrected, and the corrected codeword is written back by the same operation. A double-bit error in one tag copy while the other copy decodes is repaired from that copy. Both count as correctable.
 - A double-bit error in the state codeword of a valid way starts uncorrectable-error recovery. The region is treated as fully present and dirty, its snoops are forwarded, and a recall of all 32 granules starts. Possibly dirty granules need lines, so every message carries a line reservation. When every granule has answered and every dirty one is claimed, the way is invalidated with correct check bits, ``IRQ_RAW.UE_DONE`` is set, and the region is back in service. Requests to the region wait until then. A double-bit error in the state codeword of an invalid way is counted and the way is rewritten invalid.
-- Both tag copies uncorrectable is outside the fault model. It is fatal, and the set is quarantined until reset: the failed way is not allocated, and every snoop to a region of that set is forwarded to its owning slice. The captured address is zero.
+- Both tag copies uncorrectable is outside the fault model. It is fatal, and the set is quarantined until reset. No way of the set is allocated again: a read or upgrade to a region that misses in the set completes without allocating, and a writeback or Evict that misses there is checked as for a granule held U, so its data goes to the home. Every snoop to a region of that set is forwarded to its owning slice. The captured address is zero.
 - Errors of three or more bits in one codeword are outside the fault model.
 
 The RAS unit holds up to eight regions under recovery, shared by the four directory slices. Directory slice ``d`` (0 to 3) queues a new region only while at least ``d + 1`` entries are free, so slices that detect errors in the same cycle never compete for one entry. When a slice finds no room, the uncorrectable way is neither reported, counted nor captured, and nothing is queued. The way keeps its uncorrectable codeword, so the region is still treated as fully present and dirty: its snoops are forwarded, and writebacks, Evicts and completions to it wait. The first lookup, update or scrub read of the set after room is free queues the region and reports the error then. An entry frees when its way is rewritten invalid, so ``STATUS.UE_BUSY`` reads 1 from the first queued region until the last one is back in service.
