@@ -116,12 +116,14 @@ mutants 720 s, test 679 s, coverage 73 s).
   two tag copies, victim choice by the lowest invalid way, else by fewest present granules with a
   pseudo-LRU tie break, scrub,
   injection and initialisation.
-- The recall engine: 16 region recalls with claims of dirty data and hand-off of the claimed
-  writebacks.
+- The recall engine: 16 recalls, each of a whole region or of one granule that an atomic
+  needs, with claims of dirty data and hand-off of the claimed writebacks. The recall lookup
+  reports a region entry and a granule entry side by side, and shows a recall message as
+  issued until its outcome is applied, so a snoop meeting a dirty answer takes its data.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
 - The RAS unit: scrub walks of the four directory slices at the programmed interval, error
-  injection followed by a read of the set, and a queue of eight regions under
+  injection into the state codeword, either tag copy or both, followed by a read of the set, and a queue of eight regions under
   uncorrectable-error recovery shared by the slices, with `UE_BUSY` and `UE_DONE`.
 - APB4 registers, first-error capture with the full record, counters that count every slice
   reporting in a cycle, and interrupt. A data parity error and poison on one RXDAT beat are
@@ -131,11 +133,12 @@ mutants 720 s, test 679 s, coverage 73 s).
   or as dirty with a line of poisoned data that the home receives as a poisoned WriteBackFull.
   The late answer is discarded, and its data goes to a line kept for the purpose.
 - Slice protocol error 6 (a second coherent request for a granule from its port), checked at
-  tracker admission without false errors, with the window stated in the specification.
+  tracker admission against every earlier response of the port that its slice has not yet
+  accepted, without false errors.
 - The atomic unit, near mode: 64 unique lines, all ten operations in both sizes with poison,
   per-line queues in admission order, one atomic per cycle on a held line with result
   forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
-  atomic, a region recall first when the owning slice holds the granule, snoops that take a
+  atomic, a recall of that granule alone first when the owning slice holds it, snoops that take a
   held line with its data, slice requests that wait behind the line's writeback, and
   writeback of the least recently used idle line when all 64 are in use. Results reach the
   slices as one-flit `SRSP_ATOMIC` responses through the crossbar.
@@ -146,6 +149,11 @@ mutants 720 s, test 679 s, coverage 73 s).
   queue is empty.
 - Tracker timeouts of atomic acquisitions and far atomics, reported to the atomic unit, which
   answers the atomics concerned with data zero and poison.
+- Both tag copies of a way uncorrectable: a fatal error with interrupt, and the set is
+  quarantined until reset (no allocation, every snoop forwarded, misses checked as held U).
+- A writeback's check waits while a claimed writeback of its granule is between DBIDResp and
+  Comp, so the write counts as performed only once the home has acknowledged the data. The
+  poisoned data of a timed-out recall goes first at the line-buffer write port after 8 cycles.
 - Fences on 16 streams: writes stamped with their stream's epoch at the slice-port handshake,
   system-scope releases completed once every covered write is performed, fences of a stream
   completed in ingress order, four fences and a bounded count of writes outstanding per stream.
