@@ -2894,6 +2894,88 @@ module tb_dir_slice;
     end
   endtask
 
+  // A slice writeback of a granule whose claimed writeback is past its DBIDResp waits for the
+  // Comp, then is performed with no claim left to inherit its stamp. The region is missing from
+  // the directory in round 0 and held again without the granule in round 1.
+  task automatic test_writeback_unacked();
+    int unsigned waits_before;
+    phase = "writeback unacked";
+    quiet_config();
+    waits_before = wb_unacked_waits;
+    for (int round = 0; round < 2; round++) begin
+      region_t    region;
+      granule_t   granule;
+      line_id_t   line;
+      rcl_alloc_t alloc;
+      int         entry;
+      dir_op_t    release_op;
+      string      what;
+      trk_row_t   row;
+      region = make_region(970 + round, 100);
+      granule = granule_join(region, 5'd7);
+      line = line_id_t'(70 + round);
+      what = $sformatf("round %0d", round);
+
+      // recall claim, released and handed to the tracker
+      entry = -1;
+      for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+        if (!m_rcl_used[candidate]) entry = candidate;
+      end
+      check(entry >= 0, "no free recall entry");
+      if (entry < 0) continue;
+      alloc = '0;
+      alloc.region = region;
+      alloc.gstates[2*7+:2] = GS_U;
+      recall_alloc(rcl_id_t'(entry), alloc, cycle);
+      m_rcl_msg[entry][7] = 1;
+      begin
+        dir_op_t answer;
+        answer = recall_outcome_op(region, 7, entry, 1);
+        answer.line = line;
+        push(answer, 0);
+      end
+      drain(100);
+      check(last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_CLAIM, {"dirty answer not claimed: ", what
+            });
+      release_op = make_op(DOP_RCL_RELEASE, region, 0);
+      release_op.tag = 8'(entry);
+      m_rcl_release[entry] = 1;
+      push(release_op, 0);
+      drain(100);
+      run(12);
+      row = m_trk.exists(granule) ? m_trk[granule] : '0;
+      check(row.wb_claimed && row.wb_line == line, {"tracker holds no claim: ", what});
+
+      if (round == 1) begin
+        push(complete_op(region, 3, GS_U), 0);
+        drain(100);
+        check(way_of(region) >= 0, {"region not allocated again: ", what});
+      end
+
+      // DBIDResp of the claimed writeback
+      m_trk[granule].wb_claimed = 0;
+      m_trk[granule].wb_unacked = 1;
+      for (int attempt = 0; attempt < 2; attempt++) begin
+        push(check_op(region, 7, DREQ_WRITEBACK), 0);
+        drain(100);
+        expect_last(DRES_WAIT, $sformatf("writeback before the Comp, attempt %0d: %s", attempt, what
+                    ));
+        check(!last_trk_cmd_valid, {"tracker command from a waiting writeback: ", what});
+      end
+
+      // Comp of the claimed writeback
+      m_trk[granule].wb_unacked = 0;
+      push(check_op(region, 7, DREQ_WRITEBACK), 0);
+      drain(100);
+      expect_last(DRES_WB_TAKEN, {"writeback after the Comp: ", what});
+      check(!last_trk_cmd_valid, {"stamp passed on after the Comp: ", what});
+      m_trk.delete(granule);
+    end
+    check(wb_unacked_waits == waits_before + 4, $sformatf(
+          "model counted %0d writeback waits for a claim past DBIDResp, want 4",
+          wb_unacked_waits - waits_before));
+  endtask
+
   // A claim outlives the release of its recall entry. Each follower meets the release at P3.
   // The region was a victim, so the directory no longer holds it and only the claim keeps the
   // snoop and the read off the stale state.
@@ -3325,6 +3407,7 @@ module tb_dir_slice;
   initial begin
     int unsigned seeds;
     int unsigned first_seed;
+    int unsigned random_waits;
     failures = 0;
     checks = 0;
     cycle = 0;
@@ -3370,8 +3453,10 @@ module tb_dir_slice;
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
     end
+    random_waits = wb_unacked_waits;
     // Placed after the random runs, whose pair coverage depends on the cycle they start in.
     test_recall_answer_window();
+    test_writeback_unacked();
 
     phase = "coverage";
     for (int older = 0; older < NUM_KINDS; older++) begin
@@ -3392,8 +3477,8 @@ module tb_dir_slice;
         checks, ops_done, recalls_allocated, ue_handoffs, injections_landed, error_reports, cycle);
     $display("dir_slice: %0d orphan claims handed to the tracker, %0d granule recalls", claims_handed,
              singles_allocated);
-    $display("dir_slice: %0d writeback checks waited for a claimed writeback's Comp",
-             wb_unacked_waits);
+    $display("dir_slice: %0d writeback checks waited for a claimed writeback's Comp, %0d of them in random traffic",
+             wb_unacked_waits, random_waits);
     check(wb_unacked_waits != 0, "no writeback check met a claim past DBIDResp");
     foreach (failure_kinds[kind]) begin
       $display("  %0d x %s", failure_kinds[kind], kind);
