@@ -110,6 +110,7 @@ module rpf_dir_decide_formal
   logic       old_ue;
   logic       written;
   logic       handed;
+  logic       handed_single;
   logic       drop_own;
   logic       drop_any;
   logic       drop_grant;
@@ -125,6 +126,11 @@ module rpf_dir_decide_formal
   // A region taken by a recall entry keeps its states in the entry.
   assign handed = decision.alloc_valid && (decision.alloc.way == target)
       && (decision.alloc.gstates == old_entry.gstates);
+
+  // A granule recall takes the one granule with its state, and the way keeps the rest.
+  assign handed_single = decision.alloc_valid && decision.alloc.single
+      && (decision.alloc.way == target) && (decision.alloc.gidx == gidx)
+      && (decision.alloc.gstates == gstate_set('0, gidx, gstate_at(old_entry.gstates, gidx)));
 
   // Operations that may lower the granule they name, and those that may lower the whole way
   assign drop_own = (i_op.opc == DOP_SNP_OUTCOME) || ((i_op.opc == DOP_CHECK)
@@ -144,7 +150,8 @@ module rpf_dir_decide_formal
       now = decision.target_entry.valid ?
           gstate_at(decision.target_entry.gstates, gidx_t'(granule)) : GS_I;
       if (written && rank(now) < rank(was)
-          && !(drop_any || ((drop_own || drop_grant) && gidx_t'(granule) == gidx))) begin
+          && !(drop_any || ((drop_own || drop_grant || handed_single) && gidx_t'(granule) == gidx)))
+      begin
         drop_ok = 1'b0;
       end
       if (i_valid && written && drop_grant && gidx_t'(granule) == gidx
