@@ -168,9 +168,9 @@ mutants 720 s, test 679 s, coverage 73 s).
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 95.6% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 105 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | Whole top +9 ps by the layout estimate and -584 ps on the unbuffered netlist (miss). Nine of eleven units meet on both figures, and the tracker and the directory slice miss on the netlist. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 | Whole top +30 ps by the layout estimate and -314 ps on the unbuffered netlist (miss), on commit 0d5b064. Nine of eleven units meet on both figures, and the tracker (-27 ps) and the atomic unit (-62 ps) miss on the netlist. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
-| synthesized netlist of the top: one top-level test, and every control output known after reset from X | reset from X met; no top-level test has run on the netlist | `make synth-gates SYNTH_MEMORY_MAX_BITS=8192` |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
 `make test-top` has 162 runs. A seed sweep of the random tests added `atomic_random_cpu` seed 15,
 with a fix of the reference model (see the top-level testbench notes). On the design as merged,
@@ -275,24 +275,24 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
+| Clock missed on the unbuffered netlist of the whole top (-314 ps, +30 ps by the layout estimate) | `make synth` on commit 0d5b064, the merged RTL, gives a total negative slack of -11,100 ps. Of the failing endpoints, 180 lie in the atomic unit (its line states into the acquisition's pending flag, -314 ps, and into its loss and CompAck flags, to -156 ps), 39 in the crossbar and 18 in the recall engine. The far-atomic loop through the tracker, the worst path before (-557 ps), is gone. Two fixes of the atomic unit's bookkeeping were tried, and the second made the top worse and was reverted. Taking the issued line's queue count a cycle later is the next step. See `syn/README.rst` |
+| Unit runs that miss on the netlist | The atomic unit misses by 62 ps at its pending flag and the tracker by 27 ps from `i_rxrsp` into its entries (`make synth-unit`, on the commits named in `syn/README.rst`). The directory slice now meets the clock |
+| A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known |
+| Requests refused with slice protocol error 6 still count as earlier requests | This follows the specification, but the reference model does not count them, and no test covers the case |
+| The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
+| The granule recall's lookup is not timed on its own | The lookup now reports a region and a granule hit side by side. The whole top was synthesized with it (first row), but the recall engine's and directory slice's unit runs predate it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
+| `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
 | Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
 | The tracker's chains have no formal proof | One head per chain, each request leaving once, and leaving in admission order for its granule are checked by the tracker's concurrent chain assertion in simulation only |
 | `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
-| An acquisition or far atomic whose owning slice holds the granule recalls the whole region | The specification asks for one `SSNP_RECALL` for the granule. `atomic_granule_recall` waits in `make test-top-pending`. A granule recall was built on a branch, but with a granule recall and a region recall live on one region, the directory slice's view of the recall lookup loses the region entry when the granule entry is released, and `test-dir-slice` fails. The lookup needs to report the region entry beside the granule entry |
-| Clock missed on the unbuffered netlist of the whole top (-584 ps, +9 ps by the layout estimate) | `make synth` of the whole top runs again since the atomic unit's operands moved into RAMs. The failing endpoints lie in the atomic unit (its line states through the far lookup into the far RAM's read register, -584 ps, and into its own loss and CompAck bookkeeping, -90 ps), in the tracker's fence parking (-217 ps, measured before the parking was changed) and in tracker entries reached from the atomic unit (-97 ps). See `syn/README.rst` |
-| Unit runs that miss on the netlist | The tracker misses by 351 ps from `i_rcl_wb` to `o_atm_far_lookup_line`, a through path of the unit run, and by 96 ps into its fence parking from `i_dir_res`. The directory slice misses by 113 ps on a through path with unbuffered fan-outs of 104 and 150 |
-| Four units are not laid out | The tracker, the recall engine, the crossbar and the atomic unit are over 40,000 cells and were not laid out, not even at reduced sizes. `make pnr` was not run in one call. The directory slice's testbench sets `DSLICE` to 1 and does not run on its netlist, and the line buffer's hold slack at BC is only 0.8 ps |
-| No top-level test has run on a synthesized netlist | The top's netlist leaves reset with every control output known (`make synth-gates`, with the raised flop-array limit of that run), but the top-level harness has not been built on it |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
-| In a region under uncorrectable-error recovery, a snoop may be forwarded between a slice's dirty recall answer and the recall outcome | Found by reasoning, not reached by any test. The slice then holds I and answers without data, while the dirty data sits in the recall line and reaches the home later in the recall's writeback. Reads wait through that window, snoops do not |
-| Reads of a region under uncorrectable-error recovery wait for each granule's recall answer | A read's check waits while a recall holds its granule U, which closes the window where a dirty answer is neither sent nor claimed. Reasoned cost, not measured beyond `ue_recovery_target` (105 cycles) |
 | Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
 | The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
-| The tracker top is past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has about 1,170 lines and is not split |
+| The tracker top and the recall engine top are past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has 1,264 lines and `rpf_recall_engine.sv` 1,017, and neither is split yet |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
