@@ -1001,12 +1001,11 @@ static TestRegistration ras_scrub_ce("ras_scrub_ce", [](Bench& b) {
 // Region R sits in way 1 behind the way 0 region and every slice holds a
 // granule of it, the odd slices dirty. The error is fatal and quarantines the
 // set: every later snoop to a region of the set reaches its owning slice, and
-// way 1 is never allocated again. The way 0 region holds 9 granules, and six
-// regions then fill ways 2 to 7 with 10 to 15 granules each, so every later
-// region needs a victim. R, with 8, would be the victim if way 1 were still in
-// use. Each new region is given more granules than any other, so the victims
-// are ways 0 and 2 to 7 in turn. R's granules are taken back by CPU reads
-// before the flush, because the directory no longer knows them.
+// no way of the set is allocated again. Reads of thirteen more regions of the
+// set then complete with no recall, and granules of a further region are taken
+// U and either written back dirty or evicted with EVICT_TO_HOME set. Both reach
+// the home, because a writeback or Evict that misses in the set is checked as
+// for a granule held U.
 static TestRegistration ras_ue_both_tags_fatal("ras_ue_both_tags_fatal", [](Bench& b) {
   start(b);
   Tap record;
@@ -1111,55 +1110,84 @@ static TestRegistration ras_ue_both_tags_fatal("ras_ue_both_tags_fatal", [](Benc
   printf("%d snoops to the set answered after the first round\n", set_snoops);
   if (reached.count(elsewhere)) b.env.error("test: snoop of granule %" PRIx64 " outside the set, which no slice holds, reached a slice", elsewhere);
 
-  // Ways 2 to 7, with no victim while way 1 stays out of use
+  // Thirteen more regions of the set, none allocated and none recalled
   messages = record.messages.size();
-  for (int way = 2; way < 8; way++) read_into(regions[way], way + 8);
+  for (int number = 2; number < 15; number++) read_into(regions[number], number + 8);
   for (size_t index = messages; index < record.messages.size(); index++)
     if (record.messages[index].op == SSNP_RECALL)
-      b.env.error("test: recall of granule %" PRIx64 " while ways 0 and 2 to 7 were being filled", record.messages[index].granule);
+      b.env.error("test: recall of granule %" PRIx64 " after the set was quarantined", record.messages[index].granule);
+  for (const auto& [target, granules] : present)
+    for (const auto& [slice, granule] : granules) expect_state(b, slice, granule, GS_S);
 
-  // Seven more regions, each recalling the region with the fewest present granules
-  for (int step = 0; step < 7; step++) {
-    u64 victim = 0;
-    size_t fewest = 64;
-    for (const auto& [other, granules] : present)
-      if (granules.size() < fewest) fewest = granules.size(), victim = other;
-    u64 incoming = regions[8 + step];
-    messages = record.messages.size();
-    read_into(incoming, 1);
-    for (const auto& [slice, granule] : present[victim]) expect_state(b, slice, granule, GS_I);
-    expect_state(b, present[incoming][0].first, present[incoming][0].second, GS_S);
-    for (int more = 0; more < 15 + step; more++) {
-      int slice = (int(incoming) + 1 + more) % NUM_SLICES;
-      u64 granule = granule_in(incoming, slice, (1 + more) / NUM_SLICES);
-      issue(b, slice, SREQ_READ_SHARED, granule);
-      present[incoming].push_back({slice, granule});
-    }
-    settle(b);
-    std::set<u64> expected, recalled;
-    for (const auto& [slice, granule] : present[victim]) expected.insert(granule);
-    for (size_t index = messages; index < record.messages.size(); index++)
-      if (record.messages[index].op == SSNP_RECALL) recalled.insert(record.messages[index].granule);
-    if (recalled != expected)
-      b.env.error("test: region %" PRIx64 " recalled %zu granules, expected the %zu of region %" PRIx64 " (fewest present)", incoming,
-                  recalled.size(), expected.size(), victim);
-    present.erase(victim);
-    printf("region %" PRIx64 " in: victim %" PRIx64 " with %zu granules, %zu recall messages\n", incoming, victim, fewest,
-           recalled.size());
-  }
-
-  // Snoops to every region of the set once more, then CPU reads take R back
+  // Snoops to a held and an unheld granule of every region of the set
   messages = record.messages.size();
   targets.clear();
-  for (int number = 0; number < 16; number++) targets.push_back(granule_in(regions[number], number % NUM_SLICES, 3));
+  for (int number = 0; number < 16; number++) {
+    targets.push_back(granule_in(regions[number], number % NUM_SLICES, 3));
+    if (present.count(regions[number])) targets.push_back(present[regions[number]].back().second);
+  }
   for (u64 granule : targets) b.home.raw_snoop(FSNP_SHARED, granule);
   settle(b);
   reached.clear();
-  for (size_t index = messages; index < record.messages.size(); index++) reached.insert(record.messages[index].granule);
+  for (size_t index = messages; index < record.messages.size(); index++)
+    if (record.message_slice[index] == owner_slice(record.messages[index].granule)) reached.insert(record.messages[index].granule);
   for (u64 granule : targets)
     if (!reached.count(granule))
       b.env.error("test: snoop of granule %" PRIx64 " after the fill did not reach slice %d", granule, owner_slice(granule));
+  for (const auto& [target, granules] : present)
+    for (const auto& [slice, granule] : granules) expect_state(b, slice, granule, GS_S);
+  int second_round = int(targets.size());
   printf("%d snoops to the set answered after the second round\n", set_snoops);
+
+  // Granules of a new region of the set taken U, the even ones stored to and
+  // written back, the odd ones evicted clean with EVICT_TO_HOME set
+  std::vector<u64> fresh;
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    fresh.push_back(granule_in(regions[15], slice, 0));
+    issue(b, slice, SREQ_READ_UNIQUE, fresh.back());
+  }
+  settle(b);
+  for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, fresh[slice], GS_U);
+  const u32 config = b.apb_read(REG_CONFIG);
+  b.apb_write(REG_CONFIG, config | 1u);
+  b.ref.cfg.evict_to_home = true;
+  Tap late;
+  tap(b, late);
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    if (slice % 2) {
+      issue(b, slice, SREQ_EVICT, fresh[slice]);
+      continue;
+    }
+    b.slices[slice]->store(fresh[slice]);
+    issue(b, slice, SREQ_WRITEBACK, fresh[slice]);
+  }
+  settle(b);
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    expect_state(b, slice, fresh[slice], GS_I);
+    int op = slice % 2 ? FREQ_EVICT : FREQ_WRITEBACK;
+    int count = count_for(late, op, fresh[slice]);
+    if (count != 1)
+      b.env.error("test: %d %s for granule %" PRIx64 " at the home after the quarantine, expected 1", count,
+                  slice % 2 ? "Evict" : "WriteBackFull", fresh[slice]);
+  }
+  const int beats = 2 * (NUM_SLICES / 2);
+  int valid_beats = 0, written_beats = 0;
+  for (const FDat& flit : late.txdat)
+    if (flit.op == FDAT_WRITE_DATA) {
+      written_beats++;
+      valid_beats += flit.data_valid && !flit.poison;
+    }
+  if (written_beats != beats || valid_beats != beats)
+    b.env.error("test: %d WriteData beats after the quarantine, %d of them valid and unpoisoned, expected %d of each",
+                written_beats, valid_beats, beats);
+  printf("%d WriteBackFull and %d Evict at the home after the quarantine, %d valid WriteData beats\n",
+         late.count_txreq(FREQ_WRITEBACK), late.count_txreq(FREQ_EVICT), valid_beats);
+  b.apb_write(REG_CONFIG, config);
+  b.ref.cfg.evict_to_home = false;
+  for (int slice = 0; slice < NUM_SLICES; slice += 2) b.home.cpu_request(0, Home::CPU_READ, fresh[slice]);
+  settle(b);
+
+  // CPU reads take R back
   for (int slice = 0; slice < NUM_SLICES; slice++) b.home.cpu_request(slice % 2, Home::CPU_READ, held[slice], FSNP_UNIQUE);
   settle(b);
   for (int slice = 0; slice < NUM_SLICES; slice++) expect_state(b, slice, held[slice], GS_I);
@@ -1186,7 +1214,8 @@ static TestRegistration ras_ue_both_tags_fatal("ras_ue_both_tags_fatal", [](Benc
   status = b.apb_read(REG_STATUS);
   if (status != status_fatal) b.env.error("test: STATUS reads %08x after the interrupt was cleared, expected %08x", status, status_fatal);
   printf("interrupt in cycle %ld, %d snoops to the quarantined set answered\n", irq_rise, set_snoops);
-  if (set_snoops < int(3 * NUM_SLICES + 2 + 16 + NUM_SLICES)) b.env.error("test: only %d snoops to the set were answered", set_snoops);
+  if (set_snoops < int(3 * NUM_SLICES + 2) + second_round + NUM_SLICES)
+    b.env.error("test: only %d snoops to the set were answered", set_snoops);
   b.monitor = previous;
   b.flush_and_check();
 }, false, 200000);
