@@ -129,7 +129,7 @@ top-level runs hit a point only the first four in alphabetical order are named.
      - ``c_release_before_later_write``, ``c_write_block`` (fence engine)
    * - Each error type (Errors)
      - ``atomic_ops_edges``, ``atomic_ops_exact``, ``atomic_random_cpu``, ``atomic_random_retry_snoop`` and 28 more top-level runs
-     - ``c_error_1_hdr_parity``, ``c_error_2_tag_fatal``, ``c_error_3_dir_ue``, ``c_error_4_trk_timeout``, ``c_error_5_snp_timeout``, ``c_error_6_recall_timeout``, ``c_error_7_unexpected_rsp``, ``c_error_8_slice_protocol``, ``c_error_9_data_parity``, ``c_error_10_poison``, ``c_error_11_dir_ce`` (not hit: ``c_error_2_tag_fatal``, ``c_error_6_recall_timeout``) (top)
+     - ``c_error_1_hdr_parity``, ``c_error_2_tag_fatal``, ``c_error_3_dir_ue``, ``c_error_4_trk_timeout``, ``c_error_5_snp_timeout``, ``c_error_6_recall_timeout``, ``c_error_7_unexpected_rsp``, ``c_error_8_slice_protocol``, ``c_error_9_data_parity``, ``c_error_10_poison``, ``c_error_11_dir_ce`` (top)
    * - UE queue full (Directory errors)
      - ``test-ras``
      - ``c_queue_full`` (RAS UE queue)
