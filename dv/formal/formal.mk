@@ -11,10 +11,11 @@ FORMAL_TASKS := \
   rcl_slots-full \
   dir_arb-all \
   dir_decide-all \
-  fence-small
+  fence-small \
+  trk_chains-n4 trk_chains-cover
 
 # Simulation of the concurrent twins: one random driver per set, run by the recipe in tools/
-FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb dir_decide fence
+FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb dir_decide fence trk_chains
 FORMAL_SIM_fifo_SRCS := rtl/common/rpf_fifo.sv dv/formal/fifo_formal.sv dv/formal/tb_formal_fifo.sv
 FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
   dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
@@ -34,6 +35,9 @@ FORMAL_SIM_dir_decide_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/dir
 FORMAL_SIM_fence_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/common/rpf_pick_first.sv \
   rtl/common/rpf_rr_arb.sv rtl/common/rpf_fifo.sv rtl/fence/rpf_fence_engine.sv \
   dv/formal/fence_formal.sv dv/formal/tb_formal_fence.sv
+FORMAL_SIM_trk_chains_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/trk/rpf_trk_pkg.sv \
+  rtl/common/rpf_pick_first.sv rtl/trk/rpf_trk_admit.sv rtl/trk/rpf_trk_entry.sv \
+  dv/formal/trk_chains_formal.sv dv/formal/tb_formal_trk_chains.sv
 
 .PHONY: formal formal-proofs formal-known
 
