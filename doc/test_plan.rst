@@ -45,10 +45,11 @@ specification and the fence and snoop sections of the design.
        fences of a stream complete in order (Fences)
      - ``fence``
      - k-induction at reduced counter width
-   * - Requests to one granule leave their chain once and in admission order (Ordering where
-       operations meet)
-     - none
-     - not proved; the tracker's chain assertion runs in simulation
+   * - A granule's chain has one head, and every request leaves its chain exactly once, slice
+       requests of one granule in admission order (Ordering where operations meet, Tracker
+       chains)
+     - ``trk_chains``
+     - k-induction with four entries
 
 Cover points
 ------------

@@ -215,6 +215,7 @@ planted faults run in `make mutants` (see Measured results).
 | `dir_arb` | a request held at the directory slice arbiter is served within the limit (0 counts as 1) plus 13 cycles, while at most eight snoops arrive once a source starves | `rpf_dir_arb`, every `STARVE_LIMIT` from 0 to 255 | k-induction, k = 4 |
 | `dir_decide` | a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a snoop lookup writes nothing; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks | `rpf_dir_decide` as built (8 ways, 32 granules a region), every input | exhaustive, combinational |
 | `fence` | a completing fence is the oldest open fence of its stream and was admitted; a release completes only when no epoch of its stream up to the one it closed has a write outstanding | `rpf_fence_engine` with 5-bit counters and two sources of performed writes (16 streams, 8 epochs, rings of four and eight ports as built) | k-induction, k = 1 |
+| `trk_chains` | every granule in use has exactly one head, each link points to a busy entry of its granule and every entry reaches the head, no two entries share a predecessor and the tail flag marks the entry without a successor; an admission finds its entry free and a free leaves from the head of an entry that was admitted (each request leaves once, none lost or duplicated); a slice request leaves with no older slice request of its granule in the tracker | the admission unit and four `rpf_trk_entry` instances, linked as the tracker links them, the entries' other inputs free | k-induction, k = 2, and a cover run of 12 steps |
 
 A bounded proof holds only for the steps it names. The 6 steps of `rcl_slots` reach all 16
 entries in use, but no later state. The induction of `fifo`, `rr_arb` and `dir_arb` is strengthened
@@ -244,18 +245,38 @@ against the model, the open fences filling the ring from its head, the open rele
 closed the epochs just below the current one, and only those epochs and the current one holding
 writes.
 
-The tracker's chains (one head, each request leaving once and in admission order for its
-granule) have no proof yet. They are checked by the tracker's concurrent chain assertion in
-simulation only.
+The `trk_chains` proof takes the chain logic out of the tracker: the admission unit and four
+entries, with the predecessor and replacement strobes wired as in the tracker. Every other input
+of an entry is free, so an entry can reach its free in any order and cycle, and the proof rests
+only on the free being taken at the head. Claimed writebacks go ahead of the head by design, so
+the order property covers slice requests only, read from an age matrix that the wrapper keeps.
+The induction is strengthened with the admission unit's busy count against the entries, the age
+matrix following the chain, and the tail being the youngest slice request of its granule. The
+`cover` task reaches a slice request leaving ahead of two younger ones and a writeback taking the
+place of a head that leaves in the same cycle. The random driver turns off the entries' own
+assertions and the admission's duplicate check, which the free inputs break.
+
+Six deliberate test bugs, each applied to a scratch copy and never committed, made the
+`trk_chains-n4` induction fail, and a bounded run from reset found a counterexample for each:
+the order property reading the age matrix the wrong way round, an admission linking behind a
+tail that leaves in the same cycle, a claimed writeback never marked as the tail, an entry
+dropping the replacement of its leaving predecessor, an entry leaving when it is not the head,
+and slice requests admitted into the entry kept for claimed writebacks. The random driver's
+concurrent twins caught the second, fourth and fifth as well.
 
 The two new tasks took these process times in `make formal`, on an eight-core machine that other
 builds kept busy. The whole of `make -j3 formal` took 365 s and 393 s of CPU there in two runs,
-with all eleven tasks proved and every random driver passing.
+with all eleven tasks proved and every random driver passing. With the two `trk_chains` tasks
+added, one run of `make -j3 formal` on a shared machine took 438 s of CPU and 258 s of wall time,
+with all thirteen tasks proved and every random driver passing. The `trk_chains` rows come from
+that run.
 
 | task | process time |
 |---|---|
 | `dir_decide-all` | 3 s |
 | `fence-small` | 156 s to 189 s in three runs |
+| `trk_chains-n4` | 5 s |
+| `trk_chains-cover` | 6 s |
 
 ## Coverage
 
@@ -284,7 +305,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
 | Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
-| The tracker's chains have no formal proof | One head per chain, each request leaving once, and leaving in admission order for its granule are checked by the tracker's concurrent chain assertion in simulation only |
+| The tracker's chains are proved at four entries, apart from the tracker | `trk_chains` proves the admission unit and the entries' chain links with the other entry inputs free. The tracker's own wiring of those strobes is restated in the wrapper and not proved, and 64 entries are not proved. The tracker's chain assertion in simulation does not rule out two entries that name each other beside a lone head, although its comment says so. The proof's check that every entry reaches the head does |
 | `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
