@@ -92,10 +92,14 @@ the table gives CPU seconds. The top-level suite was then 147 runs.
 | `make formal` | 155 s | under 3 minutes |
 | `make mutants`, `MUTANT_JOBS=2` | about 3,050 s, unchanged copies included | about 25 minutes |
 
-Summed, a quiet two-core machine should take about an hour for `.ci/run`, inside the 120 minutes
-but twice the half hour aimed at. This is an estimate from the steps above. `.ci/run` itself was
-not run on two cores. On eight cores it took 28 minutes (lint 66 s, elab 10 s, formal 127 s,
-mutants 720 s, test 679 s, coverage 73 s).
+Summed, a quiet two-core machine should have taken about an hour for `.ci/run` at the time of
+that table. The last `.ci/run` on eight cores, on a fresh clone of commit ef42b95 with other
+builds on the machine, took 45.5 minutes (lint 61 s, elab 8 s, formal 234 s, mutants 1,430 s,
+test 923 s, coverage 68 s) and 130 minutes of user CPU time plus 9 of system time. The table
+predates the equivalence proofs that `make mutants` now runs, three formal sets and eight
+top-level tests. On two cores the same CPU time needs at least 70 minutes, which is inside the
+120 minutes but more than twice the half hour aimed at. That figure is an estimate, and
+`.ci/run` was not run on two cores.
 
 
 ## Features that work
@@ -172,27 +176,30 @@ mutants 720 s, test 679 s, coverage 73 s).
 | 320 MHz on ASAP7 after layout, slow and fast corners | The registers, the RAS unit, the fence engine, the line buffer, the fabric port, the snoop engine and the directory slice are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +124 ps at WC in the directory slice, worst hold +0.8 ps at BC in the line buffer). Each routed netlist is proved equal to its RTL and leaves reset with its control outputs known, and every unit but the directory slice passes its own testbench on the netlist. The tracker, recall engine, crossbar and atomic unit are not laid out | `make pnr-unit UNIT=...` for each unit (`make pnr` was not run in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
-`make test-top` has 162 runs. A seed sweep of the random tests added `atomic_random_cpu` seed 15,
-with a fix of the reference model (see the top-level testbench notes). On the design as merged,
-all 162 pass in the build without coverage.
-`make test` passes all 21 targets, and `.ci/run` on a fresh clone with an empty `HOME` passed
-lint, elab, formal, mutants and test on eight cores in 28 minutes, with coverage passing once
-the waiver below was added. The deliberate test bugs of `dv/mutants/mutants.tsv` number 32 across eleven
-unit folders. A fault counts as caught only when its test fails at run time and the same test
-passes on an unchanged copy, which `make mutants` runs first. Five faults survive their tests and
-are listed as equivalent to the original design in `dv/mutants/proved.tsv`, each with its reason
-and its proof script in `dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M26
-and M27 in the recall engine and M33 in the atomic unit. Each gives a loop one pass past the end of
-its array. The proof of M16 covers reads of existing lines only, because every line id a unit holds
-comes from an allocation. M24 in the recall engine is the one waived fault
-(`dv/mutants/waivers.tsv`): it changes only the held states of a recall entry that its release
-frees, which no test can see, and its inductive proof does not pass yet (known issues).
-`make mutants` proves the listed survivors of the folders in `MUTANT_UNITS` again, one at a time,
-so a proof older than the RTL is never accepted. The recall engine is not yet in `MUTANT_UNITS`.
-A row names the line its fault was drawn at. When edits move the code, the fault goes to the
-nearest line with the same text, and the report gives that line. On the design as merged, M16 and
-M33 were proved again. The M26 and M27 scripts now read the recall engine's timers, which their
-earlier proofs predate, and have not yet completed a run on it.
+`make test-top` has 164 runs: 148 directed tests, 15 random tests on seeds 1 to 3, and
+`atomic_random_cpu` seed 15, a seed that the sweep of the random tests found (see the top-level
+testbench notes). On the merged design all 164 pass, and no known failure is listed. A run of
+`.ci/run` on a fresh clone of commit ef42b95 with an empty `HOME` passed lint, elab, formal,
+test (all 21 targets) and coverage on eight cores in 45.5 minutes while other builds shared the
+machine. Its mutants step failed on one row, M09, whose line in the directory arbiter is gone
+since the starvation compare moved a cycle ahead, so the row left the table. The deliberate test
+bugs of `dv/mutants/mutants.tsv` now number 31 across eleven unit folders. A fault counts as
+caught only when its test fails at run time and the same test passes on an unchanged copy,
+which `make mutants` runs first. Five faults survive their tests and are listed as equivalent to
+the original design in `dv/mutants/proved.tsv`, each with its reason and its proof script in
+`dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M26 and M27 in the recall
+engine and M33 in the atomic unit. Each gives a loop one pass past the end of its array. The
+proof of M16 covers reads of existing lines only, because every line id a unit holds comes from
+an allocation. M24 in the recall engine is the one waived fault (`dv/mutants/waivers.tsv`): it
+changes only the held states of a recall entry that its release frees, which no test can see,
+and its inductive proof does not pass yet (known issues). `make mutants` proves the listed
+survivors of the folders in `MUTANT_UNITS` again, one at a time, so a proof older than the RTL is
+never accepted. The recall engine is not yet in `MUTANT_UNITS`. A row names the line its fault
+was drawn at. When edits move the code, the fault goes to the nearest line with the same text,
+and the report gives that line. In that run the 26 rows of the folders in `MUTANT_UNITS` other
+than M09 were caught, or proved again (M13, M16 and M33). The M26 and M27 scripts now read the
+recall engine's timers, which their earlier proofs predate, and have not yet completed a run on
+it.
 M03 is caught by the snoop engine testbench's own checks from cycle 12, long
 before its cycle watchdog.
 
