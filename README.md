@@ -289,11 +289,11 @@ that run.
 
 Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
 on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. The last
-run merged 189 runs (every unit run and all 156 top-level runs) and measured 99.1% of lines
-(4,297 of 4,335) and 98.6% of branches (1,374 of 1,394). The 13 rows of
-`dv/cov/exclusions.tsv` take out 116 lines, each with its reason. Of the 80 cover points of the
-test plan, 78 were hit, and the two others are waived with their reasons in
-`dv/cov/cover_waivers.tsv`. Both tag copies uncorrectable is a test gap at the top.
+run (the `.ci/run` of commit ef42b95) merged 199 runs (every unit run and all 164 top-level runs)
+and measured 99.1% of lines (4,414 of 4,455) and 98.6% of branches (1,416 of 1,436). The 12 rows
+of `dv/cov/exclusions.tsv` take out 110 lines, each with its reason. Of the 80 cover points of
+the test plan, 79 were hit, the fatal tag error among them, and the last is waived with its
+reason in `dv/cov/cover_waivers.tsv`.
 `c_snoop_supersedes_writeback` is no longer reached since writeback checks wait behind a
 forwarded snoop of their granule, and we believe it unreachable, which is not proved. The
 figures per file are printed by the target and written to `build/cov/report.txt`, and the lines
