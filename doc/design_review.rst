@@ -99,7 +99,7 @@ The last column names the tests and runs that cover each finding, and says where
      - Slice 4 holds G U and dirty when an atomic to G is in far mode. The home does not snoop the agent for the agent's own request, so it performs the atomic on the stale memory value, and slice 4's later writeback overwrites the result. The update is lost and two sides held G unique.
      - high
      - The check of a far atomic recalls the granule from its slice. The atomic goes to the home only after any dirty data has been written back, as for an acquisition.
-     - Top-level ``atomic_far_dirty``, which fails because far mode is not built (a known failure of ``make test``).
+     - Top-level ``atomic_far_dirty``, which passes in ``make test``.
    * - R2-4
      - A stream of slice writebacks keeps all four reserved tracker entries busy. Claimed recall writebacks never get an entry, the recall lines stay full, the next victim recall cannot send its messages for dirty granules, and reads that need its way replay forever.
      - medium
@@ -134,7 +134,7 @@ The last column names the tests and runs that cover each finding, and says where
      - ``TRK_TIMEOUT`` is 7, so the timer fires 96 to 128 cycles after the TXREQ flit. The home answers ReadShared A after 96 cycles with beat 0 and sends beat 1 thirty cycles later, interleaved with other beats as the specification allows. The timer, which the proposal runs to the last beat, fires while the update started on beat 0 is in P1, or while it replays because A's region is under recall. The slice gets ``SRSP_DATA`` I poisoned, P3 then records A in S at slice 0, which the proposed timeout row allows only for a timeout after the update, and the update's done result loads a second ``SRSP_DATA`` for a request the slice has completed.
      - medium
      - The read's timer stops at its first CompData beat, where the completion update starts. The second beat can then be lost only to a fatal header parity error. The timeout row keeps its former wording.
-     - Top-level ``review_timeout_first_beat`` (pending): beat 0 before the firing window and beat 1 after it. The RTL stops the timer when the fabric port writes the first beat into the fill line, and the completion update still starts after both beats. The fabric port unit test checks that the first-beat report comes once per fill and before the fill report.
+     - Top-level ``review_timeout_first_beat``: beat 0 before the firing window and beat 1 after it. The RTL stops the timer when the fabric port writes the first beat into the fill line, and the completion update still starts after both beats. The fabric port unit test checks that the first-beat report comes once per fill and before the fill report.
    * - R3-5
      - Slice 0 reads A shared, the fill waits at port 0 and CompAck leaves. A scrub finds an uncorrectable state error in region R, which holds A, and the recall of R holds its message for A on the fill. The home sends SnpUnique A, which a region under recovery forwards, and the proposal holds it on the same fill. Slice 0 accepts the fill and both are released by the same done report. The recall engine samples the snoop engine one or more cycles before it commits, while the snoop is still being looked up, and the snoop's lookup reads the recall message as unsent, so ``SSNP_RECALL`` and ``SSNP_UNIQUE`` for A both go to slice 0. Two messages for one granule are then outstanding at the slice, against the agent's slice rule, and the slice's answers are unspecified. The same window exists in the present RTL whenever a snoop to a region under recovery meets the recall's commit of its granule, and it widens while the commit waits for the message register. The proposal makes it likely by parking both on one slot.
      - medium
