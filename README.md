@@ -169,7 +169,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | target (from the requirements) | figure | measured by |
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
-| coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% (95.6% before the repeated-request check kept response slots until the slice accepts) | `make test` (`perf_read_bw`) |
+| coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% (95.6% on commit db22ee7, before response slots were kept until the slice accepts) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | Whole top +30 ps by the layout estimate and -314 ps on the unbuffered netlist (miss), on commit 0d5b064. Nine of eleven units meet on both figures, and the tracker (-27 ps) and the atomic unit (-62 ps) miss on the netlist. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
