@@ -65,6 +65,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | `make model` | the protocol models, outside CI |
 | `make synth`, `make synth-unit UNIT=...` | synthesis at the slow corner, outside CI |
 | `make pnr`, `make pnr-unit UNIT=...` | layout of each unit at both corners, equivalence of the routed netlist and a gate-level run, outside CI |
+| `make synth-gates`, `make test-top-gates` | the synthesized top from X through reset, and top-level tests on the synthesized top, outside CI |
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make formal`,
 `make mutants`, `make test` and `make coverage`, each with as many jobs as the machine has
