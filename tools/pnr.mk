@@ -97,6 +97,8 @@ pnr-equiv:
 	  echo "verilog_design2_top: '$(UNIT)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma) ,$(strip $(foreach lib,$(PNR_EQUIV_LIBS),'$(lib)')))]"; \
 	  echo "mode: replace"; \
+	  echo "reset: {$(SYNTH_RESET): 0}"; \
+	  echo "reset_cycles: 1"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
