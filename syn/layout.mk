@@ -46,3 +46,9 @@ endif
 ifeq ($(PNR_UNIT),rpf_fabric_port)
 export HOLD_SLACK_MARGIN = 20
 endif
+
+# The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
+# timed from its own tree.
+ifeq ($(PNR_UNIT),rpf_slice_xbar)
+export HOLD_SLACK_MARGIN = 10
+endif
