@@ -77,7 +77,9 @@ pnr-report:
 
 # EQUIVALENCE
 # eqcheck refuses inputs in its working folder and paths through links, so the reference, the
-# routed netlist and the synthesis stages are copied one folder below it.
+# routed netlist and the synthesis stages are copied one folder below it. Where the reference's
+# findings name an x, the job takes that x as a don't-care, as gatesyn ref asks, because no
+# netlist can agree with every value of it.
 PNR_EQUIV = $(PNR_OUT)/equiv
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(UNIT)/base/6_final.v
 PNR_EQUIV_LIBS = $(addprefix in/,$(patsubst %.gz,%,$(notdir $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))))
@@ -90,7 +92,9 @@ pnr-equiv:
 	@cp -r $(PNR_OUT)/synth/stages $(PNR_EQUIV)/in/stages
 	@for lib in $(filter %.gz,$(SYNTH_CELL_LIBS)); do gunzip -c $$lib > $(PNR_EQUIV)/in/$$(basename $$lib .gz); done
 	@for lib in $(filter-out %.gz,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)); do cp $$lib $(PNR_EQUIV)/in/; done
-	@{ echo "input_paths:"; \
+	@test -f $(PNR_OUT)/synth/ref.findings || { echo "pnr: no findings of the reference of $(UNIT)"; exit 1; }
+	@golden_x=free; grep -qE '^(x|undriven|full_case|parallel_case) ' $(PNR_OUT)/synth/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/6_final.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(UNIT)'"; \
@@ -99,7 +103,7 @@ pnr-equiv:
 	  echo "mode: replace"; \
 	  echo "reset: {$(SYNTH_RESET): 0}"; \
 	  echo "reset_cycles: 1"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
