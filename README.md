@@ -197,8 +197,9 @@ and its inductive proof does not pass yet (known issues). `make mutants` proves 
 survivors of the folders in `MUTANT_UNITS` again, one at a time, so a proof older than the RTL is
 never accepted. The recall engine is not yet in `MUTANT_UNITS`. A row names the line its fault
 was drawn at. When edits move the code, the fault goes to the nearest line with the same text,
-and the report gives that line. In that run the 26 rows of the folders in `MUTANT_UNITS` other
-than M09 were caught, or proved again (M13, M16 and M33). The M26 and M27 scripts now read the
+and the report gives that line. `make mutants` on commit 83cccae, which holds the current RTL,
+found all 26 rows of the folders in `MUTANT_UNITS` caught, or proved again (M13, M16 and M33),
+with every unchanged copy passing, in 18 minutes with six jobs. The M26 and M27 scripts now read the
 recall engine's timers, which their earlier proofs predate, and have not yet completed a run on
 it.
 M03 is caught by the snoop engine testbench's own checks from cycle 12, long
