@@ -25,7 +25,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
    +--------------+ +--------------+    ^      |           |        ^
           | acquisitions, writebacks    |      |     +-------------------+
           +-----------------------------+      |     | rpf_recall_engine |
-                                               |     | 16 regions        |
+                                               |     | 16 recalls        |
    +----------------+  lookups, checks, updates|     +-------------------+
    | rpf_dir_slice  |<-------------------------+-------------+
    | x4, P0..P3,    |<-- rpf_ras: scrub, injection, UE queue
