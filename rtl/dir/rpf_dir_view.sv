@@ -266,6 +266,8 @@ module rpf_dir_view
   logic     rcl_alloc_here;
   logic     rcl_release_here;
   rcl_id_t  rcl_release_entry;
+  logic     rcl_release_single;
+  logic     rcl_release_region;
   logic     rcl_release_own;
   gstate_e  rcl_alloc_gs;
   region_t  p2_region;
@@ -282,10 +284,13 @@ module rpf_dir_view
       (rcl_cmd_region == p2_region);
   assign rcl_release_entry = i_decision.rcl_cmd.entry;
 
+  assign rcl_release_single = rcl_release_here && i_rcl_cam.single.hit
+      && (i_rcl_cam.single.entry == rcl_release_entry);
+  assign rcl_release_region = rcl_release_here && i_rcl_cam.region.hit
+      && (i_rcl_cam.region.entry == rcl_release_entry);
+
   // The claim belongs to the entry that describes the granule, its granule entry if any.
-  assign rcl_release_own = rcl_release_here && (i_rcl_cam.single.hit
-      ? (i_rcl_cam.single.entry == rcl_release_entry)
-      : (i_rcl_cam.region.hit && (i_rcl_cam.region.entry == rcl_release_entry)));
+  assign rcl_release_own = i_rcl_cam.single.hit ? rcl_release_single : rcl_release_region;
 
   always_comb begin
     rcl_hits  = i_rcl_cam;
@@ -315,16 +320,14 @@ module rpf_dir_view
 
     // Hiding the claim here would let a snoop answer I from the directory while the recall line
     // still holds the dirty data. Every claim of the released entry is an orphan now.
-    if (rcl_release_here) begin
-      if (i_rcl_cam.single.hit && (i_rcl_cam.single.entry == rcl_release_entry)) begin
-        rcl_hits.single.hit = 1'b0;
-      end
-      if (i_rcl_cam.region.hit && (i_rcl_cam.region.entry == rcl_release_entry)) begin
-        rcl_hits.region.hit = 1'b0;
-      end
-      if (rcl_release_own) begin
-        rcl_hits.orphan = i_rcl_cam.claimed || i_rcl_cam.leaving || i_rcl_cam.orphan;
-      end
+    if (rcl_release_single) begin
+      rcl_hits.single.hit = 1'b0;
+    end
+    if (rcl_release_region) begin
+      rcl_hits.region.hit = 1'b0;
+    end
+    if (rcl_release_own) begin
+      rcl_hits.orphan = i_rcl_cam.claimed || i_rcl_cam.leaving || i_rcl_cam.orphan;
     end
 
     rcl_merged = rcl_cam_combine(rcl_hits);

@@ -347,15 +347,6 @@ module rpf_top
     end
   end
 
-  lb_wr_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    $onehot0({lb_wr_pick_atm, lb_wr_pick_rcl}));
-
-  lb_wr_stalled_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lb_wr_valid[LB_PORT_XBAR] && !lb_wr_ready[LB_PORT_XBAR] |=>
-        lb_wr_valid[LB_PORT_XBAR] && $stable(lb_wr[LB_PORT_XBAR]));
-
   // FENCE ENGINE CHANNELS
   // The admission payload carries atomic fields that a fence leaves unused.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -957,6 +948,16 @@ module rpf_top
       .i_evt_atomic_near (atm_evt_near),
       .i_evt_atomic_far  (trk_evt_atomic_far)
   );
+
+  // ASSERTIONS
+  a_lb_wr_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({lb_wr_pick_atm, lb_wr_pick_rcl}));
+
+  a_lb_wr_stalled_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lb_wr_valid[LB_PORT_XBAR] && !lb_wr_ready[LB_PORT_XBAR] |=>
+        lb_wr_valid[LB_PORT_XBAR] && $stable(lb_wr[LB_PORT_XBAR]));
 
   // COVER POINTS
 `ifndef SYNTHESIS
