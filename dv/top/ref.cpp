@@ -20,6 +20,12 @@ int Ref::slice_req_for(u64 granule, int slice) const {
   return -1;
 }
 
+bool Ref::refused_repeat_for(u64 granule, int slice) const {
+  for (const auto& [key, refused] : refused_repeats_)
+    if (key / 256 == slice && refused == granule) return true;
+  return false;
+}
+
 // SLICE PORT
 void Ref::sreq(int slice, const SReq& flit) {
   env_.note("slice %d req %s txn %d addr %" PRIx64 " beat %d", slice, sreq_name(flit.op), flit.txn, flit.addr, flit.beat);
@@ -30,8 +36,7 @@ void Ref::sreq(int slice, const SReq& flit) {
     if (flit.op != SREQ_WRITEBACK || flit.beat != 1 || flit.txn != first.txn || flit.addr != first.addr)
       env_.error("ref: slice %d writeback beat 1 broken by %s txn %d", slice, sreq_name(flit.op), flit.txn);
     wb_first_beat_.erase(slice);
-    SliceReq& req = slice_reqs_[key];
-    req.beats_in = 2;
+    if (!refused_repeats_.count(key)) slice_reqs_[key].beats_in = 2;
     return;
   }
 
@@ -49,9 +54,13 @@ void Ref::sreq(int slice, const SReq& flit) {
     return;
   }
   if (slice_reqs_.count(key)) env_.error("ref: slice %d reused txn %d while outstanding", slice, flit.txn);
-  if (slice_req_for(granule, slice) >= 0) {
+  // A repeat refused with code 6 still counts as an earlier request until the
+  // slice takes its SRSP_ERROR, unlike the refusals of codes 1 to 5.
+  if (slice_req_for(granule, slice) >= 0 || refused_repeat_for(granule, slice)) {
     if (cfg.repeat_requests) {
       error_expected_[key] = env_.cycle;
+      refused_repeats_[key] = granule;
+      if (flit.op == SREQ_WRITEBACK && flit.beat == 0) wb_first_beat_[slice] = flit;
       return;
     }
     env_.error("ref: slice %d has two requests for granule %" PRIx64, slice, granule);
@@ -929,6 +938,7 @@ bool Ref::srsp_other(int slice, const SRsp& flit) {
   if (error_expected_.count(key)) {
     if (flit.op != SRSP_ERROR) env_.error("ref: slice %d protocol error txn %d answered %s", slice, flit.txn, srsp_name(flit.op));
     error_expected_.erase(key);
+    refused_repeats_.erase(key);
     atomic_open_.erase(key);
     return true;
   }
@@ -1495,6 +1505,7 @@ void Ref::reset() {
   }
   fence_open_.clear();
   error_expected_.clear();
+  refused_repeats_.clear();
   for (Write& write : writes_)
     if (!write.performed) {
       write.performed = true;

@@ -205,6 +205,7 @@ class Ref {
   std::map<int, int> fence_open_;      // slice*256+txn to fences_ index
   std::vector<Write> writes_;
   std::map<int, u64> error_expected_;  // slice*256+txn of requests that must get SRSP_ERROR
+  std::map<int, u64> refused_repeats_; // granule of each repeat refused with code 6, until its SRSP_ERROR is taken
 
   // Home order of each granule that atomics touch, replayed at the end
   enum { EV_WRITE, EV_START, EV_END, EV_FAR };
@@ -273,6 +274,7 @@ class Ref {
 
   Granule& g(u64 granule) { return granules_[granule]; }
   int slice_req_for(u64 granule, int slice) const;
+  bool refused_repeat_for(u64 granule, int slice) const;
   void close_epoch(u64 granule, const char* why);
   void data_sent(u64 granule, const Data& data, const char* what);
   void check_snoop_answer(int txn, bool with_data, int state, const Data* data);

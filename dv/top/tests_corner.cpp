@@ -603,6 +603,135 @@ static TestRegistration ras_repeat_request("ras_repeat_request", [](Bench& b) {
   b.flush_and_check();
 });
 
+// REPEAT BEHIND A REFUSED REPEAT
+// Slice 3 holds the SRSP_DATA of its ReadUnique for G at the port and repeats
+// the request (txn 200), which is refused with code 6. It then takes the fill
+// alone and sends a third request for G (txn 201) while the first SRSP_ERROR
+// still waits at the port. The refused repeat counts as an earlier request,
+// so the third is refused too. After both errors are taken, a writeback of G
+// is served. Then a WriteBackFull of G on stream 7 holds its SRSP_WB_COMP at
+// the port, a repeat of it (txn 202) is refused, and a release on stream 7
+// from slice 5 must wait for the first writeback's Comp.
+static TestRegistration ras_repeat_after_refusal("ras_repeat_after_refusal", [](Bench& b) {
+  start(b);
+  b.ref.cfg.repeat_requests = true;
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  b.home.cfg.latency = 100;
+  CornerTap seen;
+  watch_corner(b, seen);
+  constexpr int PORT = 3;
+  u64 granule = granule_on(PORT, 139);
+
+  // Port 3's response ready, held low or let through until a flit is taken
+  enum { FREE, HOLD, UNTIL_LAST } ready_mode = FREE;
+  int release_txn = -1;
+  u64 last_taken = 0;
+  bool pending_third = false;
+  SReq third;
+  third.op = SREQ_READ_SHARED;
+  third.txn = 201;
+  third.addr = granule << 6;
+  std::map<int, u64> sent, taken;  // by txn, request handshake and last response flit
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (ready_mode != FREE) in.srsp_ready[PORT] = ready_mode == UNTIL_LAST;
+  };
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (in.sreq_valid[PORT] && out.sreq_ready[PORT] && in.sreq[PORT].beat == 0) sent[in.sreq[PORT].txn] = b.env.cycle;
+    if (out.srsp_valid[PORT] && in.srsp_ready[PORT] && out.srsp[PORT].last) {
+      taken[out.srsp[PORT].txn] = b.env.cycle;
+      if (ready_mode == UNTIL_LAST && out.srsp[PORT].txn == release_txn) {
+        ready_mode = HOLD;
+        last_taken = b.env.cycle;
+        if (pending_third) b.slices[PORT]->raw_request(third, false);
+        pending_third = false;
+      }
+    }
+  };
+
+  // Fill held at the port, then the first repeat
+  ready_mode = HOLD;
+  issue(b, PORT, SREQ_READ_UNIQUE, granule);
+  b.run_until([&] { return b.out.srsp_valid[PORT] && b.out.srsp[PORT].op == SRSP_DATA; }, 1000, "fill of G at the port");
+  int fill_txn = b.out.srsp[PORT].txn;
+  SReq repeat;
+  repeat.op = SREQ_READ_SHARED;
+  repeat.txn = 200;
+  repeat.addr = granule << 6;
+  b.slices[PORT]->raw_request(repeat, false);
+  b.run_until([&] { return sent.count(200) != 0; }, 200, "handshake of the first repeat");
+  b.run(60);
+
+  // Fill taken alone, third request in the next cycle
+  release_txn = fill_txn;
+  pending_third = true;
+  ready_mode = UNTIL_LAST;
+  b.run_until([&] { return ready_mode == HOLD; }, 200, "fill taken");
+  b.run_until([&] { return sent.count(201) != 0; }, 200, "handshake of the third request");
+  b.run(60);
+  if (taken.count(200) || taken.count(201)) b.env.error("test: an SRSP_ERROR was taken while the port was held");
+  printf("fill taken in cycle %" PRIu64 ", third request sent in cycle %" PRIu64 "\n", last_taken, sent[201]);
+  if (!sent.count(201) || sent[201] <= last_taken) b.env.error("test: third request not sent after the fill was taken");
+  ready_mode = FREE;
+  b.run_until([&] { return seen.errors >= 2; }, 400, "SRSP_ERROR for both repeats");
+  settle(b);
+  if (seen.errors != 2 || seen.error_txn[0] + seen.error_txn[1] != 401)
+    b.env.error("test: expected SRSP_ERROR for txns 200 and 201, saw %d errors", seen.errors);
+  if (taken.count(201) && taken.count(200) && taken[201] < taken[200])
+    b.env.error("test: the third request was answered before the repeat ahead of it");
+  expect_state(b, PORT, granule, GS_U);
+  u32 count = b.apb_read(reg::CNT_PROTOCOL), syndrome = b.apb_read(reg::ERR_SYNDROME);
+  printf("CNT_PROTOCOL %u, ERR_SYNDROME %08x\n", count, syndrome);
+  if (count != 2) b.env.error("test: CNT_PROTOCOL reads %u, expected 2", count);
+  if (syndrome != 6) b.env.error("test: ERR_SYNDROME reads %08x, expected 6", syndrome);
+
+  // Writeback after both errors were taken
+  b.slices[PORT]->store(granule);
+  issue(b, PORT, SREQ_WRITEBACK, granule);
+  settle(b);
+  expect_state(b, PORT, granule, GS_I);
+
+  // Refused repeat of a writeback ahead of a release of its stream
+  issue(b, PORT, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  b.slices[PORT]->store(granule);
+  b.slices[PORT]->cfg.write_stream = 7;
+  b.home.cfg.write_comp_delay = 400;
+  ready_mode = HOLD;
+  int accepted_before = b.ref.fence_stats.accepted;
+  issue(b, PORT, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return b.out.srsp_valid[PORT] && b.out.srsp[PORT].op == SRSP_WB_COMP; }, 1000,
+              "SRSP_WB_COMP of G at the port");
+  SReq writeback;
+  writeback.op = SREQ_WRITEBACK;
+  writeback.txn = 202;
+  writeback.addr = granule << 6;
+  writeback.stream = 7;
+  for (int w = 0; w < BEAT_WORDS; w++) writeback.data[w] = 0x5EED0000ull + u64(w);
+  b.slices[PORT]->raw_request(writeback, true);
+  b.run_until([&] { return sent.count(202) != 0; }, 200, "handshake of the repeated writeback");
+  if (!b.slices[5]->fence(7, RELEASE, SYSTEM)) b.env.error("test: release refused");
+  b.run_until([&] { return b.ref.fence_stats.accepted > accepted_before; }, 200, "release accepted");
+  b.run(100);
+  ready_mode = FREE;
+  b.run_until([&] { return seen.errors >= 3; }, 400, "SRSP_ERROR for the repeated writeback");
+  settle(b, 5000);
+  b.home.cfg.write_comp_delay = 2;
+  if (seen.errors != 3 || seen.error_txn[2] != 202)
+    b.env.error("test: expected a third SRSP_ERROR, for txn 202, saw %d errors", seen.errors);
+  count = b.apb_read(reg::CNT_PROTOCOL);
+  printf("CNT_PROTOCOL %u, releases that waited for a write %d\n", count, b.ref.fence_stats.releases_waiting);
+  if (count != 3) b.env.error("test: CNT_PROTOCOL reads %u at the end, expected 3", count);
+  if (b.ref.fence_stats.releases_waiting != 1) b.env.error("test: the release did not wait for the writeback's Comp");
+  b.pre_drive = previous_drive;
+  b.flush_and_check();
+});
+
 // UNCORRECTABLE-ERROR QUEUE FULL
 // Nine regions of directory slice 0, each in its own set and held by a slice,
 // get uncorrectable state errors while slow recall answers keep the first
