@@ -64,6 +64,9 @@ void Bench::cycle() {
 
   dut.eval(in, out);
   check_outputs();
+  if (in.psel && in.penable && out.pready)
+    env.note("APB %s %03x data %08x", in.pwrite ? "write" : "read", in.paddr, in.pwrite ? in.pwdata : out.prdata);
+  if (out.irq != last_out_.irq) env.note("o_irq %d", out.irq);
   if (monitor) monitor(in, out);
 
   if (rst_n && reset_seen_) {

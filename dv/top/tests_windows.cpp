@@ -508,5 +508,88 @@ TestRegistration ras_ue_both_tags("ras_ue_both_tags", [](Bench& b) {
   b.flush_and_check();
 }, false, 150000);
 
+
+// QUEUED WRITEBACK, SNOOP, THEN AN UNCORRECTABLE ERROR
+// Slice 6 holds G unique and dirty in a region that slices 2 and 3 also hold.
+// Sixty slow reads take the read-class entries, so slice 6's read of another
+// region waits for one and its WriteBackFull of G waits behind it at the port.
+// A CPU read snoops G, the snoop is forwarded and slice 6 answers with the data
+// from its writeback buffer. A two-bit error then hits the state codeword of
+// G's region while recall answers take 800 cycles, so the writeback is checked
+// during the recovery. The snoop took the data, so no valid WriteData of G may
+// follow.
+TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  constexpr int OWNER = 6;
+  u64 region = region_number(150);
+  u64 granule = granule_in(region, OWNER, 0);
+  issue(b, OWNER, SREQ_READ_UNIQUE, granule);
+  issue(b, 2, SREQ_READ_SHARED, granule_in(region, 2, 0));
+  issue(b, 3, SREQ_READ_SHARED, granule_in(region, 3, 0));
+  settle(b);
+  b.slices[OWNER]->store(granule);
+
+  // Port events of G, its region's recall and slice 6's queued read
+  u64 queued_read = granule_on(OWNER, 160);
+  u64 wb_accepted = 0, snoop_answered = 0, read_sent = 0;
+  int reads_sent = 0, recall_messages = 0, recall_answers = 0, open_at_read = -1;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (in.sreq_valid[OWNER] && out.sreq_ready[OWNER] && in.sreq[OWNER].op == SREQ_WRITEBACK && in.sreq[OWNER].beat == 0 &&
+        granule_of(in.sreq[OWNER].addr) == granule)
+      wb_accepted = b.env.cycle;
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.beat == 1 && wb_accepted) snoop_answered = b.env.cycle;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) {
+      reads_sent++;
+      if (granule_of(out.txreq.addr) == queued_read) {
+        read_sent = b.env.cycle;
+        open_at_read = recall_messages - recall_answers;
+      }
+    }
+    for (int slice = 0; slice < NUM_SLICES; slice++) {
+      if (out.ssnp_valid[slice] && in.ssnp_ready[slice] && out.ssnp[slice].op == SSNP_RECALL &&
+          region_of(out.ssnp[slice].granule) == region)
+        recall_messages++;
+      if (in.ssnp_rsp_valid[slice] && out.ssnp_rsp_ready[slice] && in.ssnp_rsp[slice].id >= 512 &&
+          (!in.ssnp_rsp[slice].dirty || in.ssnp_rsp[slice].beat == 1))
+        recall_answers++;
+    }
+  };
+
+  b.home.cfg.latency = 700;
+  const int readers[] = {0, 1, 2, 3, 4, 5};
+  for (int slice : readers)
+    for (int index = 0; index < 10; index++)
+      issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 152 + index / 4, index % 4));
+  b.run_until([&] { return reads_sent >= 60; }, 3000, "60 reads at the home");
+  issue(b, OWNER, SREQ_READ_SHARED, queued_read);
+  issue(b, OWNER, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return wb_accepted != 0; }, 500, "handshake of the writeback of G");
+  b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_SHARED);
+  b.run_until([&] { return snoop_answered != 0; }, 500, "SnpRespData for G");
+
+  for (auto& slice : b.slices) slice->cfg.answer_delay_min = slice->cfg.answer_delay_max = 800;
+  inject_error(b, region, 0, 0, 0x11);
+  b.run_until([&] { return read_sent != 0; }, 3000, "slice 6's queued read sent");
+  printf("writeback accepted in cycle %" PRIu64 ", SnpRespData in %" PRIu64 ", queued read sent in %" PRIu64
+         " with %d recall answers of the region outstanding\n",
+         wb_accepted, snoop_answered, read_sent, open_at_read);
+  if (open_at_read <= 0) b.env.error("test: cover not reached: the recovery ended before the writeback left its port");
+  b.home.cfg.latency = 96;
+  settle(b, 20000);
+  for (auto& slice : b.slices) {
+    slice->cfg.answer_delay_min = 0;
+    slice->cfg.answer_delay_max = 4;
+  }
+  u32 count = b.apb_read(reg::CNT_DIR_UE);
+  if (count != 1) b.env.error("test: CNT_DIR_UE reads %u, expected 1", count);
+  b.monitor = previous;
+  b.flush_and_check();
+}, false, 100000);
+
 }  // namespace
 }  // namespace tb
