@@ -675,7 +675,7 @@ Case                                        Outcome
 ==========================================  ============================================================
 Recall against a queued fill response       The recall message waits until the slice has accepted the last flit of the response, so the slice answers from the state it was granted
 Read completing into a region under recall  The completion update, and so the fill and CompAck, waits for the recall to end. The region is then allocated again
-Recall against a slice writeback            The first of the two to reach the region's ordering point claims the data. If the recall's answer is first, the writeback completes (``SRSP_WB_COMP``) and is never sent, and the recall's writeback inherits its fence stamp. If the writeback's check is first, the recall sends no message for the granule, or drops the duplicate data of an answer already in flight
+Recall against a slice writeback            The first of the two to reach the region's ordering point claims the data. If the recall's answer is first, the writeback completes (``SRSP_WB_COMP``) and is never sent, and the recall's writeback inherits its fence stamp. If the writeback's check is first, the recall sends no message for the granule, or drops the duplicate data of an answer already in flight. Under uncorrectable-error recovery the recorded state is lost, and a snoop may have taken the data before the error, so the writeback's check waits for the slice's answer to the recall message and always finds the data gone
 Recall against a slice Evict                Either order. The slice answers clean and the Evict completes as usual
 ==========================================  ============================================================
 

@@ -701,7 +701,8 @@ module tb_dir_slice;
           end
           DREQ_WRITEBACK: begin
             if (rcl_live && rcl_gs == GS_U && !rcl_claimed) begin
-              if (fresh) begin
+              // under error recovery the check waits for the slice's answer
+              if (fresh || rcl_ue) begin
                 code = DRES_WAIT;
               end else begin
                 e.rcl_cmd_valid = 1;

@@ -228,7 +228,9 @@ module rpf_dir_decide
               res = DRES_WAIT;
             end else if (recall_live && recall_gs == GS_U && !i_lookup.rcl.claimed
                 && !i_lookup.rcl.orphan) begin
-              if (i_lookup.rcl_fresh) begin
+              // Under error recovery U is only assumed, and a snoop may have taken the data
+              // before the error. The check waits for the slice's answer to the recall instead.
+              if (i_lookup.rcl_fresh || i_lookup.rcl.ue) begin
                 res = DRES_WAIT;
               end else begin
                 rcl_cmd_valid = 1'b1;
