@@ -28,7 +28,8 @@ bool Ref::refused_repeat_for(u64 granule, int slice) const {
 
 // SLICE PORT
 void Ref::sreq(int slice, const SReq& flit) {
-  env_.note("slice %d req %s txn %d addr %" PRIx64 " beat %d", slice, sreq_name(flit.op), flit.txn, flit.addr, flit.beat);
+  env_.note("slice %d req %s txn %d addr %" PRIx64 " beat %d stream %d", slice, sreq_name(flit.op), flit.txn, flit.addr,
+            flit.beat, flit.stream);
   int key = slice * 256 + flit.txn;
 
   if (wb_first_beat_.count(slice)) {
@@ -1559,6 +1560,24 @@ std::string Ref::pending_summary() const {
   for (const auto& [key, message] : messages_) {
     snprintf(line, sizeof line, "  slice %d message id %d %s granule %" PRIx64 " since %" PRIu64 "\n", key / 1024,
              key % 1024, ssnp_name(message.op), message.granule, message.cycle);
+    text += line;
+  }
+  for (const auto& [key, index] : fence_open_) {
+    const Fence& fence = fences_[index];
+    snprintf(line, sizeof line, "  slice %d fence txn %d stream %d %s %s since %" PRIu64 "%s\n", fence.slice, fence.txn,
+             fence.stream, fence.kind ? "release" : "acquire", fence.scope ? "system" : "device", fence.accepted,
+             fence.offered ? ", SRSP_FENCE offered" : "");
+    text += line;
+  }
+  for (const Write& write : writes_)
+    if (!write.performed && write.atomic < 0) {
+      snprintf(line, sizeof line, "  write of stream %d granule %" PRIx64 " accepted %" PRIu64 " not performed\n", write.stream,
+               write.granule, write.accepted);
+      text += line;
+    }
+  for (const auto& [key, index] : atomic_open_) {
+    snprintf(line, sizeof line, "  slice %d atomic txn %d addr %" PRIx64 " since %" PRIu64 "\n", key / 256, key % 256,
+             atomics_[index].addr, atomics_[index].accepted);
     text += line;
   }
   return text;

@@ -591,5 +591,102 @@ TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b)
   b.flush_and_check();
 }, false, 100000);
 
+
+// RELEASE BEHIND A WRITEBACK WHOSE RECALL CLAIM A SNOOP TAKES
+// Slice 2 holds G unique and dirty, slice 6 holds H of the same region, and
+// the region is made the victim while slice 2 keeps the recall message at its
+// port. Sixty reads of 400 cycles take the read-class entries, so a read of
+// slice 2 waits for one and its WriteBackFull of G (stream 6) waits behind it,
+// and slice 5 sends a release on stream 6. Slice 2 then answers the recall from
+// its writeback buffer, so the recall claims the data, and slice 6 answers
+// after 300 cycles, so the claim stays with the recall. A CPU write snoops G
+// at 0 to 30 cycles after the first CompData of the slow reads, which sweeps the
+// snoop's take of the claim across the writeback's check. The SnpRespData
+// performs the write, so the release must complete. The wait is limited to
+// 20,000 cycles, as the specification gives no bound.
+TestRegistration fence_wb_claim_snooped("fence_wb_claim_snooped", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  for (int step = 0; step < 16; step++) {
+    int offset = 2 * step;
+    std::vector<u64> regions = conflict_regions(60 + step, 9);
+    u64 granule = granule_in(regions[0], 2, 0), other = granule_in(regions[0], 6, 0);
+    issue(b, 2, SREQ_READ_UNIQUE, granule);
+    issue(b, 6, SREQ_READ_SHARED, other);
+    settle(b);
+    if (!b.slices[2]->store(granule)) b.env.error("test: slice 2 cannot store to granule %" PRIx64, granule);
+    fill_set(b, regions);
+
+    int reads_sent = 0;
+    u64 first_fill = 0, wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0, snoop_data = 0;
+    bool message_waiting = false;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      u64 now = b.env.cycle;
+      if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) reads_sent++;
+      if (in.rxdat_valid && reads_sent >= 60 && !first_fill) first_fill = now;
+      if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule) message_waiting = true;
+      if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+          granule_of(in.sreq[2].addr) == granule)
+        wb_accepted = now;
+      if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+      if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+      if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && wb_accepted && !wb_comp) wb_comp = now;
+      if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.beat == 1 && release_accepted && !snoop_data)
+        snoop_data = now;
+    };
+
+    // Victim recall held at slice 2, then the slow reads
+    b.slices[2]->cfg.ssnp_ready_prob = 0;
+    b.slices[2]->cfg.answer_delay_max = 0;
+    b.slices[6]->cfg.answer_delay_min = b.slices[6]->cfg.answer_delay_max = 300;
+    take_victim(b, regions);
+    b.run_until([&] { return message_waiting; }, 3000, "recall message for G at slice 2");
+    const int readers[] = {0, 1, 3, 4, 6, 7};
+    b.home.cfg.latency = 400;
+    reads_sent = 0;
+    for (int slice : readers)
+      for (int index = 0; index < 10; index++)
+        issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+    b.run_until([&] { return reads_sent >= 60; }, 3000, "60 slow reads at the home");
+    b.home.cfg.latency = 30;
+    issue(b, 2, SREQ_READ_SHARED, granule_on(2, 76, 0));
+    b.slices[2]->cfg.write_stream = 6;
+    issue(b, 2, SREQ_WRITEBACK, granule);
+    b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+    if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+    b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+    b.slices[2]->cfg.ssnp_ready_prob = 1;
+
+    // Snoop swept from the first slow fill on
+    b.run_until([&] { return first_fill != 0; }, 2000, "first CompData of the slow reads");
+    b.run(offset);
+    b.home.cpu_request(0, Home::CPU_WRITE, granule, FSNP_UNIQUE);
+    if (!b.run_until([&] { return release_done != 0; }, 20000, "completion of the release after the snoop")) {
+      printf("offset %d: first slow fill %" PRIu64 ", SnpRespData %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64
+             ", release not completed\n%s",
+             offset, first_fill, snoop_data, wb_comp, b.ref.pending_summary().c_str());
+      b.monitor = previous;
+      return;
+    }
+    settle(b, 20000);
+    b.monitor = previous;
+    b.slices[2]->cfg.answer_delay_max = 4;
+    b.slices[6]->cfg.answer_delay_min = 0;
+    b.slices[6]->cfg.answer_delay_max = 4;
+    printf("offset %d: first slow fill %" PRIu64 ", SnpRespData %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64
+           ", release completed %" PRIu64 "\n",
+           offset, first_fill, snoop_data, wb_comp, release_done);
+    if (!snoop_data) b.env.error("test: cover not reached: no SnpRespData took G's data at offset %d", offset);
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  b.flush_and_check(80000);
+}, false, 400000);
+
 }  // namespace
 }  // namespace tb
