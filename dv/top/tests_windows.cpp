@@ -688,5 +688,115 @@ TestRegistration fence_wb_claim_snooped("fence_wb_claim_snooped", [](Bench& b) {
   b.flush_and_check(80000);
 }, false, 400000);
 
+
+// SLICE WRITEBACK BEHIND A TIMED-OUT CLAIMED WRITEBACK
+// As fence_wb_after_claim_dbid, but the 60 reads that hold the read-class
+// entries are refused with RetryAck and granted 2,000 cycles later, and
+// TRK_TIMEOUT is 8. The recall's claimed writeback of G gets DBIDResp after 30
+// cycles and its Comp 2,500 cycles after WriteData, so its tracker timeout
+// fires between the two. Slice 2's WriteBackFull of G leaves its port once the
+// granted reads complete, after that DBIDResp and before that Comp. Its check
+// waits for the Comp, so SRSP_WB_COMP and the release on stream 6 must follow
+// the Comp, and G's data goes to the home once.
+TestRegistration fence_wb_claim_timeout("fence_wb_claim_timeout", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.timeouts = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  std::vector<u64> regions = conflict_regions(41, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 2, 0);
+  u64 granule = watch.granule;
+  issue(b, 2, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  if (!b.slices[2]->store(granule)) b.env.error("test: slice 2 cannot store to granule %" PRIx64, granule);
+  fill_set(b, regions);
+  watch_granule(b, watch);
+
+  u64 queued_read = granule_on(2, 76, 0);
+  int reads_sent = 0;
+  u64 wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0, read_sent = 0;
+  bool message_waiting = false;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) {
+      reads_sent++;
+      if (granule_of(out.txreq.addr) == queued_read && !read_sent) read_sent = now;
+    }
+    if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule) message_waiting = true;
+    if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+        granule_of(in.sreq[2].addr) == granule)
+      wb_accepted = now;
+    if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+    if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+    if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && wb_accepted && !wb_comp) wb_comp = now;
+  };
+
+  // Victim recall held at slice 2, then 60 reads held under Retry
+  b.slices[2]->cfg.ssnp_ready_prob = 0;
+  b.slices[2]->cfg.answer_delay_max = 0;
+  take_victim(b, regions);
+  b.run_until([&] { return message_waiting; }, 3000, "recall message for G at slice 2");
+  const int readers[] = {0, 1, 3, 4, 6, 7};
+  b.home.cfg.latency = 30;
+  b.home.cfg.retry_prob = 1;
+  b.home.cfg.grant_delay_min = b.home.cfg.grant_delay_max = 2000;
+  reads_sent = 0;
+  for (int slice : readers)
+    for (int index = 0; index < 10; index++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+  b.run_until([&] { return reads_sent >= 60; }, 3000, "60 reads refused by the home");
+  b.run(20);
+  b.home.cfg.retry_prob = 0;
+  b.home.cfg.grant_delay_min = 4;
+  b.home.cfg.grant_delay_max = 40;
+
+  // Slice 2's read and writeback wait at the port, then the recall answer
+  issue(b, 2, SREQ_READ_SHARED, queued_read);
+  b.slices[2]->cfg.write_stream = 6;
+  issue(b, 2, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+  if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+  b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+  b.apb_write(reg::TRK_TIMEOUT, 8);
+  b.home.cfg.write_comp_delay = 2500;
+  b.slices[2]->cfg.ssnp_ready_prob = 1;
+  b.run_until([&] { return watch.comp_cycle != 0; }, 6000, "Comp of the claimed writeback");
+  b.home.cfg.write_comp_delay = 2;
+  settle(b, 20000);
+  b.monitor = previous;
+  b.slices[2]->cfg.answer_delay_max = 4;
+  b.home.cfg.latency = 96;
+
+  bool timed_out = irq_raw_bit(b, reg::TRK_TMO);
+  printf("writeback accepted %" PRIu64 ", release accepted %" PRIu64 ", recall answer %" PRIu64 ", claimed WriteBackFull %" PRIu64
+         ", DBIDResp %" PRIu64 ", queued read sent %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64 ", Comp %" PRIu64
+         ", release completed %" PRIu64 ", tracker timeout %d\n",
+         wb_accepted, release_accepted, watch.answer_cycle, watch.wb_cycle, watch.dbid_cycle, read_sent, wb_comp,
+         watch.comp_cycle, release_done, timed_out);
+  if (!watch.answer_dirty) b.env.error("test: slice 2 did not answer the recall with the dirty data");
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for G, expected the recall's only", watch.writebacks);
+  if (watch.valid_beats != 2) b.env.error("test: %d beats of G's data with data_valid, expected 2", watch.valid_beats);
+  if (!timed_out) b.env.error("test: cover not reached: no tracker timeout");
+  if (!(watch.dbid_cycle && read_sent > watch.dbid_cycle && read_sent < watch.comp_cycle))
+    b.env.error("test: cover not reached: slice 2's queued read did not leave between DBIDResp and Comp");
+  if (!wb_comp || wb_comp <= watch.comp_cycle)
+    b.env.error("test: SRSP_WB_COMP of the slice's writeback in cycle %" PRIu64 ", not after the Comp in cycle %" PRIu64,
+                wb_comp, watch.comp_cycle);
+  if (!release_done || release_done <= watch.comp_cycle)
+    b.env.error("test: release completed in cycle %" PRIu64 ", not after the Comp in cycle %" PRIu64, release_done,
+                watch.comp_cycle);
+  b.apb_write(reg::TRK_TIMEOUT, 0x100);
+  b.reset(2);
+  start(b);
+  b.ref.cfg.timeouts = false;
+  issue(b, 2, SREQ_READ_SHARED, granule);
+  settle(b);
+  b.flush_and_check();
+}, false, 200000);
+
 }  // namespace
 }  // namespace tb
