@@ -798,5 +798,71 @@ TestRegistration fence_wb_claim_timeout("fence_wb_claim_timeout", [](Bench& b) {
   b.flush_and_check();
 }, false, 200000);
 
+
+// EVICT BEHIND A WAITING RECALL MESSAGE
+// Slice 1 holds G shared, and the victim recall's message for G waits at its
+// port while the slice keeps both ready signals low. The slice then evicts G.
+// A slice takes messages without waiting on its response channel, so once the
+// message waits, the Evict's SRSP_COMP must not be offered until the message
+// has gone. The slice raises both ready signals in one cycle in the first
+// variant, and takes the message 20 cycles before the response in the second.
+TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  constexpr int PORT = 1;
+  bool hold_message = false, hold_response = false;
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (hold_message) in.ssnp_ready[PORT] = false;
+    if (hold_response) in.srsp_ready[PORT] = false;
+  };
+  int offered_early = 0;
+  for (int variant = 0; variant < 2; variant++) {
+    std::vector<u64> regions = conflict_regions(42 + variant, 9);
+    u64 granule = granule_in(regions[0], PORT, 0);
+    issue(b, PORT, SREQ_READ_SHARED, granule);
+    settle(b);
+    fill_set(b, regions);
+    bool message_waiting = false, comp_offered = false;
+    u64 message_taken = 0, comp_taken = 0;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      bool message = out.ssnp_valid[PORT] && out.ssnp[PORT].op == SSNP_RECALL && out.ssnp[PORT].granule == granule;
+      if (message) {
+        message_waiting = true;
+        if (in.ssnp_ready[PORT] && !message_taken) message_taken = b.env.cycle;
+      }
+      if (out.srsp_valid[PORT] && out.srsp[PORT].op == SRSP_COMP) {
+        if (message && !message_taken) comp_offered = true;
+        if (in.srsp_ready[PORT] && !comp_taken) comp_taken = b.env.cycle;
+      }
+    };
+    hold_message = hold_response = true;
+    take_victim(b, regions);
+    b.run_until([&] { return message_waiting; }, 3000, "recall message for G waiting at the port");
+    issue(b, PORT, SREQ_EVICT, granule);
+    b.run(100);
+    hold_message = false;
+    if (variant == 1) b.run(20);
+    hold_response = false;
+    b.run_until([&] { return message_taken && comp_taken; }, 2000, "recall message and SRSP_COMP taken");
+    settle(b);
+    b.monitor = previous;
+    printf("variant %d: SRSP_COMP offered while the message waited %d, message taken %" PRIu64 ", SRSP_COMP taken %" PRIu64 "\n",
+           variant, comp_offered, message_taken, comp_taken);
+    offered_early += comp_offered;
+    expect_state(b, PORT, granule, GS_I);
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  b.pre_drive = previous_drive;
+  if (offered_early) b.env.error("test: SRSP_COMP of the Evict offered while the recall message for G waited, in %d variants", offered_early);
+  b.flush_and_check();
+});
+
 }  // namespace
 }  // namespace tb
