@@ -864,5 +864,66 @@ TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench
   b.flush_and_check();
 });
 
+
+// SNOOP AND VICTIM RECALL BEHIND A HELD FILL, THEN A WRITEBACK
+// Slice 2 reads G unique and keeps the SRSP_DATA at its port. Its region, where
+// G is the only present granule, becomes the victim of a read of the set, and
+// a CPU read snoops G, in either order. Both wait for the fill. The slice then
+// takes the fill, stores and writes G back at once, so the forwarded snoop
+// finds G in its writeback buffer and takes the data. No valid WriteData of G
+// may follow. The messages for G are printed, as the snoop may come first.
+TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  constexpr int PORT = 2;
+  bool hold_fill = false;
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (hold_fill) in.srsp_ready[PORT] = false;
+  };
+  for (int variant = 0; variant < 4; variant++) {
+    std::vector<u64> regions = conflict_regions(44 + variant, 9);
+    u64 granule = granule_in(regions[0], PORT, 0);
+    fill_set(b, regions);
+    bool fill_waiting = false, acked = false;
+    int read_txn = -1, messages = 0;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      if (out.txreq_valid && out.txreq.op == FREQ_READ_UNIQUE && granule_of(out.txreq.addr) == granule) read_txn = out.txreq.txn;
+      if (out.srsp_valid[PORT] && out.srsp[PORT].op == SRSP_DATA) fill_waiting = true;
+      if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK && read_txn >= 0) acked = true;
+      if (out.ssnp_valid[PORT] && in.ssnp_ready[PORT] && out.ssnp[PORT].granule == granule) messages++;
+    };
+    hold_fill = true;
+    issue(b, PORT, SREQ_READ_UNIQUE, granule);
+    b.run_until([&] { return fill_waiting && acked; }, 2000, "fill of G held at the port after CompAck");
+    if (variant % 2 == 0) {
+      take_victim(b, regions);
+      b.run(40 + 10 * variant);
+      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+    } else {
+      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+      b.run(10 * variant);
+      take_victim(b, regions);
+    }
+    b.run(150);
+    hold_fill = false;
+    b.run_until([&] { return b.slices[PORT]->state(granule) == GS_U; }, 500, "fill of G taken");
+    b.slices[PORT]->store(granule);
+    issue(b, PORT, SREQ_WRITEBACK, granule);
+    settle(b, 20000);
+    b.monitor = previous;
+    printf("variant %d: %d messages for G\n", variant, messages);
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  b.pre_drive = previous_drive;
+  b.flush_and_check();
+});
+
 }  // namespace
 }  // namespace tb
