@@ -865,18 +865,21 @@ TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench
 });
 
 
-// SNOOP AND VICTIM RECALL BEHIND A HELD FILL, THEN A WRITEBACK
-// Slice 2 reads G unique and keeps the SRSP_DATA at its port. Its region, where
-// G is the only present granule, becomes the victim of a read of the set, and
-// a CPU read snoops G, in either order. Both wait for the fill. The slice then
-// takes the fill, stores and writes G back at once, so the forwarded snoop
-// finds G in its writeback buffer and takes the data. No valid WriteData of G
-// may follow. The messages for G are printed, as the snoop may come first.
+// SNOOP AND VICTIM RECALL AROUND A HELD FILL, THEN A WRITEBACK
+// Slice 2 reads G unique and keeps the SRSP_DATA at its port until cycle T.
+// G's region, where G is the only present granule, becomes the victim of a
+// read of the set, and a CPU read snoops G. The CPU read is queued at the home
+// 8 cycles before T to 8 cycles after it, and the victim read 60 to 20 cycles
+// before T, on a 5 x 5 grid, with slice 2 answering messages at once and then
+// after 30 cycles. The slice stores and writes G back as soon as it holds the
+// fill, so a forwarded snoop finds G in its writeback buffer and takes the
+// data. No valid WriteData of G may follow.
 TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
   start(b);
   b.ref.cfg.snoop_bound = 0;
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
+  b.home.cfg.cpu_latency = 4;
   constexpr int PORT = 2;
   bool hold_fill = false;
   auto previous_drive = b.pre_drive;
@@ -884,46 +887,58 @@ TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeb
     if (previous_drive) previous_drive(in);
     if (hold_fill) in.srsp_ready[PORT] = false;
   };
-  for (int variant = 0; variant < 4; variant++) {
+  int both = 0;
+  for (int variant = 0; variant < 50; variant++) {
+    int snoop_at = 4 * (variant % 5) - 8, victim_at = -60 + 10 * (variant / 5 % 5);
+    int delay = variant < 25 ? 0 : 30;
+    b.slices[PORT]->cfg.answer_delay_min = delay;
+    b.slices[PORT]->cfg.answer_delay_max = delay + 4;
     std::vector<u64> regions = conflict_regions(44 + variant, 9);
     u64 granule = granule_in(regions[0], PORT, 0);
+    b.home.cfg.latency = 96;
     fill_set(b, regions);
     bool fill_waiting = false, acked = false;
-    int read_txn = -1, messages = 0;
+    int read_txn = -1, snoops = 0, recalls = 0;
     auto previous = b.monitor;
     b.monitor = [&](const AgentIn& in, const AgentOut& out) {
       if (previous) previous(in, out);
       if (out.txreq_valid && out.txreq.op == FREQ_READ_UNIQUE && granule_of(out.txreq.addr) == granule) read_txn = out.txreq.txn;
       if (out.srsp_valid[PORT] && out.srsp[PORT].op == SRSP_DATA) fill_waiting = true;
       if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK && read_txn >= 0) acked = true;
-      if (out.ssnp_valid[PORT] && in.ssnp_ready[PORT] && out.ssnp[PORT].granule == granule) messages++;
+      if (out.ssnp_valid[PORT] && in.ssnp_ready[PORT] && out.ssnp[PORT].granule == granule)
+        (out.ssnp[PORT].op == SSNP_RECALL ? recalls : snoops)++;
     };
     hold_fill = true;
     issue(b, PORT, SREQ_READ_UNIQUE, granule);
     b.run_until([&] { return fill_waiting && acked; }, 2000, "fill of G held at the port after CompAck");
-    if (variant % 2 == 0) {
-      take_victim(b, regions);
-      b.run(40 + 10 * variant);
-      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
-    } else {
-      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
-      b.run(10 * variant);
-      take_victim(b, regions);
+    b.home.cfg.latency = 30;
+    bool written = false;
+    for (int at = -70; at < 100; at++) {
+      if (at == victim_at) take_victim(b, regions);
+      if (at == snoop_at) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+      if (at == 0) hold_fill = false;
+      if (!written && b.slices[PORT]->state(granule) == GS_U) {
+        b.slices[PORT]->store(granule);
+        issue(b, PORT, SREQ_WRITEBACK, granule);
+        written = true;
+      }
+      b.run(1);
     }
-    b.run(150);
-    hold_fill = false;
-    b.run_until([&] { return b.slices[PORT]->state(granule) == GS_U; }, 500, "fill of G taken");
-    b.slices[PORT]->store(granule);
-    issue(b, PORT, SREQ_WRITEBACK, granule);
     settle(b, 20000);
     b.monitor = previous;
-    printf("variant %d: %d messages for G\n", variant, messages);
+    printf("variant %d: CPU read at %d, victim read at %d, answers after %d: %d snoop and %d recall messages for G\n",
+           variant, snoop_at, victim_at, delay, snoops, recalls);
+    b.slices[PORT]->cfg.answer_delay_min = 0;
+    b.slices[PORT]->cfg.answer_delay_max = 4;
+    both += snoops && recalls;
     for (auto& slice : b.slices) slice->flush();
     settle(b, 20000);
   }
+  printf("%d variants sent G both a snoop and a recall message\n", both);
+  b.home.cfg.latency = 96;
   b.pre_drive = previous_drive;
   b.flush_and_check();
-});
+}, false, 400000);
 
 }  // namespace
 }  // namespace tb
