@@ -63,8 +63,9 @@ TOP_KNOWN := $(TOP_DV)/known_issues.tsv
 # Extra plusargs for every run (+assert_after_reset=N holds assertions off
 # until N reset edges have passed, for triage only)
 TOP_PLUSARGS :=
-# Random runs on seeds that a seed sweep found failing
-TOP_FIXED_SEEDS := atomic_random_cpu:15 fence_random_recall:51 random_all:26 random_all:31 random_all:57 random_reset_all:53
+# Runs on seeds that a seed sweep found failing
+TOP_FIXED_SEEDS := atomic_random_cpu:15 fence_random_recall:51 random_all:26 random_all:31 random_all:57 random_reset_all:53 \
+	recall_snoop_held_fill_writeback:3
 TOP_RUNS := $(foreach test,$(TOP_DIRECTED),$(test):1) \
 	$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) $(TOP_FIXED_SEEDS)
 
