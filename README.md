@@ -177,11 +177,12 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
-`make test-top` has 175 runs: 124 directed tests, 15 random tests on seeds 1 to 3, and six
-fixed seeds that sweeps of the random tests found (see the top-level testbench notes). The sweep
-of seeds 24 to 60 passed 550 of 555 runs and found four faults of the design (S1 to S4 of the
-known-failures note). In the build without coverage (`make test-top TOP_BUILD=build/topnc
-COV_VFLAGS=`), 167 runs pass and the 8 others fail with those known failures only. A run of
+`make test-top` has 176 runs: 124 directed tests, 15 random tests on seeds 1 to 3, and seven
+fixed seeds, six from sweeps of the random tests and one of a directed test (see the top-level
+testbench notes). The sweep of seeds 24 to 60 passed 550 of 555 runs and found four faults of
+the design (S1 to S4 of the known-failures note). In the build without coverage (`make test-top
+TOP_BUILD=build/topnc COV_VFLAGS=`), 167 runs pass and the 9 others fail with those known
+failures only. A run of
 `.ci/run` on a fresh clone of commit ef42b95 with an empty `HOME` passed lint, elab, formal,
 test (all 21 targets) and coverage on eight cores in 45.5 minutes while other builds shared the
 machine. Its mutants step failed on one row, M09, whose line in the directory arbiter is gone
