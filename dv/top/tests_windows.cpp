@@ -591,5 +591,354 @@ TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b)
   b.flush_and_check();
 }, false, 100000);
 
+
+// RELEASE BEHIND A WRITEBACK WHOSE RECALL CLAIM A SNOOP TAKES
+// Slice 2 holds G unique and dirty, slice 6 holds H of the same region, and
+// the region is made the victim while slice 2 keeps the recall message at its
+// port. Sixty reads of 400 cycles take the read-class entries, so a read of
+// slice 2 waits for one and its WriteBackFull of G (stream 6) waits behind it,
+// and slice 5 sends a release on stream 6. Slice 2 then answers the recall from
+// its writeback buffer, so the recall claims the data, and slice 6 answers
+// after 300 cycles, so the claim stays with the recall. A CPU write snoops G
+// at 0 to 30 cycles after the first CompData of the slow reads, which sweeps the
+// snoop's take of the claim across the writeback's check. The SnpRespData
+// performs the write, so the release must complete. The wait is limited to
+// 20,000 cycles, as the specification gives no bound.
+TestRegistration fence_wb_claim_snooped("fence_wb_claim_snooped", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  for (int step = 0; step < 16; step++) {
+    int offset = 2 * step;
+    std::vector<u64> regions = conflict_regions(60 + step, 9);
+    u64 granule = granule_in(regions[0], 2, 0), other = granule_in(regions[0], 6, 0);
+    issue(b, 2, SREQ_READ_UNIQUE, granule);
+    issue(b, 6, SREQ_READ_SHARED, other);
+    settle(b);
+    if (!b.slices[2]->store(granule)) b.env.error("test: slice 2 cannot store to granule %" PRIx64, granule);
+    fill_set(b, regions);
+
+    int reads_sent = 0;
+    u64 first_fill = 0, wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0, snoop_data = 0;
+    bool message_waiting = false;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      u64 now = b.env.cycle;
+      if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) reads_sent++;
+      if (in.rxdat_valid && reads_sent >= 60 && !first_fill) first_fill = now;
+      if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule) message_waiting = true;
+      if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+          granule_of(in.sreq[2].addr) == granule)
+        wb_accepted = now;
+      if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+      if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+      if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && wb_accepted && !wb_comp) wb_comp = now;
+      if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.beat == 1 && release_accepted && !snoop_data)
+        snoop_data = now;
+    };
+
+    // Victim recall held at slice 2, then the slow reads
+    b.slices[2]->cfg.ssnp_ready_prob = 0;
+    b.slices[2]->cfg.answer_delay_max = 0;
+    b.slices[6]->cfg.answer_delay_min = b.slices[6]->cfg.answer_delay_max = 300;
+    take_victim(b, regions);
+    b.run_until([&] { return message_waiting; }, 3000, "recall message for G at slice 2");
+    const int readers[] = {0, 1, 3, 4, 6, 7};
+    b.home.cfg.latency = 400;
+    reads_sent = 0;
+    for (int slice : readers)
+      for (int index = 0; index < 10; index++)
+        issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+    b.run_until([&] { return reads_sent >= 60; }, 3000, "60 slow reads at the home");
+    b.home.cfg.latency = 30;
+    issue(b, 2, SREQ_READ_SHARED, granule_on(2, 76, 0));
+    b.slices[2]->cfg.write_stream = 6;
+    issue(b, 2, SREQ_WRITEBACK, granule);
+    b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+    if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+    b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+    b.slices[2]->cfg.ssnp_ready_prob = 1;
+
+    // Snoop swept from the first slow fill on
+    b.run_until([&] { return first_fill != 0; }, 2000, "first CompData of the slow reads");
+    b.run(offset);
+    b.home.cpu_request(0, Home::CPU_WRITE, granule, FSNP_UNIQUE);
+    if (!b.run_until([&] { return release_done != 0; }, 20000, "completion of the release after the snoop")) {
+      printf("offset %d: first slow fill %" PRIu64 ", SnpRespData %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64
+             ", release not completed\n%s",
+             offset, first_fill, snoop_data, wb_comp, b.ref.pending_summary().c_str());
+      b.monitor = previous;
+      return;
+    }
+    settle(b, 20000);
+    b.monitor = previous;
+    b.slices[2]->cfg.answer_delay_max = 4;
+    b.slices[6]->cfg.answer_delay_min = 0;
+    b.slices[6]->cfg.answer_delay_max = 4;
+    printf("offset %d: first slow fill %" PRIu64 ", SnpRespData %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64
+           ", release completed %" PRIu64 "\n",
+           offset, first_fill, snoop_data, wb_comp, release_done);
+    if (!snoop_data) b.env.error("test: cover not reached: no SnpRespData took G's data at offset %d", offset);
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  b.flush_and_check(80000);
+}, false, 400000);
+
+
+// SLICE WRITEBACK BEHIND A TIMED-OUT CLAIMED WRITEBACK
+// As fence_wb_after_claim_dbid, but the 60 reads that hold the read-class
+// entries are refused with RetryAck and granted 2,000 cycles later, and
+// TRK_TIMEOUT is 8. The recall's claimed writeback of G gets DBIDResp after 30
+// cycles and its Comp 2,500 cycles after WriteData, so its tracker timeout
+// fires between the two. Slice 2's WriteBackFull of G leaves its port once the
+// granted reads complete, after that DBIDResp and before that Comp. Its check
+// waits for the Comp, so SRSP_WB_COMP and the release on stream 6 must follow
+// the Comp, and G's data goes to the home once.
+TestRegistration fence_wb_claim_timeout("fence_wb_claim_timeout", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.timeouts = true;
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  std::vector<u64> regions = conflict_regions(41, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 2, 0);
+  u64 granule = watch.granule;
+  issue(b, 2, SREQ_READ_UNIQUE, granule);
+  settle(b);
+  if (!b.slices[2]->store(granule)) b.env.error("test: slice 2 cannot store to granule %" PRIx64, granule);
+  fill_set(b, regions);
+  watch_granule(b, watch);
+
+  u64 queued_read = granule_on(2, 76, 0);
+  int reads_sent = 0;
+  u64 wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0, read_sent = 0;
+  bool message_waiting = false;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) {
+      reads_sent++;
+      if (granule_of(out.txreq.addr) == queued_read && !read_sent) read_sent = now;
+    }
+    if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule) message_waiting = true;
+    if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+        granule_of(in.sreq[2].addr) == granule)
+      wb_accepted = now;
+    if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+    if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+    if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && wb_accepted && !wb_comp) wb_comp = now;
+  };
+
+  // Victim recall held at slice 2, then 60 reads held under Retry
+  b.slices[2]->cfg.ssnp_ready_prob = 0;
+  b.slices[2]->cfg.answer_delay_max = 0;
+  take_victim(b, regions);
+  b.run_until([&] { return message_waiting; }, 3000, "recall message for G at slice 2");
+  const int readers[] = {0, 1, 3, 4, 6, 7};
+  b.home.cfg.latency = 30;
+  b.home.cfg.retry_prob = 1;
+  b.home.cfg.grant_delay_min = b.home.cfg.grant_delay_max = 2000;
+  reads_sent = 0;
+  for (int slice : readers)
+    for (int index = 0; index < 10; index++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+  b.run_until([&] { return reads_sent >= 60; }, 3000, "60 reads refused by the home");
+  b.run(20);
+  b.home.cfg.retry_prob = 0;
+  b.home.cfg.grant_delay_min = 4;
+  b.home.cfg.grant_delay_max = 40;
+
+  // Slice 2's read and writeback wait at the port, then the recall answer
+  issue(b, 2, SREQ_READ_SHARED, queued_read);
+  b.slices[2]->cfg.write_stream = 6;
+  issue(b, 2, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+  if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+  b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+  b.apb_write(reg::TRK_TIMEOUT, 8);
+  b.home.cfg.write_comp_delay = 2500;
+  b.slices[2]->cfg.ssnp_ready_prob = 1;
+  b.run_until([&] { return watch.comp_cycle != 0; }, 6000, "Comp of the claimed writeback");
+  b.home.cfg.write_comp_delay = 2;
+  settle(b, 20000);
+  b.monitor = previous;
+  b.slices[2]->cfg.answer_delay_max = 4;
+  b.home.cfg.latency = 96;
+
+  bool timed_out = irq_raw_bit(b, reg::TRK_TMO);
+  printf("writeback accepted %" PRIu64 ", release accepted %" PRIu64 ", recall answer %" PRIu64 ", claimed WriteBackFull %" PRIu64
+         ", DBIDResp %" PRIu64 ", queued read sent %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64 ", Comp %" PRIu64
+         ", release completed %" PRIu64 ", tracker timeout %d\n",
+         wb_accepted, release_accepted, watch.answer_cycle, watch.wb_cycle, watch.dbid_cycle, read_sent, wb_comp,
+         watch.comp_cycle, release_done, timed_out);
+  if (!watch.answer_dirty) b.env.error("test: slice 2 did not answer the recall with the dirty data");
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for G, expected the recall's only", watch.writebacks);
+  if (watch.valid_beats != 2) b.env.error("test: %d beats of G's data with data_valid, expected 2", watch.valid_beats);
+  if (!timed_out) b.env.error("test: cover not reached: no tracker timeout");
+  if (!(watch.dbid_cycle && read_sent > watch.dbid_cycle && read_sent < watch.comp_cycle))
+    b.env.error("test: cover not reached: slice 2's queued read did not leave between DBIDResp and Comp");
+  if (!wb_comp || wb_comp <= watch.comp_cycle)
+    b.env.error("test: SRSP_WB_COMP of the slice's writeback in cycle %" PRIu64 ", not after the Comp in cycle %" PRIu64,
+                wb_comp, watch.comp_cycle);
+  if (!release_done || release_done <= watch.comp_cycle)
+    b.env.error("test: release completed in cycle %" PRIu64 ", not after the Comp in cycle %" PRIu64, release_done,
+                watch.comp_cycle);
+  b.apb_write(reg::TRK_TIMEOUT, 0x100);
+  b.reset(2);
+  start(b);
+  b.ref.cfg.timeouts = false;
+  issue(b, 2, SREQ_READ_SHARED, granule);
+  settle(b);
+  b.flush_and_check();
+}, false, 200000);
+
+
+// EVICT BEHIND A WAITING RECALL MESSAGE
+// Slice 1 holds G shared, and the victim recall's message for G waits at its
+// port while the slice keeps both ready signals low. The slice then evicts G.
+// A slice takes messages without waiting on its response channel, so once the
+// message waits, the Evict's SRSP_COMP must not be offered until the message
+// has gone. The slice raises both ready signals in one cycle in the first
+// variant, and takes the message 20 cycles before the response in the second.
+TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  constexpr int PORT = 1;
+  bool hold_message = false, hold_response = false;
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (hold_message) in.ssnp_ready[PORT] = false;
+    if (hold_response) in.srsp_ready[PORT] = false;
+  };
+  int offered_early = 0;
+  for (int variant = 0; variant < 2; variant++) {
+    std::vector<u64> regions = conflict_regions(42 + variant, 9);
+    u64 granule = granule_in(regions[0], PORT, 0);
+    issue(b, PORT, SREQ_READ_SHARED, granule);
+    settle(b);
+    fill_set(b, regions);
+    bool message_waiting = false, comp_offered = false;
+    u64 message_taken = 0, comp_taken = 0;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      bool message = out.ssnp_valid[PORT] && out.ssnp[PORT].op == SSNP_RECALL && out.ssnp[PORT].granule == granule;
+      if (message) {
+        message_waiting = true;
+        if (in.ssnp_ready[PORT] && !message_taken) message_taken = b.env.cycle;
+      }
+      if (out.srsp_valid[PORT] && out.srsp[PORT].op == SRSP_COMP) {
+        if (message && !message_taken) comp_offered = true;
+        if (in.srsp_ready[PORT] && !comp_taken) comp_taken = b.env.cycle;
+      }
+    };
+    hold_message = hold_response = true;
+    take_victim(b, regions);
+    b.run_until([&] { return message_waiting; }, 3000, "recall message for G waiting at the port");
+    issue(b, PORT, SREQ_EVICT, granule);
+    b.run(100);
+    hold_message = false;
+    if (variant == 1) b.run(20);
+    hold_response = false;
+    b.run_until([&] { return message_taken && comp_taken; }, 2000, "recall message and SRSP_COMP taken");
+    settle(b);
+    b.monitor = previous;
+    printf("variant %d: SRSP_COMP offered while the message waited %d, message taken %" PRIu64 ", SRSP_COMP taken %" PRIu64 "\n",
+           variant, comp_offered, message_taken, comp_taken);
+    offered_early += comp_offered;
+    expect_state(b, PORT, granule, GS_I);
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  b.pre_drive = previous_drive;
+  if (offered_early) b.env.error("test: SRSP_COMP of the Evict offered while the recall message for G waited, in %d variants", offered_early);
+  b.flush_and_check();
+});
+
+
+// SNOOP AND VICTIM RECALL AROUND A HELD FILL, THEN A WRITEBACK
+// Slice 2 reads G unique and keeps the SRSP_DATA at its port until cycle T.
+// G's region, where G is the only present granule, becomes the victim of a
+// read of the set, and a CPU read snoops G. The CPU read is queued at the home
+// 8 cycles before T to 8 cycles after it, and the victim read 60 to 20 cycles
+// before T, on a 5 x 5 grid, with slice 2 answering messages at once and then
+// after 30 cycles. The slice stores and writes G back as soon as it holds the
+// fill, so a forwarded snoop finds G in its writeback buffer and takes the
+// data. No valid WriteData of G may follow.
+TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
+  start(b);
+  b.ref.cfg.snoop_bound = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  b.home.cfg.cpu_latency = 4;
+  constexpr int PORT = 2;
+  bool hold_fill = false;
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (hold_fill) in.srsp_ready[PORT] = false;
+  };
+  int both = 0;
+  for (int variant = 0; variant < 50; variant++) {
+    int snoop_at = 4 * (variant % 5) - 8, victim_at = -60 + 10 * (variant / 5 % 5);
+    int delay = variant < 25 ? 0 : 30;
+    b.slices[PORT]->cfg.answer_delay_min = delay;
+    b.slices[PORT]->cfg.answer_delay_max = delay + 4;
+    std::vector<u64> regions = conflict_regions(44 + variant, 9);
+    u64 granule = granule_in(regions[0], PORT, 0);
+    b.home.cfg.latency = 96;
+    fill_set(b, regions);
+    bool fill_waiting = false, acked = false;
+    int read_txn = -1, snoops = 0, recalls = 0;
+    auto previous = b.monitor;
+    b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+      if (previous) previous(in, out);
+      if (out.txreq_valid && out.txreq.op == FREQ_READ_UNIQUE && granule_of(out.txreq.addr) == granule) read_txn = out.txreq.txn;
+      if (out.srsp_valid[PORT] && out.srsp[PORT].op == SRSP_DATA) fill_waiting = true;
+      if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK && read_txn >= 0) acked = true;
+      if (out.ssnp_valid[PORT] && in.ssnp_ready[PORT] && out.ssnp[PORT].granule == granule)
+        (out.ssnp[PORT].op == SSNP_RECALL ? recalls : snoops)++;
+    };
+    hold_fill = true;
+    issue(b, PORT, SREQ_READ_UNIQUE, granule);
+    b.run_until([&] { return fill_waiting && acked; }, 2000, "fill of G held at the port after CompAck");
+    b.home.cfg.latency = 30;
+    bool written = false;
+    for (int at = -70; at < 100; at++) {
+      if (at == victim_at) take_victim(b, regions);
+      if (at == snoop_at) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+      if (at == 0) hold_fill = false;
+      if (!written && b.slices[PORT]->state(granule) == GS_U) {
+        b.slices[PORT]->store(granule);
+        issue(b, PORT, SREQ_WRITEBACK, granule);
+        written = true;
+      }
+      b.run(1);
+    }
+    settle(b, 20000);
+    b.monitor = previous;
+    printf("variant %d: CPU read at %d, victim read at %d, answers after %d: %d snoop and %d recall messages for G\n",
+           variant, snoop_at, victim_at, delay, snoops, recalls);
+    b.slices[PORT]->cfg.answer_delay_min = 0;
+    b.slices[PORT]->cfg.answer_delay_max = 4;
+    both += snoops && recalls;
+    for (auto& slice : b.slices) slice->flush();
+    settle(b, 20000);
+  }
+  printf("%d variants sent G both a snoop and a recall message\n", both);
+  b.home.cfg.latency = 96;
+  b.pre_drive = previous_drive;
+  b.flush_and_check();
+}, false, 400000);
+
 }  // namespace
 }  // namespace tb
