@@ -28,12 +28,20 @@ module rpf_xbar_stamp
   localparam int unsigned ROOM_W = $clog2(FENCE_SLOTS + NUM_SLICES);
 
   // STREAM STATE
-  logic [FENCE_EPOCH_W-1:0] epoch_r[NUM_STREAMS];  // current epoch
-  logic [FENCE_EPOCH_W-1:0] epoch_nxt[NUM_STREAMS];
-  logic [FENCE_EPOCH_W-1:0] tail_r[NUM_STREAMS];  // sequence number of the next fence
-  logic [FENCE_EPOCH_W-1:0] tail_nxt[NUM_STREAMS];
+  // The fences taken in a cycle reach the stream registers one cycle late, so the pins of that
+  // cycle only load per-port flags. The current values add the fences of the last cycle.
+  localparam int unsigned COUNT_W = $clog2(NUM_SLICES + 1);
+
+  logic [FENCE_EPOCH_W-1:0] epoch_r[NUM_STREAMS];  // epoch before the last cycle's releases
+  logic [FENCE_EPOCH_W-1:0] tail_r[NUM_STREAMS];  // sequence number before the last cycle's fences
   logic [OUT_W-1:0] outstanding_r[NUM_STREAMS];
-  logic [OUT_W-1:0] outstanding_nxt[NUM_STREAMS];
+  logic [FENCE_EPOCH_W-1:0] epoch_now[NUM_STREAMS];
+  logic [FENCE_EPOCH_W-1:0] tail_now[NUM_STREAMS];
+  logic [OUT_W-1:0] outstanding_now[NUM_STREAMS];
+  logic [OUT_W-1:0] outstanding_nxt[NUM_STREAMS];  // without this cycle's fences
+  logic [NUM_SLICES-1:0] fence_taken_r;
+  logic [NUM_SLICES-1:0] close_taken_r;
+  logic [NUM_SLICES-1:0][STREAM_W-1:0] taken_stream_r;
 
   // DECODE
   logic [NUM_SLICES-1:0] is_fence;
@@ -66,14 +74,25 @@ module rpf_xbar_stamp
   logic [PLACE_W-1:0] first_r;  // port placed first in this cycle
   logic [NUM_SLICES-1:0] fence_allow_r[NUM_STREAMS];
   logic [NUM_SLICES-1:0] fence_allow_nxt[NUM_STREAMS];
+  logic [COUNT_W-1:0] fences_in[NUM_STREAMS];  // fences taken in this cycle
 
+  // The free slots of the next cycle are found from registers first, so the fences of this cycle
+  // only meet them in the last compare. A stream's own row of the table selects its fences.
   always_comb begin
     for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
+      fences_in[index] = '0;
+      for (int unsigned port = 0; port < NUM_SLICES; port++) begin
+        fences_in[index] += COUNT_W'(i_offer[port] && is_fence[port] &&
+                                     stream[port] == STREAM_W'(index) &&
+                                     fence_allow_r[index][port]);
+      end
       for (int unsigned port = 0; port < NUM_SLICES; port++) begin
         logic [PLACE_W-1:0] place;
+        logic [ ROOM_W-1:0] used;
         place = PLACE_W'(port) - (first_r + 1'b1);
-        fence_allow_nxt[index][port] = ROOM_W'(outstanding_nxt[index]) + ROOM_W'(place) <
-            ROOM_W'(FENCE_SLOTS);
+        used = ROOM_W'(outstanding_nxt[index]) + ROOM_W'(place);
+        fence_allow_nxt[index][port] = used < ROOM_W'(FENCE_SLOTS) &&
+            ROOM_W'(fences_in[index]) < ROOM_W'(FENCE_SLOTS) - used;
       end
     end
   end
@@ -99,24 +118,28 @@ module rpf_xbar_stamp
           close_rank[port] += RANK_W'(closes[lower]);
         end
       end
-      o_epoch[port] = is_fence[port] ? tail_r[stream[port]] + FENCE_EPOCH_W'(fence_rank[port]) :
-          epoch_r[stream[port]];
+      o_epoch[port] = is_fence[port] ? tail_now[stream[port]] + FENCE_EPOCH_W'(fence_rank[port]) :
+          epoch_now[stream[port]];
     end
   end
 
   // STREAM UPDATE
   always_comb begin
     for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
-      epoch_nxt[index] = epoch_r[index];
-      tail_nxt[index] = tail_r[index];
-      outstanding_nxt[index] = outstanding_r[index];
+      logic [COUNT_W-1:0] fences_late;
+      logic [COUNT_W-1:0] closes_late;
+      fences_late = '0;
+      closes_late = '0;
       for (int unsigned port = 0; port < NUM_SLICES; port++) begin
-        if (take[port] && is_fence[port] && stream[port] == STREAM_W'(index)) begin
-          tail_nxt[index] += 1'b1;
-          outstanding_nxt[index] += 1'b1;
-          epoch_nxt[index] += FENCE_EPOCH_W'(closes[port]);
+        if (fence_taken_r[port] && taken_stream_r[port] == STREAM_W'(index)) begin
+          fences_late += 1'b1;
+          closes_late += COUNT_W'(close_taken_r[port]);
         end
       end
+      epoch_now[index] = epoch_r[index] + FENCE_EPOCH_W'(closes_late);
+      tail_now[index] = tail_r[index] + FENCE_EPOCH_W'(fences_late);
+      outstanding_now[index] = outstanding_r[index] + OUT_W'(fences_late);
+      outstanding_nxt[index] = outstanding_now[index];
       for (int unsigned port = 0; port < NUM_SLICES; port++) begin
         if (i_done_valid[port] && i_done_stream[port] == STREAM_W'(index)) begin
           outstanding_nxt[index] -= 1'b1;
@@ -138,7 +161,7 @@ module rpf_xbar_stamp
       open_r[port].stamp.stream <= stream[port];
       open_r[port].stamp.epoch <= o_epoch[port];
       open_r[port].closes <= closes[port];
-      open_r[port].epoch <= epoch_r[stream[port]] + FENCE_EPOCH_W'(close_rank[port]);
+      open_r[port].epoch <= epoch_now[stream[port]] + FENCE_EPOCH_W'(close_rank[port]);
     end
   end
 
@@ -157,17 +180,25 @@ module rpf_xbar_stamp
         fence_allow_r[index] <= '0;
       end
       first_r <= '0;
+      fence_taken_r <= '0;
+      close_taken_r <= '0;
       write_valid_r <= '0;
-      open_valid_r  <= '0;
+      open_valid_r <= '0;
     end else begin
-      epoch_r <= epoch_nxt;
-      tail_r <= tail_nxt;
+      epoch_r <= epoch_now;
+      tail_r <= tail_now;
       outstanding_r <= outstanding_nxt;
       fence_allow_r <= fence_allow_nxt;
       first_r <= first_r + 1'b1;
+      fence_taken_r <= take & is_fence;
+      close_taken_r <= take & closes;
       write_valid_r <= take & is_write;
       open_valid_r <= take & is_fence;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    taken_stream_r <= stream;
   end
 
   // ASSERTIONS
@@ -175,7 +206,7 @@ module rpf_xbar_stamp
 
   always_comb begin
     for (int unsigned index = 0; index < NUM_STREAMS; index++) begin
-      outstanding_bad[index] = outstanding_r[index] > OUT_W'(FENCE_SLOTS);
+      outstanding_bad[index] = outstanding_now[index] > OUT_W'(FENCE_SLOTS);
     end
   end
 
@@ -192,7 +223,7 @@ module rpf_xbar_stamp
       for (int unsigned port = 0; port < NUM_SLICES; port++) begin
         taken_fences += ROOM_W'(take[port] && is_fence[port] && stream[port] == STREAM_W'(index));
       end
-      fences_over[index] = ROOM_W'(outstanding_r[index]) + taken_fences > ROOM_W'(FENCE_SLOTS);
+      fences_over[index] = ROOM_W'(outstanding_now[index]) + taken_fences > ROOM_W'(FENCE_SLOTS);
     end
   end
 
