@@ -315,23 +315,54 @@ module rpf_xbar_ingress
     entry.rsp_seen           = is_wb ? open_seen_r : pin_seen;
   end
 
+  // The head waits in a register of its own and the rest in a FIFO one entry shorter, so the
+  // admission reads the head without the FIFO's read mux in front of the tracker.
+  logic       head_valid_r;
+  req_entry_t head_r;
+  logic       head_free;
+  logic       rest_push;
+  logic       rest_valid;
+  logic       rest_pop;
+  req_entry_t rest_head;
+
+  assign head_free = !head_valid_r || i_head_pop;
+  assign rest_pop  = head_free && rest_valid;
+  assign rest_push = queue_push && !(head_free && !rest_valid);
+
   rpf_fifo #(
       .WIDTH($bits(req_entry_t)),
-      .DEPTH(REQ_QUEUE_DEPTH)
+      .DEPTH(REQ_QUEUE_DEPTH - 1)
   ) u_req_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(queue_push),
+      .i_push_valid(rest_push),
       .o_push_ready(queue_ready),
       .i_push_data (entry),
-      .o_pop_valid (o_head_valid),
-      .i_pop_ready (i_head_pop),
-      .o_pop_data  (o_head),
-      // Admission looks at the head only.
+      .o_pop_valid (rest_valid),
+      .i_pop_ready (rest_pop),
+      .o_pop_data  (rest_head),
+      // Admission looks at the head register only.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (head_free) begin
+      head_valid_r <= rest_valid || queue_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (head_free) begin
+      head_r <= rest_valid ? rest_head : entry;
+    end
+  end
+
+  assign o_head_valid = head_valid_r;
+  assign o_head = head_r;
 
   // The oldest request not yet admitted bounds the responses whose slots the tracker may free.
   always_comb begin
@@ -457,6 +488,9 @@ module rpf_xbar_ingress
 
   queue_push_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> queue_ready);
+
+  rest_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid |-> head_valid_r);
 
   open_good_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r && !open_bad_r |-> line_held_r);
