@@ -136,30 +136,56 @@ module rpf_xbar_snp_port
   end
 
   // ANSWER BUFFER
+  // The oldest answer waits in a register of its own and the rest in a FIFO one entry shorter,
+  // so the answer logic and the line buffer write start from flops.
   logic      pin_valid;
   logic      pin_pop;
   ssnp_rsp_t pin_flit;
+  logic      pin_push;
   logic      pin_push_ready;
+  logic      pin_free;
+  logic      rest_push;
+  logic      rest_valid;
+  logic      rest_pop;
+  ssnp_rsp_t rest_flit;
 
   assign o_ssnp_rsp_ready = i_init_done;
+  assign pin_push = i_ssnp_rsp_valid && o_ssnp_rsp_ready;
+  assign pin_free = !pin_valid || pin_pop;
+  assign rest_pop = pin_free && rest_valid;
+  assign rest_push = pin_push && !(pin_free && !rest_valid);
 
   rpf_fifo #(
       .WIDTH($bits(ssnp_rsp_t)),
-      .DEPTH(ANSWER_DEPTH)
+      .DEPTH(ANSWER_DEPTH - 1)
   ) u_answer_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_ssnp_rsp_valid && o_ssnp_rsp_ready),
+      .i_push_valid(rest_push),
       .o_push_ready(pin_push_ready),
       .i_push_data (i_ssnp_rsp),
-      .o_pop_valid (pin_valid),
-      .i_pop_ready (pin_pop),
-      .o_pop_data  (pin_flit),
+      .o_pop_valid (rest_valid),
+      .i_pop_ready (rest_pop),
+      .o_pop_data  (rest_flit),
       // The slots bound the occupancy.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pin_valid <= 1'b0;
+    end else if (pin_free) begin
+      pin_valid <= rest_valid || pin_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pin_free) begin
+      pin_flit <= rest_valid ? rest_flit : i_ssnp_rsp;
+    end
+  end
 
   // SLOT MATCH
   logic [ANSWER_SLOTS-1:0] match_vec;
@@ -446,8 +472,10 @@ module rpf_xbar_snp_port
 
   // Holds while the slice answers only messages it was sent.
   answer_fits :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_ssnp_rsp_valid && o_ssnp_rsp_ready |-> pin_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_push |-> pin_push_ready);
+
+  rest_behind_pin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rest_valid |-> pin_valid);
 
   slot_ids_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(match_vec));
