@@ -174,7 +174,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | Whole top +30 ps by the layout estimate and -314 ps on the unbuffered netlist (miss), on commit 0d5b064. Nine of eleven units meet on both figures, and the tracker (-27 ps) and the atomic unit (-62 ps) miss on the netlist. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
+| 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706, which were not laid out. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
 `make test-top` has 164 runs: 148 directed tests, 15 random tests on seeds 1 to 3, and
@@ -305,10 +305,10 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top (-314 ps, +30 ps by the layout estimate) | `make synth` on commit 0d5b064, the merged RTL, gives a total negative slack of -11,100 ps. Of the failing endpoints, 180 lie in the atomic unit (its line states into the acquisition's pending flag, -314 ps, and into its loss and CompAck flags, to -156 ps), 39 in the crossbar and 18 in the recall engine. The far-atomic loop through the tracker, the worst path before (-557 ps), is gone. Two fixes of the atomic unit's bookkeeping were tried, and the second made the top worse and was reverted. Taking the issued line's queue count a cycle later is the next step. See `syn/README.rst` |
+| Clock missed on the unbuffered netlist of the whole top (-314 ps, +30 ps by the layout estimate) | `make synth` on commit 0d5b064, the merged RTL, gives a total negative slack of -11,100 ps. Of the failing endpoints, 180 lie in the atomic unit (its line states into the acquisition's pending flag, -314 ps, and into its loss and CompAck flags, to -156 ps), 39 in the crossbar and 18 in the recall engine. On c9b6706, after the crossbar's timing fixes, no crossbar endpoint fails and all 118 failing endpoints lie in the atomic unit. The far-atomic loop through the tracker, the worst path before (-557 ps), is gone. Two fixes of the atomic unit's bookkeeping were tried, and the second made the top worse and was reverted. Taking the issued line's queue count a cycle later is the next step. See `syn/README.rst` |
 | Unit runs that miss on the netlist | The atomic unit misses by 62 ps at its pending flag and the tracker by 27 ps from `i_rxrsp` into its entries (`make synth-unit`, on the commits named in `syn/README.rst`). The directory slice now meets the clock |
 | The tracker's routed netlist is not proved equal to its RTL | Its equivalence check ended without an answer (exit 2) at its 1,800 s budget, after timing repair had rebuilt 13,927 blocks of its logic. A longer budget was not tried. The ten other units are proved |
-| Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
+| Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known |
 | Requests refused with slice protocol error 6 still count as earlier requests | This follows the specification, but the reference model does not count them, and no test covers the case |
 | The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
@@ -326,5 +326,5 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
 | The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The tracker top and the recall engine top are past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has 1,264 lines and `rpf_recall_engine.sv` 1,017, and neither is split yet |
-| The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path meets the clock in the crossbar's unit run (+266 ps) and at the top (+214 ps by the estimate) |
+| The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path met the clock by +266 ps in a timing query of an earlier unit run, and `make synth` on c9b6706 gives it +151 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
