@@ -355,13 +355,13 @@ module rpf_atm_pipe
   logic                copy_alloc;
   logic                copy_snoop;
 
-  // A line drains once no atomic of it is left in S1 or S2, so the read sees every write.
+  // A line drains once no atomic of it is left in S1 or S2, so the read sees every write. A
+  // draining line never issues, so the issue choice is left out of this pick.
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       copy_ready[line] = i_draining[line]
           && !(s1_valid && (s1_op.line == atm_line_t'(line)))
-          && !(s2_valid && (s2_line == atm_line_t'(line)))
-          && !(issue && (issue_line == atm_line_t'(line)));
+          && !(s2_valid && (s2_line == atm_line_t'(line)));
     end
   end
 
@@ -447,6 +447,9 @@ module rpf_atm_pipe
   a_issue_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> i_issue_ctl.line == issue_line);
+
+  a_drain_no_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !i_draining[issue_line]);
 
   a_rsp_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

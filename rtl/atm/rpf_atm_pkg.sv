@@ -24,7 +24,8 @@ package rpf_atm_pkg;
     LS_WRITEBACK = 4'd7,  // claimed writeback offered to the tracker
     LS_FAR_WAIT = 4'd8,  // far mode, queue head to send
     LS_FAR = 4'd9,  // far mode, queue head at the home
-    LS_FAR_DONE = 4'd10  // far mode, queue head answered, its result in its slot
+    LS_FAR_DONE = 4'd10,  // far mode, queue head answered, its result in its slot
+    LS_FAR_NEXT = 4'd11  // far mode, answered head issued, next head or free line to decide
   } line_state_e;
 
   typedef struct packed {
@@ -61,6 +62,25 @@ package rpf_atm_pkg;
   localparam int unsigned RANK_W = ATM_LINE_W;
 
   typedef logic [RANK_W-1:0] rank_t;
+
+  localparam int unsigned LINE_GROUPS = (NUM_ATM_LINES + 7) / 8;
+
+  // Two or more lines set, counted in groups of eight, so no population count and no carry
+  // across all lines.
+  function automatic logic two_or_more(logic [NUM_ATM_LINES-1:0] vec);
+    logic [LINE_GROUPS*8-1:0] padded;
+    logic [  LINE_GROUPS-1:0] group_one;
+    logic [              7:0] part;
+    logic                     two;
+    padded = (LINE_GROUPS * 8)'(vec);
+    two = 1'b0;
+    for (int unsigned group = 0; group < LINE_GROUPS; group++) begin
+      part = padded[group*8+:8];
+      group_one[group] = |part;
+      two |= |(part & (part - 8'd1));
+    end
+    return two || (|(group_one & (group_one - 1'b1)));
+  endfunction
 
   function automatic row_t row_of(atm_line_t line, logic beat);
     return {line, beat};

@@ -25,9 +25,9 @@ module rpf_atm_queue
     output logic              o_enq,
     output logic              o_enq_new,  // the atomic allocates a free line
     output atm_line_t         o_enq_line,
+    output logic      [L-1:0] o_enq_hit,  // the held line the atomic joins, if any
     output granule_t          o_granule  [L],
     output qcount_t           o_count    [L],
-    output qcount_t           o_count_nxt[L],
 
     // ISSUE
     input  logic                 i_issue,
@@ -73,19 +73,18 @@ module rpf_atm_queue
   // ROOM
   // Ready needs one free line and slot, or two while an atomic waits in the register. A vector
   // has two bits set when clearing its lowest set bit leaves one, which avoids a population count
-  // on the ready path.
+  // on the ready path. The crossbar's admission choice follows this ready, so the lines are
+  // counted in groups.
   logic [S-1:0] slot_busy_r;
-  logic [L-1:0] free_lines;
   logic [S-1:0] free_slots;
   logic         lines_one;
   logic         lines_two;
   logic         slots_one;
   logic         slots_two;
 
-  assign free_lines = i_line_free;
   assign free_slots = ~slot_busy_r;
-  assign lines_one = |free_lines;
-  assign lines_two = |(free_lines & (free_lines - 1'b1));
+  assign lines_one = |i_line_free;
+  assign lines_two = two_or_more(i_line_free);
   assign slots_one = |free_slots;
   assign slots_two = |(free_slots & (free_slots - 1'b1));
 
@@ -176,6 +175,7 @@ module rpf_atm_queue
   assign o_enq = enq;
   assign o_enq_new = enq && !adm_hit;
   assign o_enq_line = adm_line;
+  assign o_enq_hit = enq ? adm_hit_vec : '0;
   assign o_granule = granule_r;
 
   // QUEUES
@@ -234,7 +234,6 @@ module rpf_atm_queue
   end
 
   assign o_count = count_r;
-  assign o_count_nxt = count_nxt;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned line = 0; line < L; line++) begin
@@ -374,6 +373,10 @@ module rpf_atm_queue
 
   a_one_line_per_granule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(adm_hit_vec));
+
+  a_lines_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lines_two == ($countones(i_line_free) >= 2));
 
   a_adm_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm.op == SREQ_ATOMIC);

@@ -92,6 +92,7 @@ module rpf_atomic_unit
   qcount_t flush_left_nxt[L];
   logic [L-1:0] lost_once_r;  // taken by a snoop with atomics queued, queue not drained since
   logic [L-1:0] lost_once_nxt;
+  logic [L-1:0] to_free;  // line freed at the end of this cycle
   logic [L-1:0] line_free;
   logic [L-1:0] line_held;
 
@@ -108,9 +109,9 @@ module rpf_atomic_unit
   logic                 enq;
   logic                 enq_new;
   atm_line_t            enq_line;
+  logic      [L-1:0]    enq_hit;
   granule_t             granule_r       [L];
   qcount_t              count_r         [L];
-  qcount_t              count_nxt       [L];
   logic                 issue;
   atm_line_t            issue_line;
   atm_ctl_t             issue_ctl;
@@ -142,9 +143,9 @@ module rpf_atomic_unit
       .o_enq          (enq),
       .o_enq_new      (enq_new),
       .o_enq_line     (enq_line),
+      .o_enq_hit      (enq_hit),
       .o_granule      (granule_r),
       .o_count        (count_r),
-      .o_count_nxt    (count_nxt),
       .i_issue        (issue),
       .i_issue_line   (issue_line),
       .o_issue_ctl    (issue_ctl),
@@ -162,10 +163,6 @@ module rpf_atomic_unit
       .i_tmo_line     (i_tmo_line),
       .i_skip_valid   (far_skip)
   );
-
-  function automatic logic enq_here(atm_line_t line);
-    return enq && !enq_new && (enq_line == line);
-  endfunction
 
   // ISSUE AND EXECUTION
   // A held line issues its queue, a far line the head whose result came back, and a line whose
@@ -337,27 +334,25 @@ module rpf_atomic_unit
       .o_tap_line     (tap_line)
   );
 
-  // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
-  // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
+  // LOOKUP PORTS
+  // At most one line holds a granule, so the fields are merged by OR rather than by priority.
+  logic [L-1:0] cam_visible;
+  logic [L-1:0] cam_surrendered;
+  logic [L-1:0] cam_match       [D];
+
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
-      acq_wait_nxt[line] = (state_nxt[line] == LS_ACQ_WAIT) || (state_nxt[line] == LS_FAR_WAIT);
+      cam_visible[line] = state_r[line] inside {LS_HELD, LS_DRAIN, LS_COPY, LS_SURRENDER,
+          LS_WRITEBACK};
+      cam_surrendered[line] = (state_r[line] == LS_SURRENDER);
     end
-  end
-
-  assign pending_next = (i_adm_valid && o_adm_ready) || (acq_wait_nxt != '0);
-
-  // LOOKUP PORTS
-  always_comb begin
     for (int unsigned slice = 0; slice < D; slice++) begin
       o_cam[slice] = '0;
       for (int unsigned line = 0; line < L; line++) begin
-        if ((granule_r[line] == i_cam_granule[slice]) && (state_r[line] inside {LS_HELD, LS_DRAIN,
-            LS_COPY, LS_SURRENDER, LS_WRITEBACK})) begin
-          o_cam[slice].held = 1'b1;
-          o_cam[slice].surrendered = (state_r[line] == LS_SURRENDER);
-          o_cam[slice].data_line = data_line_r[line];
-        end
+        cam_match[slice][line] = cam_visible[line] && (granule_r[line] == i_cam_granule[slice]);
+        o_cam[slice].held |= cam_match[slice][line];
+        o_cam[slice].surrendered |= cam_match[slice][line] && cam_surrendered[line];
+        o_cam[slice].data_line |= cam_match[slice][line] ? data_line_r[line] : '0;
       end
     end
   end
@@ -411,6 +406,36 @@ module rpf_atomic_unit
 
   assign evict = lines_low && !leaving_any && evict_valid;
 
+  // PENDING OFFERS
+  // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
+  // ahead of any slice request admitted after it, so the tracker takes no slice request meanwhile.
+  // The lines that wait next cycle are found from the moves into a wait, none of which follows
+  // the issue choice. An assertion holds the result equal to the next line states.
+  logic [L-1:0] queued_next;  // atomics left on the line after this cycle's admission
+  logic [L-1:0] flush_to_wait;
+  logic [L-1:0] taken_to_wait;
+  logic [L-1:0] far_to_wait;
+  logic         waits_two;  // a line other than the pick keeps waiting
+  logic         wb_to_wait;
+  logic         wait_next;
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      queued_next[line] = (count_r[line] != '0) || enq_hit[line];
+      flush_to_wait[line] = (state_r[line] == LS_ACQ) && flush_r[line]
+          && (flush_left_r[line] == '0) && queued_next[line];
+      taken_to_wait[line] = (state_r[line] == LS_SURRENDER) && cmd_taken[line] && queued_next[line];
+      far_to_wait[line] = (state_r[line] == LS_FAR_NEXT) && queued_next[line];
+      acq_wait_nxt[line] = (state_nxt[line] == LS_ACQ_WAIT) || (state_nxt[line] == LS_FAR_WAIT);
+    end
+  end
+
+  assign waits_two = two_or_more(acq_wait);
+  assign wb_to_wait = wb_fire && queued_next[wb_line];
+  assign wait_next = enq_new || waits_two || (acq_pick_valid && !acq_load && !far_skip)
+      || (flush_to_wait != '0) || (taken_to_wait != '0) || (far_to_wait != '0) || wb_to_wait;
+  assign pending_next = (i_adm_valid && o_adm_ready) || wait_next;
+
   // LINE STATES
   assign far_comp_here = i_far_comp_valid && (state_r[i_far_comp.line] == LS_FAR);
   assign far_tmo_here = i_tmo_valid && (state_r[i_tmo_line] == LS_FAR);
@@ -426,6 +451,7 @@ module rpf_atomic_unit
       flush_nxt[line] = flush_r[line];
       flush_left_nxt[line] = flush_left_r[line];
       lost_once_nxt[line] = lost_once_r[line];
+      to_free[line] = 1'b0;
 
       unique case (state_r[line])
         LS_FREE: begin
@@ -447,8 +473,9 @@ module rpf_atomic_unit
             state_nxt[line] = LS_HELD;
             ack_owed_nxt[line] = 1'b1;
           end
-          if (flush_r[line] && (flush_left_nxt[line] == '0)) begin
-            state_nxt[line] = (count_nxt[line] != '0) ? LS_ACQ_WAIT : LS_FREE;
+          if (flush_r[line] && (flush_left_r[line] == '0)) begin
+            state_nxt[line] = queued_next[line] ? LS_ACQ_WAIT : LS_FREE;
+            to_free[line]   = !queued_next[line];
             flush_nxt[line] = 1'b0;
           end
         end
@@ -476,17 +503,18 @@ module rpf_atomic_unit
         end
         // A second loss in a row sends the queue to the home.
         LS_SURRENDER: begin
-          if (cmd_taken[line] && ((count_r[line] != '0) || enq_here(atm_line_t'(line)))) begin
+          if (cmd_taken[line] && queued_next[line]) begin
             state_nxt[line] = lost_once_r[line] ? LS_FAR_WAIT : LS_ACQ_WAIT;
             lost_once_nxt[line] = 1'b1;
           end else if (cmd_taken[line]) begin
             state_nxt[line] = LS_FREE;
+            to_free[line]   = 1'b1;
           end
         end
         LS_WRITEBACK: begin
           if (wb_fire && (wb_line == atm_line_t'(line))) begin
-            state_nxt[line] = (count_r[line] != '0) || enq_here(atm_line_t'(line)) ? LS_ACQ_WAIT :
-                LS_FREE;
+            state_nxt[line] = queued_next[line] ? LS_ACQ_WAIT : LS_FREE;
+            to_free[line]   = !queued_next[line];
           end
         end
         LS_FAR_WAIT: begin
@@ -502,22 +530,30 @@ module rpf_atomic_unit
             state_nxt[line] = LS_FAR_DONE;
           end
         end
-        // The granule leaves far mode once its queue is empty.
+        // The next head is picked a cycle after the issue, from the registered count, to keep
+        // the issue choice off the pending flag. The granule leaves far mode once its queue is
+        // empty.
         LS_FAR_DONE: begin
           if (issue && (issue_line == atm_line_t'(line))) begin
-            state_nxt[line] = (count_nxt[line] != '0) ? LS_FAR_WAIT : LS_FREE;
+            state_nxt[line] = LS_FAR_NEXT;
           end
+        end
+        LS_FAR_NEXT: begin
+          state_nxt[line] = queued_next[line] ? LS_FAR_WAIT : LS_FREE;
+          to_free[line]   = !queued_next[line];
         end
         default: begin
         end
       endcase
 
       // losses
-      if (issue && (state_r[line] == LS_HELD) && (issue_line == atm_line_t'(line))
-          && (count_nxt[line] == '0)) begin
+      // A line enters near mode with atomics queued, so an empty queue there means it drained.
+      // The flag clears a cycle after the last issue and before any loss can read it.
+      if (((state_r[line] == LS_HELD) || (state_r[line] == LS_DRAIN)) && (count_r[line] == '0))
+      begin
         lost_once_nxt[line] = 1'b0;
       end
-      if (state_nxt[line] == LS_FREE) begin
+      if (to_free[line]) begin
         lost_once_nxt[line] = 1'b0;
       end
 
@@ -536,7 +572,7 @@ module rpf_atomic_unit
       // timeouts
       if (i_tmo_valid && (i_tmo_line == atm_line_t'(line)) && (state_r[line] == LS_ACQ)) begin
         flush_nxt[line] = 1'b1;
-        flush_left_nxt[line] = count_nxt[line];
+        flush_left_nxt[line] = count_r[line] + qcount_t'(enq_hit[line]);
         beats_in_nxt[line] = '0;
       end
       if (issue && flush_r[line] && (state_r[line] == LS_ACQ) && (issue_line == atm_line_t'(line)))
@@ -617,6 +653,29 @@ module rpf_atomic_unit
   a_pending_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_acq_pending == (adm_pending || acq_pick_valid || o_acq_valid || o_far_valid));
+
+  a_wait_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_next == (acq_wait_nxt != '0));
+
+  logic [L-1:0] freed;
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      freed[line] = (state_nxt[line] == LS_FREE) && (state_r[line] != LS_FREE);
+    end
+  end
+
+  a_to_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) to_free == freed);
+
+  a_enq_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    enq_hit == ((enq && !enq_new) ? (L'(1) << enq_line) : '0));
+
+  for (genvar slice = 0; slice < D; slice++) begin : g_cam_check
+    a_cam_one_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_match[slice]));
+  end
 
   a_far_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
