@@ -26,6 +26,7 @@ module rpf_atm_queue
     output logic              o_enq_new,  // the atomic allocates a free line
     output atm_line_t         o_enq_line,
     output logic      [L-1:0] o_enq_hit,  // the held line the atomic joins, if any
+    output atm_line_t         o_new_line,  // the free line a missing atomic takes
     output granule_t          o_granule  [L],
     output qcount_t           o_count    [L],
 
@@ -175,6 +176,7 @@ module rpf_atm_queue
   assign o_enq = enq;
   assign o_enq_new = enq && !adm_hit;
   assign o_enq_line = adm_line;
+  assign o_new_line = adm_new_line;
   assign o_enq_hit = enq ? adm_hit_vec : '0;
   assign o_granule = granule_r;
 
@@ -195,26 +197,37 @@ module rpf_atm_queue
   assign issue_slot = head_r[i_issue_line];
   assign o_issue_ctl = slot_ctl_r[issue_slot];
 
+  // The issue choice arrives late, so each line decides from its own count whether the atomic
+  // that joins it becomes the head.
+  logic      [L-1:0] issued;
+  logic      [L-1:0] joins;
+  atm_slot_t         issue_successor;
+
+  assign issue_successor = slot_next_r[issue_slot];
+
   always_comb begin
     slot_busy_nxt = slot_busy_r;
-    for (int unsigned line = 0; line < L; line++) begin
-      count_nxt[line] = count_r[line];
-      head_nxt[line]  = head_r[line];
-      tail_nxt[line]  = tail_r[line];
-    end
-
     if (i_issue) begin
-      count_nxt[i_issue_line] = count_r[i_issue_line] - 1'b1;
-      head_nxt[i_issue_line] = slot_next_r[issue_slot];
       slot_busy_nxt[issue_slot] = 1'b0;
     end
-
     if (enq) begin
       slot_busy_nxt[adm_slot] = 1'b1;
-      count_nxt[adm_line] = count_nxt[adm_line] + 1'b1;
-      tail_nxt[adm_line] = adm_slot;
-      if (count_nxt[adm_line] == QCOUNT_W'(1)) begin
-        head_nxt[adm_line] = adm_slot;
+    end
+
+    for (int unsigned line = 0; line < L; line++) begin
+      issued[line] = i_issue && (i_issue_line == atm_line_t'(line));
+      joins[line] = enq && (adm_hit ? adm_hit_vec[line] : (adm_new_line == atm_line_t'(line)));
+      count_nxt[line] = count_r[line] - qcount_t'(issued[line]) + qcount_t'(joins[line]);
+      head_nxt[line] = head_r[line];
+      tail_nxt[line] = tail_r[line];
+      if (issued[line]) begin
+        head_nxt[line] = issue_successor;
+      end
+      if (joins[line]) begin
+        tail_nxt[line] = adm_slot;
+        if (issued[line] ? (count_r[line] == QCOUNT_W'(1)) : (count_r[line] == '0)) begin
+          head_nxt[line] = adm_slot;
+        end
       end
     end
   end

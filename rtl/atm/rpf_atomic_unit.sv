@@ -110,6 +110,7 @@ module rpf_atomic_unit
   logic                 enq_new;
   atm_line_t            enq_line;
   logic      [L-1:0]    enq_hit;
+  atm_line_t            new_line;
   granule_t             granule_r       [L];
   qcount_t              count_r         [L];
   logic                 issue;
@@ -144,6 +145,7 @@ module rpf_atomic_unit
       .o_enq_new      (enq_new),
       .o_enq_line     (enq_line),
       .o_enq_hit      (enq_hit),
+      .o_new_line     (new_line),
       .o_granule      (granule_r),
       .o_count        (count_r),
       .i_issue        (issue),
@@ -380,7 +382,11 @@ module rpf_atomic_unit
 
   // ROOM
   // With no free line left, the least recently used held line with nothing queued is written back.
+  // The pick of the rank tree is registered and checked again when it is used, which keeps the
+  // tree off the line states, so a line is evicted a cycle later than it could be.
   logic      [L-1:0] idle_held;
+  atm_line_t         evict_pick;
+  logic              evict_pick_valid;
   atm_line_t         evict_line;
   logic              evict_valid;
   logic              leaving_any;
@@ -400,11 +406,23 @@ module rpf_atomic_unit
       .i_use_valid (executed),
       .i_use_line  (s1_op.line),
       .i_candidates(idle_held),
-      .o_pick      (evict_line),
-      .o_pick_valid(evict_valid)
+      .o_pick      (evict_pick),
+      .o_pick_valid(evict_pick_valid)
   );
 
-  assign evict = lines_low && !leaving_any && evict_valid;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_valid <= 1'b0;
+    end else begin
+      evict_valid <= evict_pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evict_line <= evict_pick;
+  end
+
+  assign evict = lines_low && !leaving_any && evict_valid && idle_held[evict_line];
 
   // PENDING OFFERS
   // An atomic admitted last cycle may miss, and its acquisition must join the granule's chain
@@ -455,7 +473,7 @@ module rpf_atomic_unit
 
       unique case (state_r[line])
         LS_FREE: begin
-          if (enq_new && (enq_line == atm_line_t'(line))) begin
+          if (enq_new && (new_line == atm_line_t'(line))) begin
             state_nxt[line] = LS_ACQ_WAIT;
           end
         end
@@ -686,6 +704,32 @@ module rpf_atomic_unit
     (line_free & lost_once_r) == '0);
 
   // COVER POINTS
+  logic [L-1:0] far_next_empty;
+  logic [L-1:0] far_next_joined;
+  logic [L-1:0] loss_clear_draining;
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      far_next_empty[line] = (state_r[line] == LS_FAR_NEXT) && !queued_next[line];
+      far_next_joined[line] = (state_r[line] == LS_FAR_NEXT) && (count_r[line] == '0)
+          && enq_hit[line];
+      loss_clear_draining[line] = (state_r[line] == LS_DRAIN) && (count_r[line] == '0)
+          && lost_once_r[line];
+    end
+  end
+
+  c_far_next_again :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) far_to_wait != '0);
+
+  c_far_next_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) far_next_empty != '0);
+
+  c_far_next_joined :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) far_next_joined != '0);
+
+  c_loss_clear_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) loss_clear_draining != '0);
+
   c_add_32 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     executed && (s1_op.aop == AOP_ADD) && (s1_op.asize == ASIZE_32));
