@@ -65,8 +65,8 @@ package rpf_atm_pkg;
 
   localparam int unsigned LINE_GROUPS = (NUM_ATM_LINES + 7) / 8;
 
-  // Two or more lines set, counted in groups of eight, so no population count and no carry
-  // across all lines.
+  // Two or more bits set in a vector of lines or slots, counted in groups of eight, so there is no
+  // population count and no carry across the vector.
   function automatic logic two_or_more(logic [NUM_ATM_LINES-1:0] vec);
     logic [LINE_GROUPS*8-1:0] padded;
     logic [  LINE_GROUPS-1:0] group_one;

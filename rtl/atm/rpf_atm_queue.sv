@@ -72,10 +72,9 @@ module rpf_atm_queue
   end
 
   // ROOM
-  // Ready needs one free line and slot, or two while an atomic waits in the register. A vector
-  // has two bits set when clearing its lowest set bit leaves one, which avoids a population count
-  // on the ready path. The crossbar's admission choice follows this ready, so the lines are
-  // counted in groups.
+  // Ready needs one free line and slot, or two while an atomic waits in the register. The
+  // crossbar's admission choice follows this ready, so lines and slots are counted in groups
+  // without a population count.
   logic [S-1:0] slot_busy_r;
   logic [S-1:0] free_slots;
   logic         lines_one;
@@ -87,7 +86,7 @@ module rpf_atm_queue
   assign lines_one = |i_line_free;
   assign lines_two = two_or_more(i_line_free);
   assign slots_one = |free_slots;
-  assign slots_two = |(free_slots & (free_slots - 1'b1));
+  assign slots_two = two_or_more(NUM_ATM_LINES'(free_slots));
 
   assign o_lines_low = !lines_two;
   assign o_adm_ready = active_r && (adm_r_valid ? (lines_two && slots_two)
@@ -387,9 +386,9 @@ module rpf_atm_queue
   a_one_line_per_granule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(adm_hit_vec));
 
-  a_lines_two :
+  a_two_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lines_two == ($countones(i_line_free) >= 2));
+    lines_two == ($countones(i_line_free) >= 2) && slots_two == ($countones(free_slots) >= 2));
 
   a_adm_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm.op == SREQ_ATOMIC);

@@ -382,9 +382,11 @@ module rpf_atomic_unit
 
   // ROOM
   // With no free line left, the least recently used held line with nothing queued is written back.
-  // The pick of the rank tree is registered and checked again when it is used, which keeps the
-  // tree off the line states, so a line is evicted a cycle later than it could be.
+  // The rank tree reads registered candidates and its pick is registered too. The pick is checked
+  // again when it is used, so a line is evicted up to two cycles later than it could be, and the
+  // tree stays off the line states.
   logic      [L-1:0] idle_held;
+  logic      [L-1:0] idle_held_r;
   atm_line_t         evict_pick;
   logic              evict_pick_valid;
   atm_line_t         evict_line;
@@ -405,15 +407,17 @@ module rpf_atomic_unit
       .i_rst_n     (i_rst_n),
       .i_use_valid (executed),
       .i_use_line  (s1_op.line),
-      .i_candidates(idle_held),
+      .i_candidates(idle_held_r),
       .o_pick      (evict_pick),
       .o_pick_valid(evict_pick_valid)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      idle_held_r <= '0;
       evict_valid <= 1'b0;
     end else begin
+      idle_held_r <= idle_held;
       evict_valid <= evict_pick_valid;
     end
   end
@@ -705,14 +709,11 @@ module rpf_atomic_unit
 
   // COVER POINTS
   logic [L-1:0] far_next_empty;
-  logic [L-1:0] far_next_joined;
   logic [L-1:0] loss_clear_draining;
 
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       far_next_empty[line] = (state_r[line] == LS_FAR_NEXT) && !queued_next[line];
-      far_next_joined[line] = (state_r[line] == LS_FAR_NEXT) && (count_r[line] == '0)
-          && enq_hit[line];
       loss_clear_draining[line] = (state_r[line] == LS_DRAIN) && (count_r[line] == '0)
           && lost_once_r[line];
     end
@@ -723,9 +724,6 @@ module rpf_atomic_unit
 
   c_far_next_free :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) far_next_empty != '0);
-
-  c_far_next_joined :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) far_next_joined != '0);
 
   c_loss_clear_draining :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) loss_clear_draining != '0);
