@@ -59,10 +59,21 @@ module rpf_atm_lru
   end
 
   // OLDEST CANDIDATE
-  // A balanced tree keeps the candidate with the higher rank at every node.
+  // A balanced tree keeps the candidate with the higher rank at every node. The nodes at depth
+  // CUT are registered to keep the tree inside a cycle, so the pick names the oldest candidate of
+  // the cycle before.
+  localparam int unsigned CUT = LEVELS / 2;
+  localparam int unsigned CUTS = 1 << CUT;
+
   logic      [NODES-1:0] node_valid;
   rank_t                 node_rank  [NODES];
   atm_line_t             node_line  [NODES];
+  logic      [NODES-1:1] view_valid;  // what the parent reads, registered at depth CUT
+  rank_t                 view_rank  [1:NODES-1];
+  atm_line_t             view_line  [1:NODES-1];
+  logic      [ CUTS-1:0] cut_valid_r;
+  rank_t                 cut_rank_r [CUTS];
+  atm_line_t             cut_line_r [CUTS];
 
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < L) begin : g_used
@@ -75,14 +86,41 @@ module rpf_atm_lru
     assign node_line[LEAVES-1+leaf] = atm_line_t'(leaf);
   end
 
+  for (genvar node = 1; node < NODES; node++) begin : g_view
+    if ($clog2(node + 2) - 1 == CUT) begin : g_cut
+      assign view_valid[node] = cut_valid_r[node-(CUTS-1)];
+      assign view_rank[node]  = cut_rank_r[node-(CUTS-1)];
+      assign view_line[node]  = cut_line_r[node-(CUTS-1)];
+    end else begin : g_through
+      assign view_valid[node] = node_valid[node];
+      assign view_rank[node]  = node_rank[node];
+      assign view_line[node]  = node_line[node];
+    end
+  end
+
   for (genvar node = 0; node < LEAVES - 1; node++) begin : g_node
     logic take_upper;
 
-    assign take_upper = node_valid[2*node+2]
-        && (!node_valid[2*node+1] || (node_rank[2*node+2] > node_rank[2*node+1]));
-    assign node_valid[node] = node_valid[2*node+1] || node_valid[2*node+2];
-    assign node_rank[node] = take_upper ? node_rank[2*node+2] : node_rank[2*node+1];
-    assign node_line[node] = take_upper ? node_line[2*node+2] : node_line[2*node+1];
+    assign take_upper = view_valid[2*node+2]
+        && (!view_valid[2*node+1] || (view_rank[2*node+2] > view_rank[2*node+1]));
+    assign node_valid[node] = view_valid[2*node+1] || view_valid[2*node+2];
+    assign node_rank[node] = take_upper ? view_rank[2*node+2] : view_rank[2*node+1];
+    assign node_line[node] = take_upper ? view_line[2*node+2] : view_line[2*node+1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_valid_r <= '0;
+    end else begin
+      cut_valid_r <= node_valid[CUTS-1+:CUTS];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned cut = 0; cut < CUTS; cut++) begin
+      cut_rank_r[cut] <= node_rank[CUTS-1+cut];
+      cut_line_r[cut] <= node_line[CUTS-1+cut];
+    end
   end
 
   assign o_pick = node_line[0];
@@ -101,10 +139,32 @@ module rpf_atm_lru
 
   a_ranks_permutation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &rank_seen);
-`endif
+
+  // The pick is the candidate of last cycle that no other candidate outranked in that cycle.
+  logic  [L-1:0] candidates_r;
+  rank_t         rank_past_r  [L];
+  logic  [L-1:0] outranked;
+
+  always_ff @(posedge i_clk) begin
+    candidates_r <= i_candidates;
+    rank_past_r  <= rank_r;
+  end
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      outranked[line] = candidates_r[line] && (rank_past_r[line] > rank_past_r[o_pick]);
+    end
+  end
 
   a_pick_candidate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_pick_valid |-> i_candidates[o_pick]);
+    o_pick_valid |-> candidates_r[o_pick]);
+
+  a_pick_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_valid |-> outranked == '0);
+
+  a_pick_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pick_valid == (candidates_r != '0));
+`endif
 
 endmodule

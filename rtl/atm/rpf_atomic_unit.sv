@@ -382,11 +382,10 @@ module rpf_atomic_unit
 
   // ROOM
   // With no free line left, the least recently used held line with nothing queued is written back.
-  // The rank tree reads registered candidates and its pick is registered too. The pick is checked
-  // again when it is used, so a line is evicted up to two cycles later than it could be, and the
-  // tree stays off the line states.
+  // The rank tree is cut by a register and its pick is registered too. The pick is checked again
+  // when it is used, so a line is evicted up to two cycles later than it could be, and the tree
+  // stays off the line states.
   logic      [L-1:0] idle_held;
-  logic      [L-1:0] idle_held_r;
   atm_line_t         evict_pick;
   logic              evict_pick_valid;
   atm_line_t         evict_line;
@@ -407,17 +406,15 @@ module rpf_atomic_unit
       .i_rst_n     (i_rst_n),
       .i_use_valid (executed),
       .i_use_line  (s1_op.line),
-      .i_candidates(idle_held_r),
+      .i_candidates(idle_held),
       .o_pick      (evict_pick),
       .o_pick_valid(evict_pick_valid)
   );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      idle_held_r <= '0;
       evict_valid <= 1'b0;
     end else begin
-      idle_held_r <= idle_held;
       evict_valid <= evict_pick_valid;
     end
   end
