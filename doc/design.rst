@@ -240,7 +240,10 @@ When no line is free, the unit writes back the least recently used held line
 with nothing queued. Each line carries a rank from 0 (used last) to 63, the
 ranks stay a permutation, and an executed atomic moves its line to rank 0 a
 cycle later. A tree over the idle held lines keeps the higher rank at each
-node.
+node. The tree is cut by a register at half depth and its pick is registered,
+and the pick is used only while its line is still idle, so a write-back for
+room starts up to two cycles after the line could have been chosen. With the
+tree feeding the line states in the same cycle it missed the clock at the top.
 
 A line that a snoop takes twice in a row with atomics queued goes to far
 mode. It then holds no data, and its queue is sent to the home one atomic at
@@ -258,8 +261,17 @@ the RAM, so far results leave in order with the near ones.
 The offers leave from registers, the claimed writebacks' included. The
 offer register keeps the granule it was loaded with, and ``o_acq_pending``
 is set a cycle ahead from the next line states. The tracker decodes both in the cycle it admits them, and the
-decode from the line states was the worst path of the whole top. When the queue is empty the line is freed and
-the next atomic for the granule acquires it near.
+decode from the line states was the worst path of the whole top. The flag is
+set from the moves into a wait rather than from the next line states
+themselves, and none of those moves reads the issue choice or the
+eviction pick. An assertion holds the two equal.
+
+When the head of a far line issues, the line waits a cycle (``LS_FAR_NEXT``)
+and then offers its next head or, when the queue is empty, is freed, so the
+next atomic for the granule acquires it near. Both are decided from the
+registered queue count, which keeps the issue choice off the line states.
+The next far atomic of a granule therefore leaves a cycle later than it
+could, which no performance target counts.
 
 The unit is split into four modules: ``rpf_atm_queue`` (admission register,
 line tags, slots and per-line queues), ``rpf_atm_pipe`` (issue, the
