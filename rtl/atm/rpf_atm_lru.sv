@@ -146,8 +146,15 @@ module rpf_atm_lru
   logic  [L-1:0] outranked;
 
   always_ff @(posedge i_clk) begin
-    candidates_r <= i_candidates;
-    rank_past_r  <= rank_r;
+    if (!i_rst_n) begin
+      candidates_r <= '0;
+    end else begin
+      candidates_r <= i_candidates;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rank_past_r <= rank_r;
   end
 
   always_comb begin
