@@ -50,6 +50,11 @@ rcl/rpf_rcl_issue.sv
 rcl/rpf_rcl_slots.sv
 rcl/rpf_rcl_cam.sv
 rcl/rpf_rcl_timers.sv
+rcl/rpf_rcl_commands.sv
+rcl/rpf_rcl_entries.sv
+rcl/rpf_rcl_outcome.sv
+rcl/rpf_rcl_release.sv
+rcl/rpf_rcl_errors.sv
 rcl/rpf_recall_engine.sv
 xbar/rpf_xbar_pkg.sv
 xbar/rpf_xbar_stamp.sv

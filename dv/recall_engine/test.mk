@@ -14,6 +14,11 @@ RECALL_ENGINE_SOURCES := \
 	rtl/rcl/rpf_rcl_slots.sv \
 	rtl/rcl/rpf_rcl_cam.sv \
 	rtl/rcl/rpf_rcl_timers.sv \
+	rtl/rcl/rpf_rcl_commands.sv \
+	rtl/rcl/rpf_rcl_entries.sv \
+	rtl/rcl/rpf_rcl_outcome.sv \
+	rtl/rcl/rpf_rcl_release.sv \
+	rtl/rcl/rpf_rcl_errors.sv \
 	rtl/rcl/rpf_recall_engine.sv \
 	dv/recall_engine/tb_recall_engine.sv
 
