@@ -232,6 +232,17 @@ Units
    writes poisoned data into the reserved line of a timed-out granule on the
    crossbar's line-buffer write port, behind the crossbar and the atomic
    unit until a beat has waited 8 cycles and ahead of them after that.
+   The unit's top decodes the slice answers and frees the lines whose data
+   is no longer wanted. ``rpf_rcl_entries`` holds the entry table and the
+   next state of every granule, ``rpf_rcl_commands`` decodes the slices'
+   commands per slice and per entry, and ``rpf_rcl_slots`` allocates the
+   entries and keeps the slot reserve. ``rpf_rcl_issue`` sends the recall
+   messages after the tracker and snoop lookups, ``rpf_rcl_outcome`` and
+   ``rpf_rcl_release`` queue the outcome and release ops, ``rpf_rcl_lines``
+   keeps the recall-class lines, the claims and their hand-off to the
+   tracker, ``rpf_rcl_cam`` answers the slices' lookups, ``rpf_rcl_timers``
+   runs the recall timeouts and writes their poisoned data, and
+   ``rpf_rcl_errors`` records bad answers and timeouts.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
