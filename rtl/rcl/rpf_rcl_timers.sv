@@ -103,6 +103,19 @@ module rpf_rcl_timers
     end
   end
 
+  // THRESHOLD
+  // The threshold is taken into a register, so the compare below starts from a register and a
+  // new value applies one cycle after the register file has it.
+  logic [TIMEOUT_FIELD_W-1:0] threshold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      threshold_r <= '0;
+    end else begin
+      threshold_r <= i_threshold;
+    end
+  end
+
   // MATCHES
   logic [T-1:0] started;
   logic [T-1:0] answered;
@@ -126,7 +139,7 @@ module rpf_rcl_timers
       end
     end
     for (int unsigned t = 0; t < T; t++) begin
-      expired[t] = (state_r[t] == TM_RUN) && (i_threshold != '0) && (count_r[t] >= i_threshold);
+      expired[t] = (state_r[t] == TM_RUN) && (threshold_r != '0) && (count_r[t] >= threshold_r);
       fired[t] = (state_r[t] == TM_FIRED_PIN) || (state_r[t] == TM_FIRED_REPORT) ||
           (state_r[t] == TM_FIRED_DONE);
       report_due[t] = (state_r[t] == TM_FIRED_REPORT);
