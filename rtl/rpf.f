@@ -38,6 +38,10 @@ trk/rpf_trk_cam.sv
 trk/rpf_trk_admit.sv
 trk/rpf_trk_entry.sv
 trk/rpf_trk_fence.sv
+trk/rpf_trk_rx.sv
+trk/rpf_trk_dirop.sv
+trk/rpf_trk_txreq.sv
+trk/rpf_trk_rsp.sv
 trk/rpf_req_tracker.sv
 snp/rpf_snp_pkg.sv
 snp/rpf_snp_answer.sv

@@ -13,6 +13,10 @@ REQ_TRACKER_RTL := \
 	rtl/trk/rpf_trk_admit.sv \
 	rtl/trk/rpf_trk_entry.sv \
 	rtl/trk/rpf_trk_fence.sv \
+	rtl/trk/rpf_trk_rx.sv \
+	rtl/trk/rpf_trk_dirop.sv \
+	rtl/trk/rpf_trk_txreq.sv \
+	rtl/trk/rpf_trk_rsp.sv \
 	rtl/trk/rpf_req_tracker.sv
 REQ_TRACKER_SOURCES := $(REQ_TRACKER_RTL) dv/req_tracker/tb_req_tracker.sv
 
