@@ -207,7 +207,6 @@ module rpf_req_tracker
   // CHAIN LINKS
   logic [N-1:0] prev_freed;
   logic [N-1:0] prev_replaced;
-  logic [N-1:0] upgrade_block;
   logic [N-1:0] upgrade_seen;
   logic [N-1:0] upgrade_seen_r;
   logic [N-1:0] rcl_cam_match;
@@ -220,9 +219,10 @@ module rpf_req_tracker
   end
 
   // An upgrade that the recall port has just seen unsent waits two cycles for the recall engine
-  // to mark it lost, because a CleanUnique must not leave once the recall has taken its copy.
-  assign upgrade_seen  = i_rcl_cam_valid ? rcl_cam_match & upgrade_unsent : '0;
-  assign upgrade_block = upgrade_seen | upgrade_seen_r;
+  // to mark it lost, because a CleanUnique must not leave once the recall has taken its copy. In
+  // the cycle of the lookup the match only vetoes the upgrade's load into the TXREQ register,
+  // which keeps the lookup off the TXREQ choice. The entry sees the registered match after that.
+  assign upgrade_seen = i_rcl_cam_valid ? rcl_cam_match & upgrade_unsent : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -381,6 +381,7 @@ module rpf_req_tracker
       .i_rst_n              (i_rst_n),
       .i_entry              (entry),
       .i_want               (tx_want),
+      .i_upgrade_seen       (upgrade_seen),
       .i_payload            (tx_payload),
       .i_insert_ahead       (insert_ahead),
       .o_load               (tx_load),
@@ -449,6 +450,7 @@ module rpf_req_tracker
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_want          (wdata_want),
+      .i_veto          ('0),
       .i_payload       (wdata_payload),
       .i_bypass_valid  (1'b0),
       .i_bypass_idx    ('0),
@@ -471,6 +473,7 @@ module rpf_req_tracker
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_want          (line_free_want),
+      .i_veto          ('0),
       .i_payload       (free_payload),
       .i_bypass_valid  (1'b0),
       .i_bypass_idx    ('0),
@@ -522,7 +525,7 @@ module rpf_req_tracker
         .i_wb_taken      (wb_taken_hit[index]),
         .i_wb_keep_line  (wb_keep_hit[index]),
         .i_tx_block      (tx_block[index]),
-        .i_upgrade_block (upgrade_block[index]),
+        .i_upgrade_block (upgrade_seen_r[index]),
         .i_rxrsp_valid   (rxrsp_hit[index]),
         .i_rxrsp_op      (i_rxrsp.op),
         .i_rxrsp_dbid    (i_rxrsp.dbid),

@@ -7,6 +7,7 @@ module rpf_trk_issue #(
     input  logic                 i_clk,
     input  logic                 i_rst_n,
     input  logic     [    N-1:0] i_want,
+    input  logic     [    N-1:0] i_veto,
     input  PAYLOAD_T             i_payload       [N],
     input  logic                 i_bypass_valid,
     input  logic     [IDX_W-1:0] i_bypass_idx,
@@ -28,6 +29,7 @@ module rpf_trk_issue #(
   logic     [IDX_W-1:0] grant_idx;
   logic                 grant_valid;
   logic                 open;
+  logic                 vetoed;
 
   assign open = !valid_r || i_ready;
 
@@ -43,7 +45,10 @@ module rpf_trk_issue #(
       .o_grant_valid(grant_valid)
   );
 
-  assign o_load = open ? grant : '0;
+  // A veto drops the chosen entry's load after the choice, so a late veto stays off the choice
+  // and the payload. The register then stays empty for the cycle, and the choice moves on.
+  assign vetoed = |(grant & i_veto);
+  assign o_load = open ? grant & ~i_veto : '0;
   assign o_bypass_taken = open && !grant_valid && i_bypass_valid;
 
   for (genvar index = 0; index < N; index++) begin : g_accept
@@ -55,7 +60,7 @@ module rpf_trk_issue #(
     if (!i_rst_n) begin
       valid_r <= 1'b0;
     end else if (open) begin
-      valid_r <= grant_valid || i_bypass_valid;
+      valid_r <= grant_valid ? !vetoed : i_bypass_valid;
     end
   end
 
@@ -83,6 +88,9 @@ module rpf_trk_issue #(
 
   a_load_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_load));
+
+  a_veto_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load & i_veto) == '0);
 
   a_load_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_load & ~i_want) == '0);

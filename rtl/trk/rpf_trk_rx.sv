@@ -76,14 +76,24 @@ module rpf_trk_rx
   assign o_rxrsp_take = i_rxrsp_valid && rxrsp_expected
       && !(o_rxdat_take && (i_rxdat.entry == i_rxrsp.entry));
 
-  // The same decode per entry, with the fill matched by each entry's own index and not by a
-  // selection on the fill's entry field, because the entry's free follows it.
+  // The same decode per entry, with each entry's own expectations and the fill matched by the
+  // entry's own index, not by a selection on the response's entry field, because the entry's
+  // free follows it and moves the chain links of the entries behind it.
+  logic [N-1:0] rxrsp_expected_at;
+
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
+      unique case (i_rxrsp.op)
+        FRXRSP_COMP: rxrsp_expected_at[index] = i_view[index].expect_comp;
+        FRXRSP_COMP_FAILED: rxrsp_expected_at[index] = i_view[index].expect_comp_failed;
+        FRXRSP_DBID_RESP: rxrsp_expected_at[index] = i_view[index].expect_dbid;
+        FRXRSP_RETRY_ACK: rxrsp_expected_at[index] = i_view[index].expect_retry;
+        default: rxrsp_expected_at[index] = 1'b0;
+      endcase
       o_rxdat_hit[index] = i_rxdat_valid && (i_rxdat.entry == trk_id_t'(index))
           && i_view[index].expect_rxdat;
-      o_rxrsp_hit[index] = i_rxrsp_valid && (i_rxrsp.entry == trk_id_t'(index)) && rxrsp_expected
-          && !o_rxdat_hit[index];
+      o_rxrsp_hit[index] = i_rxrsp_valid && (i_rxrsp.entry == trk_id_t'(index))
+          && rxrsp_expected_at[index] && !o_rxdat_hit[index];
     end
   end
 

@@ -13,6 +13,7 @@ module rpf_trk_txreq
     // ENTRIES
     input  trk_entry_t         i_entry       [N],
     input  logic       [N-1:0] i_want,
+    input  logic       [N-1:0] i_upgrade_seen,     // vetoes the load of an unsent upgrade
     input  trk_txreq_t         i_payload     [N],
     input  logic       [N-1:0] i_insert_ahead,
     output logic       [N-1:0] o_load,
@@ -101,6 +102,7 @@ module rpf_trk_txreq
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_want          (i_want),
+      .i_veto          (i_upgrade_seen),
       .i_payload       (i_payload),
       .i_bypass_valid  (send_offer),
       .i_bypass_idx    (send_entry),
