@@ -202,7 +202,18 @@ Units
    granule's chain. ``i_rcl_lost`` marks a CleanUnique that a recall is
    about to take. Each slice response takes one of 32 response slots until
    the crossbar reports it accepted, and ``rsp_unaccepted`` covers the
-   slots.
+   slots. Each entry is an ``rpf_trk_entry``, and every output register is
+   an ``rpf_trk_issue``. ``rpf_trk_admit`` admits slice requests and
+   claimed writebacks into free entries and granule chains, ``rpf_trk_rx``
+   decodes fabric responses and directory results for the entries and
+   raises the atomic timeouts and error events, and ``rpf_trk_dirop`` holds
+   the check and update registers of each directory slice with the fill
+   bypass. ``rpf_trk_txreq`` holds the TXREQ register with the direct send
+   of clean reads and the far atomics, ``rpf_trk_rsp`` the slice responses
+   with their slots and the CompAck register, ``rpf_trk_fence`` the fence
+   stamps and ``rpf_trk_cam`` the granule lookups. The top keeps the entry
+   array, the chain links, the write data and line frees, and the lookup
+   ports.
 
 ``rpf_snoop_engine``
    32 trackers. Lookups and outcomes toward the directory slices, messages
