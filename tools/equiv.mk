@@ -13,7 +13,9 @@ EQUIV_LIBS = $(addprefix in/,$(patsubst %.gz,%,$(notdir $(SYNTH_CELL_LIBS) $(SYN
 
 # The earlier RTL is read whole, with the macros as cells of their libraries. Modules named in
 # EQUIV_BOXES, which the change must leave alone, are black boxes on both sides. eqcheck refuses
-# inputs in its working folder, so they are copied one folder below it.
+# inputs in its working folder, so they are copied one folder below it. Where the reference's
+# findings name an x, the job takes that x as a don't-care, as in pnr-equiv, because no netlist
+# agrees with every value of it.
 EQUIV_BOX_FLAGS = $(addprefix --blackbox ,$(EQUIV_BOXES)) $(if $(EQUIV_BOXES),--boxes-by-parameters)
 
 equiv-rev: tools-present
@@ -38,7 +40,9 @@ equiv-rev: tools-present
 	@cp -r $(EQUIV_DIR)/synth/stages $(EQUIV_DIR)/job/in/stages
 	@for lib in $(filter %.gz,$(SYNTH_CELL_LIBS)); do gunzip -c $$lib > $(EQUIV_DIR)/job/in/$$(basename $$lib .gz); done
 	@for lib in $(filter-out %.gz,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)); do cp $$lib $(EQUIV_DIR)/job/in/; done
-	@{ echo "input_paths:"; \
+	@test -f $(EQUIV_DIR)/ref.findings || { echo "equiv-rev: no findings of the reference of $(UNIT)"; exit 1; }
+	@golden_x=free; grep -qE '^(x|undriven|full_case|parallel_case) ' $(EQUIV_DIR)/ref.findings && golden_x=dont_care; \
+	{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(UNIT)'"; \
@@ -47,7 +51,7 @@ equiv-rev: tools-present
 	  echo "mode: replace"; \
 	  echo "reset: {$(SYNTH_RESET): 0}"; \
 	  echo "reset_cycles: 1"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $$golden_x"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['i_clk']"; \
 	  echo "hints: ['in/stages']"; \
