@@ -124,6 +124,7 @@ module tb_snoop_engine;
   int unsigned hold_pct;  // forwards held on an unaccepted slice response before they go
   int unsigned holds_given;
   int unsigned late_pct;  // forwards whose slice answers after the timeout
+  int unsigned replay_pct;  // outcomes the directory replays once
   bit check_miss_exact;  // a miss is answered exactly 5 cycles after acceptance
   bit check_miss_bound;  // a miss is answered at most 6 cycles after acceptance
 
@@ -166,6 +167,7 @@ module tb_snoop_engine;
     line_id_t take_line;
     bit       outcome_done;
     int       outcome_cyc;
+    bit       replayed;     // the directory replayed its outcome once
     bit       responded;
     int       resp_cyc;
     bit       timed_out;
@@ -187,6 +189,7 @@ module tb_snoop_engine;
   int       evt_fwd_count;
   int       exp_dir_count;
   int       exp_fwd_count;
+  int       replays_given;
   int       timeout_err_count;
   int       stamps_given;
   int       stamps_on_txdat;
@@ -295,6 +298,7 @@ module tb_snoop_engine;
     sn[id].take_line = '0;
     sn[id].outcome_done = 0;
     sn[id].outcome_cyc = 0;
+    sn[id].replayed = 0;
     sn[id].responded = 0;
     sn[id].resp_cyc = 0;
     sn[id].timed_out = 0;
@@ -435,6 +439,12 @@ module tb_snoop_engine;
             p.res.opc = DOP_SNP_OUTCOME;
             p.res.tag = update[d].tag;
             p.res.res = DRES_DONE;
+            // A recall entry allocated just ahead of the outcome makes the directory replay it.
+            if (!sn[id].replayed && pct(replay_pct) != 0) begin
+              p.res.res = DRES_REPLAY;
+              sn[id].replayed = 1;
+              replays_given++;
+            end
             res_q[d].push_back(p);
           end
         end
@@ -450,7 +460,7 @@ module tb_snoop_engine;
           sn[id].forwarded = 1;
           sn[id].fwd_cyc = cyc;
         end
-        if (res_valid[d] && res[d].opc == DOP_SNP_OUTCOME) begin
+        if (res_valid[d] && res[d].opc == DOP_SNP_OUTCOME && res[d].res != DRES_REPLAY) begin
           int id;
           id = tag_owner[int'(res[d].tag)];
           sn[id].outcome_done = 1;
@@ -833,6 +843,8 @@ module tb_snoop_engine;
     hold_pct = 0;
     holds_given = 0;
     late_pct = 0;
+    replay_pct = 0;
+    replays_given = 0;
     check_miss_exact = 0;
     check_miss_bound = 0;
     set_mix(100, 0, 0, 0, 0);
@@ -873,8 +885,12 @@ module tb_snoop_engine;
     msg_ready_pct = 70;
     alloc_ready_pct = 50;
     slice_lat_max = 24;
+    replay_pct = 20;
     run_phase("mixed with back-pressure", 1500, 40000);
     settle_lines();
+    replay_pct = 0;
+    if (replays_given < 50) fail($sformatf("only %0d outcomes replayed", replays_given));
+    $display("outcomes replayed by the directory: %0d", replays_given);
 
     // Misses among forwards with the home keeping up: the bound still holds
     set_mix(70, 5, 10, 10, 5);

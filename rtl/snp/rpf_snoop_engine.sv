@@ -436,8 +436,8 @@ module rpf_snoop_engine
   // after acceptance, unless an answer is queued in that cycle.
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      answer_now[t] = res_hit[t] && ((state_r[t] == SNP_UPDATE) ||
-          (res_of[t].res == DRES_ANSWER_DIR) || (res_of[t].res == DRES_TAKE_DATA));
+      answer_now[t] = res_hit[t] && (((state_r[t] == SNP_UPDATE) && (res_of[t].res != DRES_REPLAY))
+          || (res_of[t].res == DRES_ANSWER_DIR) || (res_of[t].res == DRES_TAKE_DATA));
       fire[t] = tick && (i_cfg.snp_timeout != '0) && (state_r[t] != SNP_FREE) &&
           !answered_r[t] && !held_r[t] && !answer_now[t] &&
           ((timer_r[t] + 1'b1) == i_cfg.snp_timeout);
@@ -552,8 +552,12 @@ module rpf_snoop_engine
         state_nxt[t] = SNP_UPDATE;
       end
 
-      // Outcome applied
-      if (res_hit[t] && (state_r[t] == SNP_UPDATE)) begin
+      // Outcome applied, or replayed
+      // A recall entry allocated just ahead of the outcome cannot yet be named at P3, so the
+      // directory replays the outcome. Dropping it would leave the entry holding the granule.
+      if (res_hit[t] && (state_r[t] == SNP_UPDATE) && (res_of[t].res == DRES_REPLAY)) begin
+        state_nxt[t] = SNP_OUTCOME;
+      end else if (res_hit[t] && (state_r[t] == SNP_UPDATE)) begin
         state_nxt[t] = SNP_DRAIN;
         answered_nxt[t] = 1'b1;
         if (timed_out_r[t]) begin
