@@ -2743,6 +2743,92 @@ module tb_dir_slice;
     check(!m_rcl_used[entry], "recall entry not released");
   endtask
 
+  // A snoop outcome (I) one to three ops behind the allocation of a recall entry that covers its
+  // granule, a victim's region entry or an atomic's granule entry. Right behind the allocation
+  // the entry cannot be named yet, so the outcome is replayed, and the snoop engine issues it
+  // again. Once applied, the entry holds the granule I, and a writeback checked next finds its
+  // data gone instead of claiming it.
+  task automatic test_outcome_meets_fresh_recall();
+    int unsigned set;
+    int unsigned replays;
+    dir_res_t got;
+    phase = "outcome behind a recall allocation";
+    quiet_config();
+    set = 83;
+    slot_always = 1;
+    replays = 0;
+    for (int round = 0; round < 12; round++) begin
+      region_t region;
+      int entry;
+      int unsigned distance;
+      bit replayed;
+      distance = 1 + round % 3;
+      region = make_region(1200 + round, set);
+      push(complete_op(region, 4, GS_U), 0);
+      drain(100);
+      last_res.delete();
+
+      if (round < 6) begin
+        issue_pair(check_op(region, 4, (round % 2) ? DREQ_ATOMIC_FAR : DREQ_ATOMIC_ACQ),
+                   outcome_op(region, 4, GS_I), distance, got);
+        entry = find_single(granule_join(region, 5'd4));
+      end else begin
+        for (int tag = 1; tag < NUM_WAYS; tag++) begin
+          for (int granule = 0; granule < 3; granule++) begin
+            push(complete_op(make_region(1300 + 16 * tag + round, set), granule, GS_S), 0);
+          end
+        end
+        drain(300);
+        check(choose_victim(set) == way_of(region), "the snooped region is not the victim");
+        issue_pair(complete_op(make_region(1500 + round, set), 1, GS_U),
+                   outcome_op(region, 4, GS_I), distance, got);
+        entry = find_recall(region);
+      end
+      drain(100);
+
+      replayed = 0;
+      foreach (last_res[index]) begin
+        if (last_res[index].opc == DOP_SNP_OUTCOME && last_res[index].res == DRES_REPLAY) begin
+          replayed = 1;
+        end
+      end
+      replays += replayed;
+      check(replayed == (distance == 1), $sformatf(
+            "outcome at distance %0d behind the allocation, replayed %0d", distance, replayed));
+      if (replayed) begin
+        push(outcome_op(region, 4, GS_I), 0);
+        drain(100);
+        expect_last(DRES_DONE, "replayed outcome");
+      end
+      check(entry >= 0, "no recall entry for the snooped granule");
+      if (entry < 0) continue;
+      check(m_rcl_gs[entry][4] == GS_I, "the recall entry holds the granule after the outcome");
+      push(check_op(region, 4, DREQ_WRITEBACK), 0);
+      drain(100);
+      expect_last(DRES_WB_TAKEN, "writeback checked after the snoop took its data");
+
+      // empty the set for the next round
+      recall_active = 1;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (m_valid[set][way]) begin
+          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+            if (m_gs[set][way][granule] != GS_I) begin
+              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
+            end
+          end
+        end
+      end
+      drain(400);
+      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
+      for (int spin = 0; spin < 2000 && m_orphan_line.num() > 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+    end
+    check(replays == 4, $sformatf("%0d outcomes replayed, want 4", replays));
+    slot_always = 0;
+    quiet_config();
+  endtask
+
   // An atomic recalls its granule alone and the rest of the region stays in service. A victim
   // recall of the same region then runs beside the granule entry, and the two are released in
   // either order with lookups of both entries' granules right behind each release.
@@ -3450,6 +3536,7 @@ module tb_dir_slice;
     test_read_waits_recall();
     test_orphan_claim();
     test_granule_recall();
+    test_outcome_meets_fresh_recall();
     test_scrub_meets_ops();
     for (int seed = first_seed; seed < first_seed + seeds; seed++) begin
       test_random(seed, 6000, seed % 3 == 0);
