@@ -173,7 +173,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% (95.6% on commit db22ee7, before response slots were kept until the slice accepts) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | Whole top +30 ps by the layout estimate and -314 ps on the unbuffered netlist (miss), on commit 0d5b064. Nine of eleven units meet on both figures, and the tracker (-27 ps) and the atomic unit (-62 ps) miss on the netlist. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 | Whole top +17 ps by the layout estimate and -329 ps on the unbuffered netlist (miss), on commit 48bebdf; the best whole-top run of this release gave +10 ps and -11 ps (914065c). Nine of eleven units meet on both figures, the directory slice misses by 116 ps on the netlist and the atomic unit by 10 ps by the estimate, each on a path from an input that a register drives at the top. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706, which were not laid out. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
@@ -306,8 +306,8 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top (-314 ps, +30 ps by the layout estimate) | `make synth` on commit 0d5b064, the merged RTL, gives a total negative slack of -11,100 ps. Of the failing endpoints, 180 lie in the atomic unit (its line states into the acquisition's pending flag, -314 ps, and into its loss and CompAck flags, to -156 ps), 39 in the crossbar and 18 in the recall engine. On c9b6706, after the crossbar's timing fixes, no crossbar endpoint fails and all 118 failing endpoints lie in the atomic unit. The far-atomic loop through the tracker, the worst path before (-557 ps), is gone. Two fixes of the atomic unit's bookkeeping were tried, and the second made the top worse and was reverted. Taking the issued line's queue count a cycle later is the next step. See `syn/README.rst` |
-| Unit runs that miss on the netlist | The atomic unit misses by 62 ps at its pending flag and the tracker by 27 ps from `i_rxrsp` into its entries (`make synth-unit`, on the commits named in `syn/README.rst`). The directory slice now meets the clock |
+| Clock missed on the unbuffered netlist of the whole top | `make synth` on commit 48bebdf, with every timing fix of this release but the fixes of S2 to S4, gives +17 ps by the layout estimate and -329 ps on the unbuffered netlist (total negative slack -5,846 ps). 61 of its 69 failing endpoints lie in the lookup register of one directory slice's view, reached from the same register through the decision and the bypass over nets of up to 146 loads that the netlist leaves unbuffered. The three other directory slices hold the same logic and do not fail, and the unit run of the directory slice on the same commit puts that path at +218 ps on the netlist. The best whole-top figure of this release's runs is -11 ps on the netlist and +10 ps by the estimate (`make synth` on 914065c, after the atomic unit's fixes and before the crossbar's and tracker's were merged). The atomic unit's bookkeeping paths, the worst before (-314 ps), no longer fail. Figures move by tens of ps, and in one slice by hundreds, between runs of unchanged logic. See `syn/README.rst` |
+| Unit runs that miss | The directory slice misses by 116 ps on the netlist from `i_snp_update_valid` into its P1 register (`make synth-unit` on 48bebdf, +5 ps by the estimate), an input that a register of the snoop engine drives at the top. The atomic unit misses by 10 ps by the estimate on its port-to-port lookup path `i_cam_granule` to `o_cam` (on 914065c, +95 ps on the netlist), whose input comes from a register of the directory slice at the top. The tracker (+23 ps, +39 ps on 580daf2) and the recall engine (+21 ps, +34 ps on 81a782f) now meet on both figures |
 | The tracker's routed netlist is not proved equal to its RTL | Its equivalence check ended without an answer (exit 2) at its 1,800 s budget, after timing repair had rebuilt 13,927 blocks of its logic. A longer budget was not tried. The ten other units are proved |
 | Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known. `fence_wb_claim_timeout` admits the slice's writeback after the claimed writeback's tracker timeout and before its Comp, and passes, but its `SRSP_WB_COMP` again comes 12 cycles after the Comp, so the ports do not show whether the check ran in the window |
@@ -315,7 +315,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 | A release can wait forever when a snoop takes a recall claim as its writeback is checked | The write's fence stamp is lost, and the stream stops once four fences are open. Known failure S2 (`fence_wb_claim_snooped`, `random_all` seed 26, `fence_random_recall` seed 51) |
 | An Evict's `SRSP_COMP` can be offered while a recall message for its granule waits at the port | A slice that takes the message first, or both in one cycle, breaks the slice rule that holds messages behind unaccepted responses. Known failure S3 (`recall_message_then_evict`, `random_reset_all` seed 53) |
 | The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
-| The granule recall's lookup is not timed on its own | The lookup now reports a region and a granule hit side by side. The whole top was synthesized with it (first row), but the recall engine's and directory slice's unit runs predate it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
+| The granule recall's lookup is reached by few unit cases | The recall engine's unit run on 81a782f and the directory slice's on 48bebdf include it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
 | Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
@@ -327,7 +327,6 @@ and branches that no run reached to `build/cov/missed.txt`.
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
 | The tracker's new hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
-| The snoop engine's split is not proved equivalent | `make equiv-rev UNIT=rpf_snoop_engine` ran out of its search budget. The split unit gives output identical to the unsplit one on the three seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
-| The tracker top and the recall engine top are past the house limit of about 600 lines of logic | `rpf_req_tracker.sv` has 1,264 lines and `rpf_recall_engine.sv` 1,017, and neither is split yet |
+| The splits of the snoop engine, the tracker and the recall engine are not proved equivalent | `make equiv-rev` gave no verdict on any of the three (exit 2 at its wall budget of 1,200 s to 2,400 s, on a machine with other jobs). With the reference's x taken as a don't-care the tracker's check came much further (753 compare points left undecided instead of 14,317) but still ran out of time. The moved registers carry new instance names, which the checker has to pair by behaviour. Each split gave output identical to the unsplit unit on the seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path met the clock by +266 ps in a timing query of an earlier unit run, and `make synth` on c9b6706 gives it +151 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
