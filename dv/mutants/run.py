@@ -33,6 +33,10 @@ BUILD_ERROR = re.compile(
 # loaded cores.
 WALL_LIMIT_S = 1800
 EQUIV_LIMIT_S = 3600
+PROOF_VERDICTS = [
+    re.compile(r"^SAT proof finished - no model found: SUCCESS!", re.MULTILINE),
+    re.compile(r"^UNSATISFIABLE +Time =", re.MULTILINE),
+]
 
 
 def where(row):
@@ -167,8 +171,8 @@ def prove_one(row):
     """Equivalence of the original and the faulty copy by the row's script.
 
     The script reads the original under gold/ and the faulty copy under gate/ of its work folder,
-    and its last Yosys step writes equiv.log there. Only a script that runs to its end counts: its
-    last command fails unless the proof holds.
+    and its last step, Yosys's sat or ABC's iprove, writes equiv.log there. Only a script that runs
+    to its end counts: its last command fails unless the proof holds.
     """
     script = equiv_script(row["id"])
     copy = prepare(row)
@@ -192,7 +196,7 @@ def prove_one(row):
     except subprocess.TimeoutExpired:
         return row, "proof-timeout", script.name
     log = (work / "equiv.log").read_text() if (work / "equiv.log").exists() else ""
-    proved = result.returncode == 0 and "SAT proof finished - no model found: SUCCESS!" in log
+    proved = result.returncode == 0 and any(verdict.search(log) for verdict in PROOF_VERDICTS)
     return row, "proved" if proved else "not-proved", script.name
 
 

@@ -3,107 +3,217 @@
 
 M24 makes every command to a recall entry set the held state of its granules to U. Only a
 release differs from the original, and a release frees the entry, so the two copies part only in
-the held states of free entries. The relation is equality of every register except the held
-states (gst_r) of free entries. The proof reads both copies flattened with their registers turned
-into inputs and outputs, as the scripts beside this one do, and checks one step from every pair of
-related states: the faulty copy reads its free entries' held states from inputs of their own, the
-outputs must match, and the next states must match except the held states of entries that are
-free in the next state. An undefined bit of the original matches anything. Commands carry one of
-the seven codes the directory sends: under the unused code 7 the faulty copy would set a live
-entry's granules to U. Run in a folder holding the original under gold/ and the faulty copy under gate/; the
-last step writes equiv.log.
+the held states of free entries.
+
+Relation: every register of the two copies is equal, except the held state (gst_r) of an entry
+whose valid bit is low. The proof checks one step from every pair of related states. The faulty
+copy reads the held states of its free entries from inputs of their own, the outputs must match,
+and the next states must be related again, so the held states of entries that are free in the
+next state are not compared. Both copies start related, because a reset clears every valid bit.
+
+Every undefined value of the RTL, such as a read past the end of an array or the default of an
+incomplete case, is taken as 0 in both copies, and the copies are compared bit for bit. The fault
+adds no such value. Without the undefined values the proof needs about half the memory.
+
+The module read is the lowest one that holds both the row's line and the entry registers. Its
+copies are flattened with their registers turned into inputs and outputs (see step.py). Such a
+register can show under several names, one for every wire that its output drives, and only
+one of them drives the logic. Each bit of every such port is therefore tied to the next-state
+bit that feeds it, so that every name of one register reads one value. A held state is known by
+its next-state net (gst_nxt) rather than by its register's name, and every copy of it is masked.
+
+Commands carry one of the seven codes the directory sends: under the unused code 7 the faulty
+copy would set a live entry's granules to U. Run in a folder holding the original under gold/
+and the faulty copy under gate/. The last step writes equiv.log.
 """
 
 import pathlib
 import re
-import subprocess
 import sys
 
-SOURCES = [
-    "rtl/pkg/rpf_pkg.sv",
-    "rtl/pkg/rpf_core_pkg.sv",
-    "rtl/common/rpf_pick_first.sv",
-    "rtl/common/rpf_rr_arb.sv",
-    "rtl/common/rpf_fifo.sv",
-    "rtl/rcl/rpf_rcl_pkg.sv",
-    "rtl/rcl/rpf_rcl_lines.sv",
-    "rtl/rcl/rpf_rcl_issue.sv",
-    "rtl/rcl/rpf_rcl_slots.sv",
-    "rtl/rcl/rpf_rcl_cam.sv",
-    "rtl/rcl/rpf_rcl_timers.sv",
-    "rtl/rcl/rpf_recall_engine.sv",
-]
-TOP = "rpf_recall_engine"
+import step
+
+IDENT = "M24"
 ENTRIES = 16
 GRANULES = 32
 DIR_SLICES = 4
 COMMAND_W = 3  # top bits of each slice's command record
 TAKEN = 5
-HELD = re.compile(r"^gst_r\[(\d+):(\d+)\]\.([qd])$")
-# Synthesis keeps a second register for the copy the lookups read, packed with entry 0 at the bottom.
-COPY = re.compile(r"^held_cells\.([qd])$")
-PORT = re.compile(r"^\s*wire (?:width (\d+) )?(input|output) \d+ \\(\S+)$")
+HELD_NEXT = re.compile(r"^(?:.*\.)?gst_nxt(?:\[(\d+):(\d+)\])?$")
+VALID = re.compile(r"^(?:.*\.)?valid_r$")
+DECLARES_HELD = re.compile(r"^\s*\w+\s+gst_r\s*\[")
+WIRE = re.compile(r"^  wire (?:width (\d+) )?(?:offset (\d+) )?(?:(input|output) \d+ )?\\(\S+)$")
+CONNECT = re.compile(r"^  connect \\(\S+)\.d (.+)$")
+TOKEN = re.compile(r"\\(\S+)(?: \[(\d+)(?::(\d+))?\])?|(\d+)'([01xz]+)")
 
 
-def run_yosys(script, log=None):
-    command = ["yosys", "-q", "-s", script]
-    if log:
-        command[2:2] = ["-l", log]
-    result = subprocess.run(command, capture_output=True, text=True)
-    if result.returncode != 0:
-        sys.stderr.write(result.stdout + result.stderr)
-        raise SystemExit(f"M24: yosys failed on {script}")
+# MODULE TO READ
+def instances_of(unit, module):
+    """Modules of the unit's folder that instantiate module."""
+    pattern = re.compile(rf"^\s*{module}\b(?!\s*\()")
+    found = []
+    for path in sorted((pathlib.Path("gold") / unit).glob("*.sv")):
+        lines = path.read_text().split("\n")
+        if any(pattern.match(text) for text in lines):
+            found += [step.MODULE.match(text)[1] for text in lines if step.MODULE.match(text)]
+    return found
 
 
-def flatten_script():
-    """Both copies flattened, registers everted, written as RTLIL."""
+def ancestors(unit, module):
+    chain = [module]
+    while True:
+        parents = instances_of(unit, chain[-1])
+        if not parents:
+            return chain
+        chain.append(parents[0])
+
+
+def top_module():
+    file, module, number = step.module_of(IDENT)
+    unit = str(pathlib.Path(file).parent)
+    holders = []
+    for path in sorted((pathlib.Path("gold") / unit).glob("*.sv")):
+        lines = path.read_text().split("\n")
+        if any(DECLARES_HELD.match(text) for text in lines):
+            holders += [step.MODULE.match(text)[1] for text in lines if step.MODULE.match(text)]
+    if len(holders) != 1:
+        raise SystemExit(f"{IDENT}: the held states are declared in {holders or 'no module'}")
+    upward = ancestors(unit, holders[0])
+    top = next((name for name in ancestors(unit, module) if name in upward), None)
+    if top is None:
+        raise SystemExit(f"{IDENT}: {module} and {holders[0]} share no module in {unit}")
+    print(f"{IDENT}: {module} of {file}, line {number}, read in {top}", flush=True)
+    return top
+
+
+def flatten_script(top):
     lines = []
     for side in ("gold", "gate"):
-        files = " ".join(f"{side}/{name}" for name in SOURCES)
-        lines += [
-            "design -reset",
-            f"read_slang --ignore-assertions --top {TOP} {files}",
-            f"prep -flatten -top {TOP}",
-            "memory_map",
-            "opt_clean",
+        lines += ["design -reset"] + step.flatten(side, top) + [
+            "setundef -zero",
             "splitnets -driver",
             "expose -evert-dff t:*ff*",
             "opt_clean",
-            f"rename {TOP} {side}",
             f"write_rtlil {side}.il",
         ]
     return "\n".join(lines) + "\n"
 
 
-def ports(rtlil):
-    """Ports of the one module in an RTLIL file, as (direction, name, width)."""
-    found = []
+# REGISTER PORTS AND THE BITS THAT FEED THEM
+def read_netlist(rtlil):
+    """Ports as (direction, name, width), wire widths and offsets, and what drives each .d port."""
+    ports, widths, sources = [], {}, {}
     for line in pathlib.Path(rtlil).read_text().splitlines():
-        match = PORT.match(line)
+        match = WIRE.match(line)
         if match:
-            found.append((match[2], match[3], int(match[1] or 1)))
-    return found
+            widths[match[4]] = (int(match[1] or 1), int(match[2] or 0))
+            if match[3]:
+                ports.append((match[3], match[4], int(match[1] or 1)))
+            continue
+        match = CONNECT.match(line)
+        if match:
+            sources[match[1]] = match[2]
+    return ports, widths, sources
 
 
-def entry_of(low_bit):
-    """Entry whose held states hold bit low_bit of gst_r (element [0][0] is at the top)."""
-    return ENTRIES - 1 - low_bit // (2 * GRANULES)
+def bits_of(text, widths):
+    """Bits of an RTLIL signal, least significant first, as (wire, index) or a constant."""
+    tokens = list(TOKEN.finditer(text))
+    if not tokens:
+        raise SystemExit(f"{IDENT}: cannot read the signal {text[:80]}")
+    bits = []
+    for token in reversed(tokens):
+        if token[4]:
+            bits += [("const", value) for value in reversed(token[5])]
+        elif token[2] is None:
+            bits += [(token[1], index) for index in range(widths[token[1]][0])]
+        else:
+            # Slices of a wire with an offset count from the offset.
+            high = int(token[2]) - widths[token[1]][1]
+            low = int(token[3]) - widths[token[1]][1] if token[3] else high
+            bits += [(token[1], index) for index in range(low, high + 1)]
+    return bits
 
 
-def miter(gold_ports):
-    inputs = [port for port in gold_ports if port[0] == "input"]
-    outputs = [port for port in gold_ports if port[0] == "output"]
-    names = {name for _, name, _ in gold_ports}
-    if "valid_r.q" not in names or "valid_r.d" not in names:
-        raise SystemExit("M24: valid_r is not a register of its own")
-    held = [name for _, name, _ in gold_ports if HELD.match(name)]
-    if len(held) < 2 * ENTRIES * GRANULES:
-        raise SystemExit(f"M24: {len(held)} held-state ports, fewer than the entries hold")
+class Sources:
+    """The next-state bit that feeds every bit of every register port."""
 
-    # The faulty copy reads the held states of free entries from inputs of their own.
-    free = [(f"free.{name}", width) for _, name, width in inputs if HELD.match(name) or COPY.match(name)]
+    def __init__(self, ports, widths, connects):
+        self.widths = widths
+        self.connects = connects
+        self.registers = {name[:-2] for direction, name, _ in ports if name.endswith(".q")}
+        self.parsed = {}
+
+    def source(self, register, index):
+        while register in self.connects:
+            if register not in self.parsed:
+                self.parsed[register] = bits_of(self.connects[register], self.widths)
+            wire, bit = self.parsed[register][index]
+            if wire == "const":
+                break
+            if wire.endswith(".d") and wire[:-2] in self.registers and wire[:-2] != register:
+                register, index = wire[:-2], bit
+                continue
+            return wire, bit
+        return register + ".d", index
+
+    def groups(self, registers):
+        """Register bits that one next-state bit feeds, as a set of sets."""
+        found = {}
+        for name, width in registers:
+            for index in range(width):
+                found.setdefault(self.source(name, index), set()).add((name, index))
+        return {frozenset(group) for group in found.values()}
+
+    def held_bit(self, register, index):
+        """Bit of the flattened held-state array that feeds this bit, or None."""
+        wire, bit = self.source(register, index)
+        match = HELD_NEXT.match(wire)
+        if not match:
+            return None
+        return bit + (int(match[2]) if match[2] else 0)
+
+
+def entry_of(held_bit):
+    """Entry of a bit of the flattened held-state array ([0][0] is at the top)."""
+    return ENTRIES - 1 - held_bit // (2 * GRANULES)
+
+
+# MITER
+def miter(ports, sources):
+    inputs = [port for port in ports if port[0] == "input"]
+    outputs = [port for port in ports if port[0] == "output"]
+    registers = [(name[:-2], width) for _, name, width in inputs if name.endswith(".q")]
+    valid = [name for name, width in registers if VALID.match(name) and width == ENTRIES]
+    valid_roots = {tuple(sources.source(name, index) for index in range(ENTRIES)) for name in valid}
+    if len(valid_roots) != 1:
+        raise SystemExit(f"{IDENT}: {len(valid_roots)} distinct entry valid registers, not one")
+
+    # Every name of one register reads the bits of the first port that shows them.
+    first = {}
+    for name, width in registers:
+        for index in range(width):
+            first.setdefault(sources.source(name, index), (name, index))
+    state = {}
+    held = 0
+    for name, width in registers:
+        bits = []
+        for index in range(width):
+            owner, bit = first[sources.source(name, index)]
+            bits.append((owner, bit, sources.held_bit(name, index)))
+            held += bits[-1][2] is not None
+        state[name] = bits
+    if held < 2 * ENTRIES * GRANULES:
+        raise SystemExit(f"{IDENT}: {held} held-state bits, fewer than the entries hold")
+    valid_q = state[valid[0]]
+
+    def bit_text(owner, bit, prefix=""):
+        return f"\\{prefix}{owner}.q [{bit}]"
+
     out = ["module m24_miter ("]
-    declared = [(name, width) for _, name, width in inputs] + free
+    declared = [(name, width) for _, name, width in inputs]
+    declared += [(f"free.{name}.q", width) for name, width in registers
+                 if any(held_bit is not None for _, _, held_bit in state[name])]
     out.append(",\n".join(f"    input [{width - 1}:0] \\{name} " for name, width in declared) + ",")
     out.append("    output trigger\n);")
     for _, name, width in outputs:
@@ -115,7 +225,7 @@ def miter(gold_ports):
     command_width = dict((name, width) for _, name, width in inputs)["i_cmd"]
     record = command_width // DIR_SLICES
     if record * DIR_SLICES != command_width:
-        raise SystemExit("M24: i_cmd is not one record a directory slice")
+        raise SystemExit(f"{IDENT}: i_cmd is not one record a directory slice")
     out.append(f"  wire [{command_width - 1}:0] \\fixed.i_cmd ;")
     for slice_index in range(DIR_SLICES):
         low = slice_index * record
@@ -125,25 +235,25 @@ def miter(gold_ports):
         out.append(f"  assign \\fixed.i_cmd [{low + record - 1}:{low + record - COMMAND_W}] = "
                    f"({code} == {COMMAND_W}'d7) ? {COMMAND_W}'d{TAKEN} : {code};")
 
-    for _, name, width in inputs:
-        if COPY.match(name):
-            span = width // ENTRIES
-            parts = [f"\\valid_r.q [{entry}] ? \\{name} [{entry * span + span - 1}:{entry * span}] : "
-                     f"\\free.{name} [{entry * span + span - 1}:{entry * span}]"
-                     for entry in reversed(range(ENTRIES))]
-            out.append(f"  wire [{width - 1}:0] \\masked.{name} = {{" + ", ".join(f"({part})" for part in parts) + "};")
-        match = HELD.match(name)
-        if match:
-            entry = entry_of(int(match[2]))
-            out.append(f"  wire [{width - 1}:0] \\masked.{name} = \\valid_r.q [{entry}] ? \\{name} "
-                       f": \\free.{name} ;")
+    # Register state of each copy. The faulty copy reads a held state from its free input while
+    # the entry is free.
+    for name, width in registers:
+        for side in ("gold", "gate"):
+            parts = []
+            for owner, bit, held_bit in reversed(state[name]):
+                part = bit_text(owner, bit)
+                if side == "gate" and held_bit is not None:
+                    valid_owner, valid_bit, _ = valid_q[entry_of(held_bit)]
+                    part = f"({bit_text(valid_owner, valid_bit)} ? {part} : {bit_text(owner, bit, 'free.')})"
+                parts.append(part)
+            out.append(f"  wire [{width - 1}:0] \\{side}.state.{name} = {{" + ", ".join(parts) + "};")
 
     for side in ("gold", "gate"):
         connections = []
         for _, name, _ in inputs:
             source = f"\\{name} "
-            if side == "gate" and (HELD.match(name) or COPY.match(name)):
-                source = f"\\masked.{name} "
+            if name.endswith(".q"):
+                source = f"\\{side}.state.{name[:-2]} "
             elif name == "i_cmd":
                 source = "\\fixed.i_cmd "
             connections.append(f"    .\\{name} ({source})")
@@ -151,21 +261,23 @@ def miter(gold_ports):
             connections.append(f"    .\\{name} (\\{side}.{name} )")
         out.append(f"  {side} u_{side} (\n" + ",\n".join(connections) + "\n  );")
 
-    # A bit counts where the original's value is defined, and a held state only where its entry
-    # is in use in the next state.
+    # A held state counts only where its entry is in use in the next state.
     terms = []
+    valid_d = valid[0] + ".d"
     for index, (_, name, width) in enumerate(outputs):
-        match = HELD.match(name)
-        keep = f"\\gold.valid_r.d [{entry_of(int(match[2]))}]" if match else "1'b1"
-        if COPY.match(name):
-            keep = f"\\gold.valid_r.d [bit_{index} / {width // ENTRIES}]"
+        keeps = ["1'b1"] * width
+        if name.endswith(".d") and name[:-2] in state:
+            for bit in range(width):
+                held_bit = sources.held_bit(name[:-2], bit)
+                if held_bit is not None:
+                    keeps[bit] = f"\\gold.{valid_d} [{entry_of(held_bit)}]"
+        out.append(f"  wire [{width - 1}:0] keep_{index} = {{" + ", ".join(reversed(keeps)) + "};")
         out.append(f"  wire [{width - 1}:0] differ_{index};")
         out.append(f"  genvar bit_{index};")
         out.append(f"  for (bit_{index} = 0; bit_{index} < {width}; bit_{index} = bit_{index} + 1) "
                    f"begin : g_{index}")
-        out.append(f"    assign differ_{index}[bit_{index}] = {keep} && "
-                   f"(\\gold.{name} [bit_{index}] !== 1'bx) && "
-                   f"(\\gold.{name} [bit_{index}] !== \\gate.{name} [bit_{index}]);")
+        out.append(f"    assign differ_{index}[bit_{index}] = keep_{index}[bit_{index}] && "
+                   f"(\\gold.{name} [bit_{index}] != \\gate.{name} [bit_{index}]);")
         out.append("  end")
         terms.append(f"|differ_{index}")
     out.append("  assign trigger = " + " || ".join(terms) + ";")
@@ -174,23 +286,22 @@ def miter(gold_ports):
 
 
 def main():
-    pathlib.Path("flatten.ys").write_text(flatten_script())
-    run_yosys("flatten.ys")
-    gold_ports = ports("gold.il")
-    if sorted(gold_ports) != sorted(ports("gate.il")):
-        raise SystemExit("M24: the two copies have different registers or ports")
-    pathlib.Path("m24_miter.v").write_text(miter(gold_ports))
-    pathlib.Path("prove.ys").write_text(
-        "read_rtlil gold.il\n"
-        "read_rtlil gate.il\n"
-        "read_verilog -sv m24_miter.v\n"
-        "hierarchy -top m24_miter\n"
-        "flatten\n"
-        "opt -fast\n"
-        "sat -verify -enable_undef -set-def-inputs -prove trigger 0 m24_miter\n"
-    )
-    run_yosys("prove.ys", log="equiv.log")
+    top = top_module()
+    pathlib.Path("flatten.ys").write_text(flatten_script(top))
+    step.run_yosys(IDENT, "flatten.ys")
+    ports, widths, connects = read_netlist("gold.il")
+    gate_ports, gate_widths, gate_connects = read_netlist("gate.il")
+    if sorted(ports) != sorted(gate_ports):
+        raise SystemExit(f"{IDENT}: the two copies have different registers or ports")
+    sources = Sources(ports, widths, connects)
+    registers = [(name[:-2], width) for direction, name, width in ports
+                 if direction == "input" and name.endswith(".q")]
+    if sources.groups(registers) != Sources(gate_ports, gate_widths, gate_connects).groups(registers):
+        raise SystemExit(f"{IDENT}: the names of a register differ between the two copies")
+    pathlib.Path("m24_miter.v").write_text(miter(ports, sources))
+    step.prove_aig(IDENT, ["read_rtlil gold.il", "read_rtlil gate.il", "read_verilog -sv m24_miter.v"],
+                   "m24_miter")
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -1,0 +1,4 @@
+#!/usr/bin/env python3
+import step
+
+step.prove("M27")
