@@ -25,9 +25,10 @@ module rpf_atm_queue
     output logic              o_enq,
     output logic              o_enq_new,  // the atomic allocates a free line
     output atm_line_t         o_enq_line,
+    output logic      [L-1:0] o_enq_hit,  // the held line the atomic joins, if any
+    output atm_line_t         o_new_line,  // the free line a missing atomic takes
     output granule_t          o_granule  [L],
     output qcount_t           o_count    [L],
-    output qcount_t           o_count_nxt[L],
 
     // ISSUE
     input  logic                 i_issue,
@@ -71,23 +72,21 @@ module rpf_atm_queue
   end
 
   // ROOM
-  // Ready needs one free line and slot, or two while an atomic waits in the register. A vector
-  // has two bits set when clearing its lowest set bit leaves one, which avoids a population count
-  // on the ready path.
+  // Ready needs one free line and slot, or two while an atomic waits in the register. The
+  // crossbar's admission choice follows this ready, so lines and slots are counted in groups
+  // without a population count.
   logic [S-1:0] slot_busy_r;
-  logic [L-1:0] free_lines;
   logic [S-1:0] free_slots;
   logic         lines_one;
   logic         lines_two;
   logic         slots_one;
   logic         slots_two;
 
-  assign free_lines = i_line_free;
   assign free_slots = ~slot_busy_r;
-  assign lines_one = |free_lines;
-  assign lines_two = |(free_lines & (free_lines - 1'b1));
+  assign lines_one = |i_line_free;
+  assign lines_two = two_or_more(i_line_free);
   assign slots_one = |free_slots;
-  assign slots_two = |(free_slots & (free_slots - 1'b1));
+  assign slots_two = two_or_more(NUM_ATM_LINES'(free_slots));
 
   assign o_lines_low = !lines_two;
   assign o_adm_ready = active_r && (adm_r_valid ? (lines_two && slots_two)
@@ -176,6 +175,8 @@ module rpf_atm_queue
   assign o_enq = enq;
   assign o_enq_new = enq && !adm_hit;
   assign o_enq_line = adm_line;
+  assign o_new_line = adm_new_line;
+  assign o_enq_hit = enq ? adm_hit_vec : '0;
   assign o_granule = granule_r;
 
   // QUEUES
@@ -195,26 +196,37 @@ module rpf_atm_queue
   assign issue_slot = head_r[i_issue_line];
   assign o_issue_ctl = slot_ctl_r[issue_slot];
 
+  // The issue choice arrives late, so each line decides from its own count whether the atomic
+  // that joins it becomes the head.
+  logic      [L-1:0] issued;
+  logic      [L-1:0] joins;
+  atm_slot_t         issue_successor;
+
+  assign issue_successor = slot_next_r[issue_slot];
+
   always_comb begin
     slot_busy_nxt = slot_busy_r;
-    for (int unsigned line = 0; line < L; line++) begin
-      count_nxt[line] = count_r[line];
-      head_nxt[line]  = head_r[line];
-      tail_nxt[line]  = tail_r[line];
-    end
-
     if (i_issue) begin
-      count_nxt[i_issue_line] = count_r[i_issue_line] - 1'b1;
-      head_nxt[i_issue_line] = slot_next_r[issue_slot];
       slot_busy_nxt[issue_slot] = 1'b0;
     end
-
     if (enq) begin
       slot_busy_nxt[adm_slot] = 1'b1;
-      count_nxt[adm_line] = count_nxt[adm_line] + 1'b1;
-      tail_nxt[adm_line] = adm_slot;
-      if (count_nxt[adm_line] == QCOUNT_W'(1)) begin
-        head_nxt[adm_line] = adm_slot;
+    end
+
+    for (int unsigned line = 0; line < L; line++) begin
+      issued[line] = i_issue && (i_issue_line == atm_line_t'(line));
+      joins[line] = enq && (adm_hit ? adm_hit_vec[line] : (adm_new_line == atm_line_t'(line)));
+      count_nxt[line] = count_r[line] - qcount_t'(issued[line]) + qcount_t'(joins[line]);
+      head_nxt[line] = head_r[line];
+      tail_nxt[line] = tail_r[line];
+      if (issued[line]) begin
+        head_nxt[line] = issue_successor;
+      end
+      if (joins[line]) begin
+        tail_nxt[line] = adm_slot;
+        if (issued[line] ? (count_r[line] == QCOUNT_W'(1)) : (count_r[line] == '0)) begin
+          head_nxt[line] = adm_slot;
+        end
       end
     end
   end
@@ -234,7 +246,6 @@ module rpf_atm_queue
   end
 
   assign o_count = count_r;
-  assign o_count_nxt = count_nxt;
 
   always_ff @(posedge i_clk) begin
     for (int unsigned line = 0; line < L; line++) begin
@@ -374,6 +385,10 @@ module rpf_atm_queue
 
   a_one_line_per_granule :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(adm_hit_vec));
+
+  a_two_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lines_two == ($countones(i_line_free) >= 2) && slots_two == ($countones(free_slots) >= 2));
 
   a_adm_atomic :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adm_valid |-> i_adm.op == SREQ_ATOMIC);
