@@ -90,7 +90,6 @@ def flatten_script(top):
     lines = []
     for side in ("gold", "gate"):
         lines += ["design -reset"] + step.flatten(side, top) + [
-            "setundef -zero",
             "splitnets -driver",
             "expose -evert-dff t:*ff*",
             "opt_clean",

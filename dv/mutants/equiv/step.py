@@ -2,10 +2,14 @@
 
 The module that holds the row's line is read from both copies, flattened, with its registers
 turned into inputs and outputs of equal name. The miter then compares the outputs and the next
-state of both copies from every register state, and an undefined bit of the original matches
-anything. Undriven nets, such as the read of an array past its last element, become undefined
-in both copies. Left undriven, each copy would read a free value of its own there, and the
-proof would fail on a difference that the design cannot show.
+state of both copies from every register state.
+
+Undriven nets, such as the read of an array past its last element, become undefined in both
+copies. Left undriven, each copy would read a free value of its own there, and the proof would
+fail on a difference that the design cannot show. Every undefined value, the faulty copy's reads
+past the end of an array included, is then taken as 0, and the copies are compared bit for bit.
+The two-valued miter goes to ABC, which needs a third of the memory of Yosys's sat with undefined
+values and finishes where that sat did not within half an hour.
 """
 
 import pathlib
@@ -49,6 +53,7 @@ def flatten(side, top):
         f"prep -flatten -top {top}",
         "memory_map",
         "setundef -undriven -undef",
+        "setundef -zero",
         "opt_clean",
         f"rename {top} {side}",
     ]
@@ -74,13 +79,9 @@ def prove(ident):
         "splitnets -driver",
         "expose -evert-dff gold/t:*ff* gate/t:*ff*",
         "opt_clean",
-        "miter -equiv -flatten -ignore_gold_x gold gate miter",
-        "hierarchy -top miter",
-        "opt -fast",
-        "sat -verify -enable_undef -set-def-inputs -prove trigger 0 miter",
+        "miter -equiv -flatten gold gate miter",
     ]
-    pathlib.Path("prove.ys").write_text("\n".join(lines) + "\n")
-    run_yosys(ident, "prove.ys", log="equiv.log")
+    prove_aig(ident, lines, "miter")
 
 
 def prove_aig(ident, lines, miter):
