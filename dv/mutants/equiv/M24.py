@@ -19,8 +19,8 @@ The module read is the lowest one that holds both the row's line and the entry r
 copies are flattened with their registers turned into inputs and outputs (see step.py). Such a
 register can show under several names, one for every wire that its output drives, and only
 one of them drives the logic. Each bit of every such port is therefore tied to the next-state
-bit that feeds it, so that every name of one register reads one value. A held state is known by
-its next-state net (gst_nxt) rather than by its register's name, and every copy of it is masked.
+bit that feeds it, so that every name of one register reads one value, and every name of a held
+state is masked as the held state is.
 
 Commands carry one of the seven codes the directory sends: under the unused code 7 the faulty
 copy would set a live entry's granules to U. Run in a folder holding the original under gold/
@@ -39,7 +39,7 @@ GRANULES = 32
 DIR_SLICES = 4
 COMMAND_W = 3  # top bits of each slice's command record
 TAKEN = 5
-HELD_NEXT = re.compile(r"^(?:.*\.)?gst_nxt(?:\[(\d+):(\d+)\])?$")
+HELD = re.compile(r"^(?:.*\.)?gst_r\[(\d+):(\d+)\]$")
 VALID = re.compile(r"^(?:.*\.)?valid_r$")
 DECLARES_HELD = re.compile(r"^\s*\w+\s+gst_r\s*\[")
 WIRE = re.compile(r"^  wire (?:width (\d+) )?(?:offset (\d+) )?(?:(input|output) \d+ )?\\(\S+)$")
@@ -164,13 +164,19 @@ class Sources:
                 found.setdefault(self.source(name, index), set()).add((name, index))
         return {frozenset(group) for group in found.values()}
 
-    def held_bit(self, register, index):
-        """Bit of the flattened held-state array that feeds this bit, or None."""
-        wire, bit = self.source(register, index)
-        match = HELD_NEXT.match(wire)
-        if not match:
-            return None
-        return bit + (int(match[2]) if match[2] else 0)
+    def held_bits(self, registers):
+        """Bit of the flattened held-state array that every name of a held state stands for."""
+        held = {}
+        for name, width in registers:
+            match = HELD.match(name)
+            if match:
+                for index in range(width):
+                    held[self.source(name, index)] = int(match[2]) + index
+        if sorted(held.values()) != list(range(2 * ENTRIES * GRANULES)):
+            raise SystemExit(f"{IDENT}: the held-state registers do not cover the entries' granules")
+        return {(name, index): held[self.source(name, index)]
+                for name, width in registers for index in range(width)
+                if self.source(name, index) in held}
 
 
 def entry_of(held_bit):
@@ -193,17 +199,11 @@ def miter(ports, sources):
     for name, width in registers:
         for index in range(width):
             first.setdefault(sources.source(name, index), (name, index))
+    held = sources.held_bits(registers)
     state = {}
-    held = 0
     for name, width in registers:
-        bits = []
-        for index in range(width):
-            owner, bit = first[sources.source(name, index)]
-            bits.append((owner, bit, sources.held_bit(name, index)))
-            held += bits[-1][2] is not None
-        state[name] = bits
-    if held < 2 * ENTRIES * GRANULES:
-        raise SystemExit(f"{IDENT}: {held} held-state bits, fewer than the entries hold")
+        state[name] = [first[sources.source(name, index)] + (held.get((name, index)),)
+                       for index in range(width)]
     valid_q = state[valid[0]]
 
     def bit_text(owner, bit, prefix=""):
@@ -267,7 +267,7 @@ def miter(ports, sources):
         keeps = ["1'b1"] * width
         if name.endswith(".d") and name[:-2] in state:
             for bit in range(width):
-                held_bit = sources.held_bit(name[:-2], bit)
+                held_bit = held.get((name[:-2], bit))
                 if held_bit is not None:
                     keeps[bit] = f"\\gold.{valid_d} [{entry_of(held_bit)}]"
         out.append(f"  wire [{width - 1}:0] keep_{index} = {{" + ", ".join(reversed(keeps)) + "};")
