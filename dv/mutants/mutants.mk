@@ -2,11 +2,11 @@
 
 # Units whose rows are all caught, waived or proved equivalent; their rows run in CI. A survivor
 # listed in proved.tsv is proved again in the same run by its script in dv/mutants/equiv, one at a
-# time, because each proof takes 2 to 7 GB.
-# The recall engine joins once its rows pass here: the M26 and M27 proofs have not yet run to their
-# end on the engine with its timers.
+# time, because each proof takes up to 7 GB.
+# M24 is the longest proof: the whole recall engine twice, about 20 minutes of CPU in one
+# job and 2.5 GB at its peak. M26 and M27 read the entry table alone.
 MUTANT_UNITS ?= rtl/common rtl/lb rtl/dir rtl/xbar rtl/regs rtl/trk rtl/fab rtl/fence rtl/atm rtl/ras \
-  rtl/snp
+  rtl/snp rtl/rcl
 MUTANT_JOBS ?= $(JOBS)
 
 .PHONY: mutants mutants-all mutants-equiv mutants-proved

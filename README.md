@@ -187,22 +187,30 @@ machine. Its mutants step failed on one row, M09, whose line in the directory ar
 since the starvation compare moved a cycle ahead, so the row left the table. The deliberate test
 bugs of `dv/mutants/mutants.tsv` now number 31 across eleven unit folders. A fault counts as
 caught only when its test fails at run time and the same test passes on an unchanged copy,
-which `make mutants` runs first. Five faults survive their tests and are listed as equivalent to
+which `make mutants` runs first. Six faults survive their tests and are listed as equivalent to
 the original design in `dv/mutants/proved.tsv`, each with its reason and its proof script in
-`dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M26 and M27 in the recall
-engine and M33 in the atomic unit. Each gives a loop one pass past the end of its array. The
-proof of M16 covers reads of existing lines only, because every line id a unit holds comes from
-an allocation. M24 in the recall engine is the one waived fault (`dv/mutants/waivers.tsv`): it
-changes only the held states of a recall entry that its release frees, which no test can see,
-and its inductive proof does not pass yet (known issues). `make mutants` proves the listed
-survivors of the folders in `MUTANT_UNITS` again, one at a time, so a proof older than the RTL is
-never accepted. The recall engine is not yet in `MUTANT_UNITS`. A row names the line its fault
-was drawn at. When edits move the code, the fault goes to the nearest line with the same text,
-and the report gives that line. `make mutants` on commit 83cccae, which holds the current RTL,
-found all 26 rows of the folders in `MUTANT_UNITS` caught, or proved again (M13, M16 and M33),
-with every unchanged copy passing, in 18 minutes with six jobs. The M26 and M27 scripts now read the
-recall engine's timers, which their earlier proofs predate, and have not yet completed a run on
-it.
+`dv/mutants/equiv`: M13 in the snoop engine, M16 in the line buffer, M24, M26 and M27 in the
+recall engine and M33 in the atomic unit. All but M24 give a loop one pass past the end of its
+array. The proof of M16 covers reads of existing lines only, because every line id a unit holds
+comes from an allocation. M24 makes every command to a recall entry set the held state of its
+granules to U. Only a release differs, and it frees the entry, so the proof is an induction over
+the relation that every register of the two copies is equal but the held states of free
+entries, with the unused command code 7 given as `RCMD_TAKEN`. No fault is waived.
+
+The recall engine's proofs read the module that holds the row's line (the entry table for M26
+and M27, the engine for M24, whose command decode and entry table sit in two of its modules).
+They take every undefined value as 0 in both copies and hand the miter to ABC, while M13, M16
+and M33 use the sat of Yosys with undefined values. `make mutants` proves the listed survivors
+of the folders in `MUTANT_UNITS` again, one at a time, so a proof older than the RTL is never
+accepted. A row names the line its fault was drawn at. When edits move the code, the fault goes
+to the nearest line with the same text, and the report gives that line.
+
+`make mutants MUTANT_UNITS=rtl/rcl MUTANT_JOBS=3` on commit 163ee81, which holds the split
+recall engine, found M22 and M23 caught, M24, M26 and M27 proved and the unchanged copy passing,
+in 25 minutes (1,650 s of CPU). The recall engine is therefore in `MUTANT_UNITS`, so every row
+of the table runs in CI. `make mutants` on commit 83cccae found all 26 rows of the other folders
+caught, or proved again (M13, M16 and M33), with every unchanged copy passing, in 18 minutes
+with six jobs.
 M03 is caught by the snoop engine testbench's own checks from cycle 12, long
 before its cycle watchdog.
 
@@ -317,10 +325,9 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
 | The granule recall's lookup is not timed on its own | The lookup now reports a region and a granule hit side by side. The whole top was synthesized with it (first row), but the recall engine's and directory slice's unit runs predate it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
-| The M26 and M27 proofs have not run to their end on the recall engine with its timers | Their scripts now read the timers. Both runs were stopped for lack of memory on a shared machine, so the recall engine stays out of `MUTANT_UNITS` until `make mutants MUTANT_UNITS=rtl/rcl` passes |
-| Planted fault M24 in the recall engine is waived, not proved | `dv/mutants/equiv/M24.py` checks one step over the relation "every register equal but the held states of free entries". Its first run failed on the unused command code 7, under which the faulty copy sets a live entry's granules to U, so the script now maps that code to `RCMD_TAKEN`. Synthesis also keeps a second register with a copy of the held states for the lookups, which the script now frees too. The second and third runs (the third on the recall engine before its last merge) still found a difference, each in a state with reset asserted, which was not traced |
+| The recall engine's planted-fault proofs take undefined values as 0 | M24, M26 and M27 compare the two copies bit for bit, with every undefined value of the RTL, the faulty copy's reads past the end of an array included, taken as 0 in both. The older proofs let an undefined bit of the original match anything instead. With undefined values the sat of Yosys needed about 6 GB on the whole engine and was killed twice when the shared machine ran out of memory, and so was an M26 run on the unsplit engine, at 3.4 GB. M26 and M27 have no verdict on the unsplit engine |
 | The tracker's chains are proved at four entries, apart from the tracker | `trk_chains` proves the admission unit and the entries' chain links with the other entry inputs free. The tracker's own wiring of those strobes is restated in the wrapper and not proved, and 64 entries are not proved. The tracker's chain assertion in simulation does not rule out two entries that name each other beside a lone head, although its comment says so. The proof's check that every entry reaches the head does |
-| `make mutants` now carries the equivalence proofs | They run one at a time after the tests, three of them (M13, M16, M33) for the folders in `MUTANT_UNITS`. On a busy eight-core machine M16 took 159 s of CPU (5.4 GB) and M33 225 s (6.4 GB). None was timed on two cores |
+| `make mutants` now carries the equivalence proofs | They run one at a time after the tests, six of them (M13, M16, M24, M26, M27, M33). On a busy eight-core machine M16 took 159 s of CPU (5.4 GB), M33 225 s (6.4 GB), M24 about 1,200 s (2.5 GB, half of it in ABC) and M26 and M27 about 150 s each (0.8 GB). M24 runs in one job, so it adds about 20 minutes to the step on any machine, against a limit of 3,600 s a proof in `dv/mutants/run.py`. None was timed on two cores |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
 | A recall message waits while a timed-out message with the same ID is still unanswered | The crossbar could not tell the two answers apart. If the slice never answers, the recall that next uses that entry and granule position never finishes. The specification states the rule, and a reset is expected after any recall timeout |
