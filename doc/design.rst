@@ -453,7 +453,9 @@ that entry, which reports it at its own Comp or timeout. A claim already in
 an entry gets the stamp at once. The directory no longer sees such a claim
 in the recall engine, so it names the line of the claimed writeback that its
 tracker lookup shows. A snoop that takes the claim carries the stamp to the
-snoop engine as above.
+snoop engine as above. The tracker sees the snoop results of every slice
+beside its own results for this, because a claim still in the recall engine
+is taken without a tracker command.
 
 The tracker lookup shows a claimed writeback as a claim only until its
 DBIDResp, because a snoop no longer takes the data after that. From the

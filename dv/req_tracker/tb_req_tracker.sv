@@ -71,6 +71,7 @@ module tb_req_tracker;
   dir_op_t      [             D-1:0] update_op;
   logic         [             D-1:0] res_valid;
   dir_res_t     [             D-1:0] res;
+  logic         [             D-1:0] snp_res_valid;  // no snoop lookups in this bench
   logic         [             D-1:0] cmd_valid;
   trk_cmd_t     [             D-1:0] cmd;
   granule_t     [             D-1:0] cam_granule;
@@ -96,6 +97,8 @@ module tb_req_tracker;
   logic                              fence_perf_valid;
   fence_stamp_t                      fence_perf;
   fence_stamp_t                      adm_stamp;
+
+  assign snp_res_valid = '0;
 
   // A directory slice takes one operation a cycle, completion updates first.
   assign update_ready = update_allow;
@@ -155,6 +158,7 @@ module tb_req_tracker;
       .o_dir_update      (update_op),
       .i_dir_res_valid   (res_valid),
       .i_dir_res         (res),
+      .i_snp_res_valid   (snp_res_valid),
       .i_dir_cmd_valid   (cmd_valid),
       .i_dir_cmd         (cmd),
       .i_cam_granule     (cam_granule),

@@ -21,8 +21,25 @@ $(REQ_TRACKER_BUILD)/Vtb_req_tracker: $(REQ_TRACKER_SOURCES) dv/req_tracker/waiv
 		--top-module tb_req_tracker --Mdir $(REQ_TRACKER_BUILD) -o Vtb_req_tracker \
 		$(REQ_TRACKER_SOURCES)
 
+# Directed cases of the fence stamps' hand-over, on the stamp module alone
+TRK_FENCE_BUILD := build/trk_fence
+TRK_FENCE_SOURCES := \
+	rtl/pkg/rpf_pkg.sv \
+	rtl/pkg/rpf_core_pkg.sv \
+	rtl/common/rpf_pick_first.sv \
+	rtl/common/rpf_rr_arb.sv \
+	rtl/trk/rpf_trk_pkg.sv \
+	rtl/trk/rpf_trk_fence.sv \
+	dv/req_tracker/tb_trk_fence.sv
+
+$(TRK_FENCE_BUILD)/Vtb_trk_fence: $(TRK_FENCE_SOURCES) dv/req_tracker/waivers.vlt dv/req_tracker/test.mk
+	verilator --binary -j 0 --timing --assert -Wall $(COV_VFLAGS) dv/req_tracker/waivers.vlt \
+		--top-module tb_trk_fence --Mdir $(TRK_FENCE_BUILD) -o Vtb_trk_fence \
+		$(TRK_FENCE_SOURCES)
+
 .PHONY: test-req-tracker
-test-req-tracker: $(REQ_TRACKER_BUILD)/Vtb_req_tracker
+test-req-tracker: $(REQ_TRACKER_BUILD)/Vtb_req_tracker $(TRK_FENCE_BUILD)/Vtb_trk_fence
 	@set -e; for seed in $(REQ_TRACKER_SEEDS); do \
 		$(REQ_TRACKER_BUILD)/Vtb_req_tracker +seed=$$seed $(call cov_file,$@.$$seed); \
 	done
+	@$(TRK_FENCE_BUILD)/Vtb_trk_fence $(call cov_file,$@.fence)

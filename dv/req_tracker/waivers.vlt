@@ -18,3 +18,6 @@ no_inline -module "rpf_trk_entry"
 // The pick tree keeps all its nodes in one array, which the simulator
 // reads as a loop although every node depends only on its children.
 lint_off -rule UNOPTFLAT -file "*rtl/common/rpf_pick_first.sv"
+
+// The fence stamps' bench reads only a few constants of the tracker's package.
+lint_off -rule UNUSEDPARAM -file "*rtl/trk/rpf_trk_pkg.sv"

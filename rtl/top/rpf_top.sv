@@ -612,6 +612,7 @@ module rpf_top
       .o_dir_update      (trk_update),
       .i_dir_res_valid   (trk_res_valid),
       .i_dir_res         (dir_res),
+      .i_snp_res_valid   (snp_res_valid),
       .i_dir_cmd_valid   (trk_cmd_valid),
       .i_dir_cmd         (trk_cmd),
       .i_cam_granule     (trk_cam_granule),

@@ -72,6 +72,7 @@ module rpf_req_tracker
     output dir_op_t  [NUM_DIR_SLICES-1:0] o_dir_update,
     input  logic     [NUM_DIR_SLICES-1:0] i_dir_res_valid,
     input  dir_res_t [NUM_DIR_SLICES-1:0] i_dir_res,
+    input  logic     [NUM_DIR_SLICES-1:0] i_snp_res_valid,  // snoop results on the same bus
     input  logic     [NUM_DIR_SLICES-1:0] i_dir_cmd_valid,
     input  trk_cmd_t [NUM_DIR_SLICES-1:0] i_dir_cmd,
     input  granule_t [NUM_DIR_SLICES-1:0] i_cam_granule,
@@ -1102,7 +1103,7 @@ module rpf_req_tracker
       .o_perf       (o_fence_perf),
       .i_alloc_rcl     (alloc_rcl),
       .i_alloc_rcl_line(rcl_info.line),
-      .i_dir_res_valid (i_dir_res_valid),
+      .i_snp_res_valid (i_snp_res_valid),
       .i_dir_res       (i_dir_res)
   );
 

@@ -29,11 +29,11 @@ module rpf_trk_fence
     // performed writes
     output logic                 o_perf_valid,
     output fence_stamp_t         o_perf,
-    // claimed writebacks of the recall engine and the results that name their lines
+    // claimed writebacks of the recall engine and the snoop results that take claims
     input  logic         [N-1:0] i_alloc_rcl,
     input  line_id_t             i_alloc_rcl_line,
-    input  logic         [D-1:0] i_dir_res_valid,
-    // Only the op, result and line of a directory result are read here.
+    input  logic         [D-1:0] i_snp_res_valid,
+    // Only the op, result and line of a snoop result are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  dir_res_t     [D-1:0] i_dir_res
     /* verilator lint_on UNUSEDSIGNAL */
@@ -112,7 +112,7 @@ module rpf_trk_fence
         inherit_entry[slice][index] = inherit[slice] && claim_match[slice][index];
       end
       inherit_to_entry[slice] = |claim_match[slice];
-      parked_take[slice] = i_dir_res_valid[slice] && (i_dir_res[slice].opc == DOP_SNP_LOOKUP) &&
+      parked_take[slice] = i_snp_res_valid[slice] && (i_dir_res[slice].opc == DOP_SNP_LOOKUP) &&
           (i_dir_res[slice].res == DRES_TAKE_DATA) && parked_valid_r[i_dir_res[slice].line];
     end
     pickup = (|i_alloc_rcl) && parked_valid_r[i_alloc_rcl_line];
