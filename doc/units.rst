@@ -340,7 +340,9 @@ directory's results.
      * - ``RCMD_SET_UNIQUE``
        - state U
      * - ``RCMD_TAKEN``
-       - claim cleared
+       - claim and ``orphan`` cleared. A claim without a live entry still
+         hits for the op right behind, and a writeback checked there passes
+         its stamp to no claim, because the snoop's data carries the write
      * - ``RCMD_RELEASE``
        - the released entry's hit cleared, and ``live`` low unless the other
          entry still covers the granule. A claim not yet taken still shows

@@ -719,7 +719,8 @@ module tb_dir_slice;
             end else if (!(quarantined && hit_way < 0)) begin
               code = DRES_WB_TAKEN;
               // The claim that holds the data, in the recall engine or the tracker, takes the stamp.
-              if (rcl_hit && (rcl_claimed || !rcl_live)) begin
+              // An orphan claim that a snoop took in the cycle before holds no data any more.
+              if (rcl_claimed) begin
                 e.trk_cmd_valid = 1;
                 e.trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
                 line = rcl_line;
@@ -3071,6 +3072,66 @@ module tb_dir_slice;
     end
     orphan_meets_victim();
     orphan_meets_live_entry();
+    orphan_taken_then_writeback();
+  endtask
+
+  // A snoop takes a claim that outlived its recall entry, and the slice's own writeback of the
+  // granule is checked 1 to 3 cycles behind it. The SnpRespData carries the data, so the check
+  // must find it gone and hand its fence stamp to no claim.
+  task automatic orphan_taken_then_writeback();
+    slot_always = 1;
+    for (int distance = 1; distance <= 3; distance++) begin
+      int unsigned set;
+      region_t     region;
+      granule_t    granule;
+      line_id_t    line;
+      rcl_alloc_t  alloc;
+      int          entry;
+      dir_op_t     answer;
+      dir_op_t     release_op;
+      dir_op_t     writeback;
+      dir_res_t    got;
+      string       what;
+      set = 116 + distance;
+      region = make_region(870 + distance, set);
+      granule = granule_join(region, 5'd11);
+      line = line_id_t'(84 + distance);
+      what = $sformatf("distance %0d", distance);
+
+      // orphan claim on granule 11, held while the tracker is full
+      entry = -1;
+      for (int candidate = NUM_RECALL - 1; candidate >= 0; candidate--) begin
+        if (!m_rcl_used[candidate]) entry = candidate;
+      end
+      check(entry >= 0, "no free recall entry");
+      if (entry < 0) continue;
+      alloc = '0;
+      alloc.region = region;
+      alloc.gstates[2*11+:2] = GS_U;
+      recall_alloc(rcl_id_t'(entry), alloc, cycle);
+      m_rcl_msg[entry][11] = 1;
+      answer = recall_outcome_op(region, 11, entry, 1);
+      answer.line = line;
+      push(answer, 0);
+      drain(100);
+      handoff_hold = 1;
+      release_op = make_op(DOP_RCL_RELEASE, region, 0);
+      release_op.tag = 8'(entry);
+      push(release_op, 0);
+      drain(100);
+      check(m_orphan_line.exists(granule), {"no orphan claim: ", what});
+
+      pair_seen[0][2][distance-1] = 0;
+      writeback = check_op(region, 11, DREQ_WRITEBACK);
+      issue_pair(lookup_op(region, 11, FSNP_UNIQUE), writeback, distance, got);
+      check(pair_seen[0][2][distance-1], {"snoop and writeback pair not met: ", what});
+      check(!m_orphan_line.exists(granule), {"claim kept after the snoop took it: ", what});
+      check(got.res == DRES_WB_TAKEN && !last_trk_cmd_valid, {
+            "writeback behind the snoop that took the orphan claim passed its stamp on: ", what});
+      handoff_hold = 0;
+      drain(100);
+    end
+    slot_always = 0;
   endtask
 
   // The region of a claim still waiting for the tracker is allocated again and becomes the

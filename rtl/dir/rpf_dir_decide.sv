@@ -248,8 +248,10 @@ module rpf_dir_decide
             end else if (!(i_quarantined && !hit_any)) begin
               res = DRES_WB_TAKEN;
               // The recall's claim, held or on its way to the tracker, carries the data on, so
-              // the writeback's fence stamp goes with it.
-              if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan || !recall_live)) begin
+              // the writeback's fence stamp goes with it. A claim that a snoop took at P3 in the
+              // cycle before still hits here without its claimed and orphan flags, and the stamp
+              // must not go to its line, because the SnpRespData carries the data.
+              if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan)) begin
                 trk_cmd_valid = 1'b1;
                 trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
                 line = i_lookup.rcl.claim_line;
