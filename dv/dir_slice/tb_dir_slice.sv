@@ -3075,12 +3075,14 @@ module tb_dir_slice;
     orphan_taken_then_writeback();
   endtask
 
-  // A snoop takes a claim that outlived its recall entry, and the slice's own writeback of the
-  // granule is checked 1 to 3 cycles behind it. The SnpRespData carries the data, so the check
-  // must find it gone and hand its fence stamp to no claim.
+  // A snoop takes a recall claim, of a live entry or one that outlived its entry, and the slice's
+  // own writeback of the granule is checked 1 to 3 cycles behind it. The SnpRespData carries the
+  // data, so the check must find it gone and hand its fence stamp to no claim.
   task automatic orphan_taken_then_writeback();
     slot_always = 1;
-    for (int distance = 1; distance <= 3; distance++) begin
+    for (int round = 0; round < 6; round++) begin
+      int distance;
+      bit released;
       int unsigned set;
       region_t     region;
       granule_t    granule;
@@ -3092,11 +3094,13 @@ module tb_dir_slice;
       dir_op_t     writeback;
       dir_res_t    got;
       string       what;
-      set = 116 + distance;
-      region = make_region(870 + distance, set);
+      distance = 1 + round % 3;
+      released = round >= 3;
+      set = 110 + round;
+      region = make_region(870 + round, set);
       granule = granule_join(region, 5'd11);
-      line = line_id_t'(84 + distance);
-      what = $sformatf("distance %0d", distance);
+      line = line_id_t'(84 + round);
+      what = $sformatf("%s claim, distance %0d", released ? "orphan" : "live", distance);
 
       // orphan claim on granule 11, held while the tracker is full
       entry = -1;
@@ -3114,12 +3118,14 @@ module tb_dir_slice;
       answer.line = line;
       push(answer, 0);
       drain(100);
-      handoff_hold = 1;
-      release_op = make_op(DOP_RCL_RELEASE, region, 0);
-      release_op.tag = 8'(entry);
-      push(release_op, 0);
-      drain(100);
-      check(m_orphan_line.exists(granule), {"no orphan claim: ", what});
+      if (released) begin
+        handoff_hold = 1;
+        release_op = make_op(DOP_RCL_RELEASE, region, 0);
+        release_op.tag = 8'(entry);
+        push(release_op, 0);
+        drain(100);
+        check(m_orphan_line.exists(granule), {"no orphan claim: ", what});
+      end
 
       pair_seen[0][2][distance-1] = 0;
       writeback = check_op(region, 11, DREQ_WRITEBACK);
@@ -3127,8 +3133,13 @@ module tb_dir_slice;
       check(pair_seen[0][2][distance-1], {"snoop and writeback pair not met: ", what});
       check(!m_orphan_line.exists(granule), {"claim kept after the snoop took it: ", what});
       check(got.res == DRES_WB_TAKEN && !last_trk_cmd_valid, {
-            "writeback behind the snoop that took the orphan claim passed its stamp on: ", what});
+            "writeback behind the snoop that took the claim passed its stamp on: ", what});
       handoff_hold = 0;
+      if (!released) begin
+        release_op = make_op(DOP_RCL_RELEASE, region, 0);
+        release_op.tag = 8'(entry);
+        push(release_op, 0);
+      end
       drain(100);
     end
     slot_always = 0;
