@@ -180,7 +180,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 `make test-top` has 176 runs: 124 directed tests, 15 random tests on seeds 1 to 3, and seven
 fixed seeds, six from sweeps of the random tests and one of a directed test (see the top-level
 testbench notes). The sweep of seeds 24 to 60 passed 550 of 555 runs and found four faults of
-the design (S1 to S4 of the known-failures note). S1 is fixed since. A run of
+the design (S1 to S4 of the known-failures note). S1 and S2 are fixed since. A run of
 `.ci/run` on a fresh clone of commit ef42b95 with an empty `HOME` passed lint, elab, formal,
 test (all 21 targets) and coverage on eight cores in 45.5 minutes while other builds shared the
 machine. Its mutants step failed on one row, M09, whose line in the directory arbiter is gone
@@ -312,7 +312,6 @@ and branches that no run reached to `build/cov/missed.txt`.
 | Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known. `fence_wb_claim_timeout` admits the slice's writeback after the claimed writeback's tracker timeout and before its Comp, and passes, but its `SRSP_WB_COMP` again comes 12 cycles after the Comp, so the ports do not show whether the check ran in the window |
 | A writeback can send data that a forwarded snoop already took, when a victim recall of its granule follows the snoop | The recall entry still shows the granule U after the snoop's outcome, so the writeback's check claims the data for itself and dirty data leaves twice. Known failure S4 (`recall_snoop_held_fill_writeback` seed 3, `random_all` seed 57). The same symptom under uncorrectable-error recovery (S1) is fixed |
-| A release can wait forever when a snoop takes a recall claim as its writeback is checked | The write's fence stamp is lost, and the stream stops once four fences are open. Known failure S2 (`fence_wb_claim_snooped`, `random_all` seed 26, `fence_random_recall` seed 51) |
 | An Evict's `SRSP_COMP` can be offered while a recall message for its granule waits at the port | A slice that takes the message first, or both in one cycle, breaks the slice rule that holds messages behind unaccepted responses. Known failure S3 (`recall_message_then_evict`, `random_reset_all` seed 53) |
 | The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
 | The granule recall's lookup is not timed on its own | The lookup now reports a region and a granule hit side by side. The whole top was synthesized with it (first row), but the recall engine's and directory slice's unit runs predate it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
