@@ -42,6 +42,7 @@ module tb_slice_xbar;
   logic                                           trk_rsp_valid;
   logic                                           trk_rsp_ready;
   trk_rsp_t                                       trk_rsp;
+  granule_t                                       trk_rsp_granule;
   logic                                           trk_rsp_done_valid;
   trk_id_t                                        trk_rsp_done_entry;
   rsp_seq_t       [NUM_SLICES-1:0]                trk_rsp_cleared;
@@ -110,6 +111,7 @@ module tb_slice_xbar;
   logic                                           trk_adm_ready_wb_n;
   logic                                           trk_rsp_valid_n;
   trk_rsp_t                                       trk_rsp_n;
+  granule_t                                       trk_rsp_granule_n;
   logic                                           atm_adm_ready_n;
   logic                                           fence_adm_ready_n;
   logic                                           atm_rsp_valid_n;
@@ -150,6 +152,7 @@ module tb_slice_xbar;
     trk_adm_ready_wb = trk_adm_ready_wb_n;
     trk_rsp_valid = trk_rsp_valid_n;
     trk_rsp = trk_rsp_n;
+    trk_rsp_granule = trk_rsp_granule_n;
     atm_adm_ready = atm_adm_ready_n;
     fence_adm_ready = fence_adm_ready_n;
     atm_rsp_valid = atm_rsp_valid_n;
@@ -197,6 +200,7 @@ module tb_slice_xbar;
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
+      .i_trk_rsp_granule     (trk_rsp_granule),
       .o_trk_rsp_done_valid  (trk_rsp_done_valid),
       .o_trk_rsp_done_entry  (trk_rsp_done_entry),
       .o_trk_rsp_cleared     (trk_rsp_cleared),
@@ -578,10 +582,12 @@ module tb_slice_xbar;
     sreq_op_e               op;
     int                     entry;
     int                     wb_line;
+    granule_t               granule;
   } trk_req_t;
 
   typedef struct {
     trk_rsp_t     rsp;
+    granule_t     granule;
     beat_data_t   data[BEATS_PER_GRANULE];
     beat_poison_t poison[BEATS_PER_GRANULE];
   } exp_rsp_t;
@@ -631,6 +637,8 @@ module tb_slice_xbar;
   int msgs_out[NUM_SLICES];
   bit answer_cut[NUM_MSG_IDS];  // directed: beat 0 sent without beat 1
   int unsigned odd_answer_pct;
+  int unsigned same_granule_pct;  // a message reuses the granule of a request on its port
+  int unsigned order_meetings = 0;  // messages taken while a response for their granule waited
   bit no_poison = 1'b0;
   ssnp_rsp_t answer_q[NUM_SLICES][$];
   int unsigned snp_gen_pct;
@@ -681,6 +689,20 @@ module tb_slice_xbar;
     message.msg.op = recall ? SSNP_RECALL : ssnp_op_e'(rnd(3));
     message.msg.id = SNP_MSG_ID_W'(id);
     message.msg.granule = granule_of(addr_owned_by(port));
+    if (chance(same_granule_pct)) begin
+      granule_t busy[$];
+      foreach (trk_pending[index]) begin
+        if (trk_pending[index].port == port) begin
+          busy.push_back(trk_pending[index].granule);
+        end
+      end
+      foreach (exp_rsp[port][index]) begin
+        busy.push_back(exp_rsp[port][index].granule);
+      end
+      if (busy.size() > 0) begin
+        message.msg.granule = busy[rnd(busy.size())];
+      end
+    end
     return 1'b1;
   endfunction
 
@@ -754,6 +776,7 @@ module tb_slice_xbar;
   longint                        srsp_log_cycle     [          $];
   bit                            srsp_log_on = 1'b0;
   ssnp_t                         ssnp_log           [          $];
+  longint                        ssnp_log_cycle     [          $];
 
   // FENCE STAMP MODEL
   // Epochs, fence sequence numbers and open fences per stream, advanced from the handshakes
@@ -1102,6 +1125,7 @@ module tb_slice_xbar;
         req.op = trk_adm.op;
         req.entry = entry;
         req.wb_line = entry_wb_line[entry];
+        req.granule = trk_adm.granule;
         trk_pending.push_back(req);
         entries_used++;
       end
@@ -1152,6 +1176,7 @@ module tb_slice_xbar;
     if (trk_rsp_valid && trk_rsp_ready) begin
       exp_rsp_t exp;
       exp.rsp = trk_rsp;
+      exp.granule = trk_rsp_granule;
       for (int beat = 0; beat < BEATS_PER_GRANULE; beat++) begin
         if (trk_rsp.op == SRSP_DATA && !trk_rsp.poison_all) begin
           exp.data[beat]   = line_data[trk_rsp.line][beat];
@@ -1194,6 +1219,17 @@ module tb_slice_xbar;
     // Slice response channels
     done_next = '0;
     for (int port = 0; port < NUM_SLICES; port++) begin
+      if (srsp_valid[port] && ssnp_valid[port] && exp_rsp[port].size() > 0 &&
+          srsp[port].op inside {SRSP_DATA, SRSP_COMP, SRSP_WB_COMP}) begin
+        check(exp_rsp[port][0].granule != ssnp[port].granule, $sformatf(
+              "port %0d: response %s txn %0h and message id %0h for granule %0h valid together",
+              port,
+              srsp[port].op.name(),
+              srsp[port].txn,
+              ssnp[port].id,
+              ssnp[port].granule
+              ));
+      end
       check(
           fence_taken[port] == (srsp_valid[port] && srsp_ready[port] &&
                                   srsp[port].op == SRSP_FENCE),
@@ -1319,6 +1355,21 @@ module tb_slice_xbar;
         ssnp_t got = ssnp[port];
         bit    is_recall = got.op == SSNP_RECALL;
         ssnp_log.push_back(got);
+        ssnp_log_cycle.push_back(longint'(cycle));
+        if (rsp_beat[port] == 1 && exp_rsp[port].size() > 0) begin
+          check(exp_rsp[port][0].granule != got.granule, $sformatf(
+                "port %0d: message id %0h taken between the beats of a response for its granule",
+                port,
+                got.id
+                ));
+        end
+        for (int index = 0; index < exp_rsp[port].size(); index++) begin
+          if (exp_rsp[port][index].granule == got.granule &&
+              exp_rsp[port][index].rsp.op != SRSP_ERROR) begin
+            order_meetings++;
+            break;
+          end
+        end
         if (is_recall) begin
           check(exp_rcl_q[port].size() > 0 && got == exp_rcl_q[port][0], $sformatf(
                 "port %0d recall message out of order: %p", port, got));
@@ -1413,6 +1464,7 @@ module tb_slice_xbar;
     if (!trk_rsp_valid || trk_rsp_ready) begin
       trk_rsp_valid_n = 1'b0;
       trk_rsp_n = 'x;
+      trk_rsp_granule_n = 'x;
       if (trk_pending.size() > 0 && chance(trk_rsp_pct) && free_lines() > 2) begin
         int       index = int'(rnd(trk_pending.size()));
         trk_req_t req = trk_pending[index];
@@ -1444,6 +1496,7 @@ module tb_slice_xbar;
         end
         trk_rsp_valid_n = 1'b1;
         trk_rsp_n = rsp;
+        trk_rsp_granule_n = req.granule;
       end
     end
 
@@ -1559,6 +1612,7 @@ module tb_slice_xbar;
     answer_pct = 70;
     dirty_pct = 40;
     odd_answer_pct = 3;
+    same_granule_pct = 30;
     lb_wr_ready_pct = 85;
     lb_rd_ready_pct = 85;
     lb_alloc_pct = 70;
@@ -1584,6 +1638,7 @@ module tb_slice_xbar;
     rcl_gen_pct = 0;
     answer_pct = 100;
     odd_answer_pct = 0;
+    same_granule_pct = 0;
     lb_wr_ready_pct = 100;
     lb_rd_ready_pct = 100;
     lb_alloc_pct = 100;
@@ -2031,6 +2086,128 @@ module tb_slice_xbar;
     drain("after the fifth atomic");
   endtask
 
+  // DIRECTED: A MESSAGE AND A RESPONSE FOR ONE GRANULE
+  // Port 4 evicts G. A recall message for G is shown to the stalled slice before the Evict's
+  // SRSP_COMP reaches the pins, so the response waits and leaves after the message. Then a
+  // second Evict's response is shown first, and the recall message for its granule waits
+  // behind it, while a snoop for another granule goes past.
+  task automatic evict_on_port(int unsigned port, output granule_t granule);
+    set_quiet();
+    mix_read  = 0;
+    mix_wb    = 0;
+    mix_evict = 1;
+    mix_atomic = 0;
+    mix_fence = 0;
+    mix_bad = 0;
+    trk_rsp_pct = 0;
+    gen_request(port, 0);
+    run(20);
+    check(trk_pending.size() == 1, "message order: Evict not admitted");
+    granule = trk_pending.size() > 0 ? trk_pending[0].granule : '0;
+  endtask
+
+  task automatic test_message_order();
+    int unsigned port = 4;
+    granule_t    granule;
+    slice_snp_t  message;
+    slice_snp_t  other;
+    longint      rsp_cycle;
+
+    // message first
+    evict_on_port(port, granule);
+    force_port = int'(port);
+    ssnp_ready_pct[port] = 0;
+    srsp_ready_pct[port] = 0;
+    check(new_message(1'b1, message), "message order: no message id");
+    message.msg.granule = granule;
+    @(posedge clk);
+    tick();
+    rcl_msg_valid_n = 1'b1;
+    rcl_msg_n = message;
+    @(posedge clk);
+    tick();
+    rcl_msg_valid_n = 1'b0;
+    run(6);
+    check(ssnp_valid[port], "message order: recall message not shown");
+    trk_rsp_pct = 100;
+    run(20);
+    check(exp_rsp[port].size() == 1 && !srsp_valid[port],
+          "message order: SRSP_COMP shown while the message for its granule waits");
+    ssnp_log.delete();
+    ssnp_log_cycle.delete();
+    srsp_log_port.delete();
+    srsp_log_cycle.delete();
+    srsp_log_on = 1'b1;
+    ssnp_ready_pct[port] = 100;
+    srsp_ready_pct[port] = 100;
+    run(10);
+    srsp_log_on = 1'b0;
+    check(ssnp_log.size() == 1 && srsp_log_cycle.size() == 1, $sformatf(
+          "message order: %0d messages and %0d responses taken",
+          ssnp_log.size(),
+          srsp_log_cycle.size()
+          ));
+    if (ssnp_log.size() == 1 && srsp_log_cycle.size() == 1) begin
+      check(ssnp_log_cycle[0] < srsp_log_cycle[0], $sformatf(
+            "message order: message taken in cycle %0d, response in %0d",
+            ssnp_log_cycle[0],
+            srsp_log_cycle[0]
+            ));
+    end
+    drain("message order, message first");
+
+    // response first
+    evict_on_port(port, granule);
+    force_port = int'(port);
+    ssnp_ready_pct[port] = 0;
+    srsp_ready_pct[port] = 0;
+    trk_rsp_pct = 100;
+    run(12);
+    check(srsp_valid[port], "message order: SRSP_COMP not shown");
+    check(new_message(1'b1, message) && new_message(1'b0, other), "message order: no message ids");
+    message.msg.granule = granule;
+    if (other.msg.granule == granule) begin
+      other.msg.granule[GRANULE_W-1] = !granule[GRANULE_W-1];
+    end
+    @(posedge clk);
+    tick();
+    rcl_msg_valid_n = 1'b1;
+    rcl_msg_n = message;
+    @(posedge clk);
+    tick();
+    rcl_msg_valid_n = 1'b0;
+    run(12);
+    check(!ssnp_valid[port] && srsp_valid[port],
+          "message order: recall message shown while the response for its granule waits");
+    snp_msg_valid_n = 1'b1;
+    snp_msg_n = other;
+    @(posedge clk);
+    tick();
+    snp_msg_valid_n = 1'b0;
+    run(4);
+    check(ssnp_valid[port] && ssnp[port] == other.msg,
+          "message order: snoop for another granule held behind the response");
+    ssnp_log.delete();
+    ssnp_log_cycle.delete();
+    ssnp_ready_pct[port] = 100;
+    run(12);
+    check(ssnp_log.size() == 1 && exp_rcl_q[port].size() == 1, $sformatf(
+          "message order: %0d messages taken before the response", ssnp_log.size()));
+    srsp_log_port.delete();
+    srsp_log_cycle.delete();
+    srsp_log_on = 1'b1;
+    srsp_ready_pct[port] = 100;
+    run(10);
+    srsp_log_on = 1'b0;
+    rsp_cycle   = srsp_log_cycle.size() > 0 ? srsp_log_cycle[0] : -1;
+    check(ssnp_log.size() == 2 && rsp_cycle >= 0 && ssnp_log_cycle[1] > rsp_cycle, $sformatf(
+          "message order: recall message taken %0d messages, response in cycle %0d",
+          ssnp_log.size(),
+          rsp_cycle
+          ));
+    drain("message order, response first");
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -2065,6 +2242,7 @@ module tb_slice_xbar;
     sreq_n = '0;
     ssnp_rsp_n = '0;
     trk_rsp_n = '0;
+    trk_rsp_granule_n = '0;
     snp_msg_n = '0;
     rcl_msg_n = '0;
     lb_alloc_line_n = '0;
@@ -2082,6 +2260,7 @@ module tb_slice_xbar;
     test_answer_errors();
     test_short_rate();
     test_fifth_atomic();
+    test_message_order();
 
     set_random_traffic();
     run(RANDOM_CYCLES);
@@ -2112,9 +2291,11 @@ module tb_slice_xbar;
           ));
     check(wb_line_frees == broken_wb, "a broken writeback kept its line");
     check(seen_checked > 0, "no tracker admission carried a response count");
+    check(order_meetings > 0, "no message was taken while a response for its granule waited");
     foreach (events_seen[key]) begin
       $display("  event type %0d code %0d: %0d", key / 16, key % 16, events_seen[key]);
     end
+    $display("  messages taken while a response for their granule waited: %0d", order_meetings);
     $display("tb_slice_xbar seed %0d: %0d cycles, %0d checks, %0d errors, %0d bad requests", seed,
              cycle, checks, errors, bad_sent);
     if (errors != 0) begin

@@ -137,6 +137,7 @@ module rpf_top
   logic trk_rsp_valid;
   logic trk_rsp_ready;
   trk_rsp_t trk_rsp;
+  granule_t trk_rsp_granule;
   logic rsp_done_valid;
   trk_id_t rsp_done_entry;
   rsp_seq_t [NUM_SLICES-1:0] rsp_cleared;
@@ -404,6 +405,7 @@ module rpf_top
       .i_trk_rsp_valid       (trk_rsp_valid),
       .o_trk_rsp_ready       (trk_rsp_ready),
       .i_trk_rsp             (trk_rsp),
+      .i_trk_rsp_granule     (trk_rsp_granule),
       .o_trk_rsp_done_valid  (rsp_done_valid),
       .o_trk_rsp_done_entry  (rsp_done_entry),
       .o_trk_rsp_cleared     (rsp_cleared),
@@ -572,6 +574,7 @@ module rpf_top
       .o_rsp_valid       (trk_rsp_valid),
       .i_rsp_ready       (trk_rsp_ready),
       .o_rsp             (trk_rsp),
+      .o_rsp_granule     (trk_rsp_granule),
       .i_rsp_done_valid  (rsp_done_valid),
       .i_rsp_done_entry  (rsp_done_entry),
       .i_rsp_cleared     (rsp_cleared),

@@ -23,6 +23,7 @@ module rpf_req_tracker
     output logic                      o_rsp_valid,
     input  logic                      i_rsp_ready,
     output trk_rsp_t                  o_rsp,
+    output granule_t                  o_rsp_granule,
     input  logic                      i_rsp_done_valid,
     input  trk_id_t                   i_rsp_done_entry,
     input  rsp_seq_t [NUM_SLICES-1:0] i_rsp_cleared,
@@ -839,13 +840,19 @@ module rpf_req_tracker
     end
   end
 
+  // The crossbar orders the response against snoop and recall messages by its granule.
+  granule_t rsp_granule_r;
+
   always_ff @(posedge i_clk) begin
     if (rsp_loaded) begin
       slot_granule_r[slot_pick] <= rsp_load_granule;
       slot_port_r[slot_pick] <= rsp_load_port;
       rsp_owner_r <= rsp_load_idx;
+      rsp_granule_r <= rsp_load_granule;
     end
   end
+
+  assign o_rsp_granule = rsp_granule_r;
 
   // An acquisition's CompAck waits for the first atomic on its line, which the unit names by line.
   logic [N-1:0] atm_done;

@@ -29,6 +29,7 @@ module rpf_slice_xbar
     input  logic                                           i_trk_rsp_valid,
     output logic                                           o_trk_rsp_ready,
     input  trk_rsp_t                                       i_trk_rsp,
+    input  granule_t                                       i_trk_rsp_granule,
     output logic                                           o_trk_rsp_done_valid,
     output trk_id_t                                        o_trk_rsp_done_entry,
     output rsp_seq_t       [ NUM_SLICES-1:0]               o_trk_rsp_cleared,
@@ -160,6 +161,7 @@ module rpf_slice_xbar
   logic           [NUM_SLICES-1:0]                    wr_grant_rsp;
   logic           [NUM_SLICES-1:0]                    rsp_accepted;
   logic           [NUM_SLICES-1:0]                    wr_grant_wb;
+  logic           [NUM_SLICES-1:0]                    msg_hold;
 
   // PORTS
   for (genvar port = 0; port < NUM_SLICES; port++) begin : g_port
@@ -207,6 +209,7 @@ module rpf_slice_xbar
         .i_rsp_valid   (rsp_push[port]),
         .o_rsp_ready   (rsp_ready[port]),
         .i_rsp         (i_trk_rsp),
+        .i_rsp_granule (i_trk_rsp_granule),
         .i_short_valid (short_push[port]),
         .o_short_ready (short_ready[port]),
         .i_short       (short_rsp[port]),
@@ -225,7 +228,10 @@ module rpf_slice_xbar
         .i_srsp_ready  (i_srsp_ready[port]),
         .o_srsp        (o_srsp[port]),
         .o_fence_taken (o_fence_taken[port]),
-        .o_atomic_taken(atomic_taken[port])
+        .o_atomic_taken(atomic_taken[port]),
+        .i_msg_valid   (o_ssnp_valid[port]),
+        .i_msg_granule (o_ssnp[port].granule),
+        .o_msg_hold    (msg_hold[port])
     );
 
     // One-flit responses enter one a cycle, protocol errors first, then
@@ -269,6 +275,7 @@ module rpf_slice_xbar
         .o_ssnp_valid    (o_ssnp_valid[port]),
         .i_ssnp_ready    (i_ssnp_ready[port]),
         .o_ssnp          (o_ssnp[port]),
+        .i_msg_hold      (msg_hold[port]),
         .i_ssnp_rsp_valid(i_ssnp_rsp_valid[port]),
         .o_ssnp_rsp_ready(o_ssnp_rsp_ready[port]),
         .i_ssnp_rsp      (i_ssnp_rsp[port]),

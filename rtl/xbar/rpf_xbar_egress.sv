@@ -11,6 +11,7 @@ module rpf_xbar_egress
     input  logic        i_rsp_valid,
     output logic        o_rsp_ready,
     input  trk_rsp_t    i_rsp,
+    input  granule_t    i_rsp_granule,
     // one-flit responses: protocol errors, atomic results, fence completions
     input  logic        i_short_valid,
     output logic        o_short_ready,
@@ -34,7 +35,11 @@ module rpf_xbar_egress
     input  logic        i_srsp_ready,
     output srsp_t       o_srsp,
     output logic        o_fence_taken,
-    output logic        o_atomic_taken
+    output logic        o_atomic_taken,
+    // snoop or recall message at this port's pins, valid or about to be
+    input  logic        i_msg_valid,
+    input  granule_t    i_msg_granule,
+    output logic        o_msg_hold
 );
 
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -44,6 +49,7 @@ module rpf_xbar_egress
   logic        rsp_pop;
   // The port fields have already routed the responses here.
   /* verilator lint_off UNUSEDSIGNAL */
+  rsp_entry_t  rsp_entry;
   trk_rsp_t    rsp_head;
   srsp_short_t short_head;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -51,17 +57,17 @@ module rpf_xbar_egress
   logic        short_pop;
 
   rpf_fifo #(
-      .WIDTH($bits(trk_rsp_t)),
+      .WIDTH($bits(rsp_entry_t)),
       .DEPTH(RSP_QUEUE_DEPTH)
   ) u_rsp_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(i_rsp_valid),
       .o_push_ready(o_rsp_ready),
-      .i_push_data (i_rsp),
+      .i_push_data ({i_rsp, i_rsp_granule}),
       .o_pop_valid (rsp_valid),
       .i_pop_ready (rsp_pop),
-      .o_pop_data  (rsp_head),
+      .o_pop_data  (rsp_entry),
       // Only the head is looked at.
       /* verilator lint_off PINCONNECTEMPTY */
       .o_count     ()
@@ -85,6 +91,8 @@ module rpf_xbar_egress
       .o_count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign rsp_head = rsp_entry.rsp;
 
   // SEQUENCER STATE
   logic                        second_beat_r;  // beat 1 of a data response is next
@@ -186,6 +194,8 @@ module rpf_xbar_egress
       stage_nxt.rsp.last  = last_beat;
       stage_nxt.tracked   = last_beat;
       stage_nxt.entry     = rsp_head.entry;
+      stage_nxt.ordered   = rsp_head.op inside {SRSP_DATA, SRSP_COMP, SRSP_WB_COMP};
+      stage_nxt.granule   = rsp_entry.granule;
     end
   end
 
@@ -226,9 +236,31 @@ module rpf_xbar_egress
       .o_count     (out_count)
   );
 
+  // MESSAGE ORDER
+  // A response and a message for one granule are never valid at the port together, so the slice
+  // always sees which came first. Neither can be withdrawn once shown, so the one already shown
+  // keeps the port, and the message wins when both would appear in the same cycle. A data
+  // response stays open from its first beat shown to its last beat taken, gap included.
+  logic     same_granule;
+  logic     open_r;
+  logic     open_nxt;
+  granule_t open_granule_r;
+
+  assign same_granule = out_head.ordered && (out_head.granule == i_msg_granule);
+  assign o_msg_hold = open_r && (open_granule_r == i_msg_granule);
+  assign open_nxt = (o_srsp_valid && out_head.ordered) ? !(i_srsp_ready && out_head.rsp.last) :
+      open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (o_srsp_valid && out_head.ordered) begin
+      open_granule_r <= out_head.granule;
+    end
+  end
+
   // SLICE PINS
   // The last beat of a tracker response waits for room to report it done.
-  assign o_srsp_valid = out_valid && (!out_head.tracked || done_push_ready) && i_init_done;
+  assign o_srsp_valid = out_valid && (!out_head.tracked || done_push_ready) && i_init_done &&
+      !(i_msg_valid && same_granule);
   assign o_srsp = out_head.rsp;
   assign out_pop = o_srsp_valid && i_srsp_ready;
   assign done_push = out_pop && out_head.tracked;
@@ -265,12 +297,14 @@ module rpf_xbar_egress
       prefer_short_r <= 1'b0;
       free_pending_r <= 1'b0;
       stage_valid_r  <= 1'b0;
+      open_r         <= 1'b0;
     end else begin
       second_beat_r  <= second_beat_nxt;
       read_wait_r    <= o_rd_req && !i_rd_grant;
       prefer_short_r <= prefer_short_nxt;
       free_pending_r <= free_pending_nxt;
       stage_valid_r  <= issue_rsp || issue_short;
+      open_r         <= open_nxt;
     end
   end
 
@@ -280,6 +314,14 @@ module rpf_xbar_egress
     o_srsp_valid && !i_srsp_ready |=> o_srsp_valid && $stable(
       o_srsp
   ));
+
+  // Holds while the snoop port keeps a message back under o_msg_hold.
+  open_keeps_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_msg_valid && o_msg_hold));
+
+  open_beat_same_granule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r && out_valid |-> out_head.ordered && out_head.granule == open_granule_r);
 
   rd_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -72,9 +72,16 @@ package rpf_xbar_pkg;
 
   // RESPONSE BEATS
   typedef struct packed {
+    trk_rsp_t rsp;
+    granule_t granule;
+  } rsp_entry_t;
+
+  typedef struct packed {
     srsp_t rsp;
     logic tracked;  // last beat of a tracker response, reported done
     trk_id_t entry;
+    logic ordered;  // waits for a message to its granule, and such a message waits for it
+    granule_t granule;
   } out_beat_t;
 
   // OPCODE CLASSES

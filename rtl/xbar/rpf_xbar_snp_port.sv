@@ -20,6 +20,7 @@ module rpf_xbar_snp_port
     output logic           o_ssnp_valid,
     input  logic           i_ssnp_ready,
     output ssnp_t          o_ssnp,
+    input  logic           i_msg_hold,        // a response for the message's granule is shown
     // slice snoop response channel
     input  logic           i_ssnp_rsp_valid,
     output logic           o_ssnp_rsp_ready,
@@ -111,13 +112,15 @@ module rpf_xbar_snp_port
   // SNOOP EGRESS
   // Snoop messages go ahead of recall messages. A message shown to the
   // slice stays until it is taken, even if a snoop arrives meanwhile.
+  // A message not yet shown waits while a response for its granule is shown.
   logic lock_r;
   logic lock_rcl_r;
   logic pick_rcl;
   logic ssnp_xfer;
 
   assign pick_rcl = lock_r ? lock_rcl_r : !snp_head_valid;
-  assign o_ssnp_valid = (snp_head_valid || rcl_head_valid) && any_free_slot && i_init_done;
+  assign o_ssnp_valid = (snp_head_valid || rcl_head_valid) && any_free_slot && i_init_done &&
+      (lock_r || !i_msg_hold);
   assign o_ssnp = pick_rcl ? rcl_head : snp_head;
   assign ssnp_xfer = o_ssnp_valid && i_ssnp_ready;
   assign snp_pop = ssnp_xfer && !pick_rcl;
