@@ -569,6 +569,23 @@ message as sent. Before this change the snoop engine was asked a cycle or
 more ahead of the commit, and in a region under uncorrectable-error recovery
 a recall message and a forwarded snoop could both reach the slice.
 
+A recall message is checked against responses only when it is committed,
+and an Evict or writeback may be checked against a recall in either order,
+so its completion can reach the slice port while the message still waits
+in the crossbar. Each port of the crossbar therefore orders the two at its
+pins. Every ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` beat carries
+its granule, which the tracker registers beside its response register
+(``o_rsp_granule``). The egress does not make such a response valid while a
+snoop or recall message for the same granule is valid at the port, and the
+snoop port does not make a message valid while a response for its granule
+has been shown and not taken. Whichever was shown first keeps the port, and
+the message goes first when both would appear in the same cycle. A shown
+message never waits for the response channel, so the slice's rule of taking
+messages without waiting on responses rules out a deadlock. The compare
+starts from the egress's output queue and the snoop queues' heads, all
+flops, and costs one 42-bit comparator per port and 42 bits in each of the
+eight response entries of a port.
+
 Read timer
 ~~~~~~~~~~
 

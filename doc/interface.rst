@@ -299,7 +299,7 @@ The agent relies on the slices to keep these rules. A request is outstanding fro
 The agent keeps these rules towards the slices:
 
 - At most one snoop or recall message per granule is outstanding at a slice, from the message's transfer until the last flit of its answer.
-- A snoop or recall message for a granule is not sent while an ``SRSP_DATA``, ``SRSP_COMP`` or ``SRSP_WB_COMP`` for that granule to the same slice is waiting to be accepted. ``SRSP_ATOMIC``, ``SRSP_FENCE`` and ``SRSP_ERROR`` hold no message.
+- A snoop or recall message for a granule is not sent while an ``SRSP_DATA``, ``SRSP_COMP`` or ``SRSP_WB_COMP`` for that granule to the same slice is waiting to be accepted, and such a response is not made valid while a message for its granule is valid and not yet accepted. ``SRSP_ATOMIC``, ``SRSP_FENCE`` and ``SRSP_ERROR`` hold no message.
 - Snoop messages to a slice have priority over recall messages to it, and recall messages to one slice are sent in the order the recall engine issues them.
 
 The agent checks a subset of the slice rules and reports a violation as a slice protocol error (see `Errors`_). A violation it does not check leaves the agent's behaviour unspecified.
