@@ -202,7 +202,18 @@ Units
    granule's chain. ``i_rcl_lost`` marks a CleanUnique that a recall is
    about to take. Each slice response takes one of 32 response slots until
    the crossbar reports it accepted, and ``rsp_unaccepted`` covers the
-   slots.
+   slots. Each entry is an ``rpf_trk_entry``, and every output register is
+   an ``rpf_trk_issue``. ``rpf_trk_admit`` admits slice requests and
+   claimed writebacks into free entries and granule chains, ``rpf_trk_rx``
+   decodes fabric responses and directory results for the entries and
+   raises the atomic timeouts and error events, and ``rpf_trk_dirop`` holds
+   the check and update registers of each directory slice with the fill
+   bypass. ``rpf_trk_txreq`` holds the TXREQ register with the direct send
+   of clean reads and the far atomics, ``rpf_trk_rsp`` the slice responses
+   with their slots and the CompAck register, ``rpf_trk_fence`` the fence
+   stamps and ``rpf_trk_cam`` the granule lookups. The top keeps the entry
+   array, the chain links, the write data and line frees, and the lookup
+   ports.
 
 ``rpf_snoop_engine``
    32 trackers. Lookups and outcomes toward the directory slices, messages
@@ -232,6 +243,17 @@ Units
    writes poisoned data into the reserved line of a timed-out granule on the
    crossbar's line-buffer write port, behind the crossbar and the atomic
    unit until a beat has waited 8 cycles and ahead of them after that.
+   The unit's top decodes the slice answers and frees the lines whose data
+   is no longer wanted. ``rpf_rcl_entries`` holds the entry table and the
+   next state of every granule, ``rpf_rcl_commands`` decodes the slices'
+   commands per slice and per entry, and ``rpf_rcl_slots`` allocates the
+   entries and keeps the slot reserve. ``rpf_rcl_issue`` sends the recall
+   messages after the tracker and snoop lookups, ``rpf_rcl_outcome`` and
+   ``rpf_rcl_release`` queue the outcome and release ops, ``rpf_rcl_lines``
+   keeps the recall-class lines, the claims and their hand-off to the
+   tracker, ``rpf_rcl_cam`` answers the slices' lookups, ``rpf_rcl_timers``
+   runs the recall timeouts and writes their poisoned data, and
+   ``rpf_rcl_errors`` records bad answers and timeouts.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the

@@ -38,6 +38,10 @@ trk/rpf_trk_cam.sv
 trk/rpf_trk_admit.sv
 trk/rpf_trk_entry.sv
 trk/rpf_trk_fence.sv
+trk/rpf_trk_rx.sv
+trk/rpf_trk_dirop.sv
+trk/rpf_trk_txreq.sv
+trk/rpf_trk_rsp.sv
 trk/rpf_req_tracker.sv
 snp/rpf_snp_pkg.sv
 snp/rpf_snp_answer.sv
@@ -50,6 +54,11 @@ rcl/rpf_rcl_issue.sv
 rcl/rpf_rcl_slots.sv
 rcl/rpf_rcl_cam.sv
 rcl/rpf_rcl_timers.sv
+rcl/rpf_rcl_commands.sv
+rcl/rpf_rcl_entries.sv
+rcl/rpf_rcl_outcome.sv
+rcl/rpf_rcl_release.sv
+rcl/rpf_rcl_errors.sv
 rcl/rpf_recall_engine.sv
 xbar/rpf_xbar_pkg.sv
 xbar/rpf_xbar_stamp.sv

@@ -32,6 +32,7 @@ module tb_req_tracker;
   logic                              rsp_valid;
   logic                              rsp_ready;
   trk_rsp_t                          rsp;
+  granule_t                          rsp_granule;
   logic                              rsp_done_valid;
   trk_id_t                           rsp_done_entry;
   logic                              lb_alloc_ready;
@@ -114,6 +115,7 @@ module tb_req_tracker;
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
+      .o_rsp_granule     (rsp_granule),
       .i_rsp_done_valid  (rsp_done_valid),
       .i_rsp_done_entry  (rsp_done_entry),
       .i_rsp_cleared     (rsp_cleared),
@@ -1245,6 +1247,10 @@ module tb_req_tracker;
     if (tid < 0) begin
       fail($sformatf("slice response in slot %0d matches no request", flit.entry));
       return;
+    end
+    if (rsp_granule != txns[tid].g) begin
+      fail($sformatf("slice response in slot %0d names granule %0h, its request %0h", flit.entry,
+                     rsp_granule, txns[tid].g));
     end
     slot = int'(flit.entry);
     handoffs[flit.port]++;
