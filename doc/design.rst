@@ -590,13 +590,16 @@ its granule, which the tracker registers beside its response register
 (``o_rsp_granule``). The egress does not make such a response valid while a
 snoop or recall message for the same granule is valid at the port, and the
 snoop port does not make a message valid while a response for its granule
-has been shown and not taken. Whichever was shown first keeps the port, and
-the message goes first when both would appear in the same cycle. A shown
-message never waits for the response channel, so the slice's rule of taking
-messages without waiting on responses rules out a deadlock. The compare
-starts from the egress's output queue and the snoop queues' heads, all
-flops, and costs one 42-bit comparator per port and 42 bits in each of the
-eight response entries of a port.
+has been shown and its last beat not taken. A data response stays open
+between its two beats, because its first beat may be taken before the
+second is ready. Whichever was shown first keeps the port, and the message
+goes first when both would appear in the same cycle. A shown message never
+waits for the response channel, so the slice's rule of taking messages
+without waiting on responses rules out a deadlock. Each port compares the
+message at its pins with the head of the egress's output queue and with a
+register that holds the open response's granule, so both 42-bit compares
+start from flops. Each port also carries 42 bits more in each of its eight
+response entries.
 
 Read timer
 ~~~~~~~~~~

@@ -313,7 +313,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known. `fence_wb_claim_timeout` admits the slice's writeback after the claimed writeback's tracker timeout and before its Comp, and passes, but its `SRSP_WB_COMP` again comes 12 cycles after the Comp, so the ports do not show whether the check ran in the window |
 | A recall message can reach a slice for a granule it has just given up to a forwarded snoop | The recall engine holds its message while a snoop of the granule is at the slice, but not from the slice's answer until the snoop's outcome is applied, so in those few cycles the message can still go. The outcome then marks the granule I in the recall entry, and the slice's clean answer is discarded, so no data leaves twice (known failure S4, fixed). `recall_snoop_held_fill_writeback` still sends the granule both a snoop and a recall message in 9 of its 50 cases. The specification sends the message only if the slice still holds the granule (Ordering where operations meet, Snoop, recall and atomic line) |
 | A release can wait forever when a snoop takes a recall claim as its writeback is checked | The write's fence stamp is lost, and the stream stops once four fences are open. Known failure S2 (`fence_wb_claim_snooped`, `random_all` seed 26, `fence_random_recall` seed 51) |
-| The slice-port order of responses and messages for one granule is not synthesized | Each crossbar port now holds a response while a snoop or recall message for its granule is valid, and the reverse (known failure S3, fixed). The added 42-bit compare per port starts from flops and was placed beside the egress's valid, but no synthesis run has measured the crossbar since, and each port carries 42 more bits in its eight response entries |
+| The slice-port order of responses and messages for one granule is not synthesized | Each crossbar port now holds a response while a snoop or recall message for its granule is valid, and the reverse (known failure S3, fixed). The two added 42-bit compares per port start from flops and feed the slice-port valid signals, but no synthesis run has measured the crossbar since, and each port carries 42 more bits in its eight response entries |
 | The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop now waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
 | The granule recall's lookup is reached by few unit cases | The recall engine's unit run on 81a782f and the directory slice's on 48bebdf include it. An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
