@@ -173,7 +173,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% (95.6% on commit db22ee7, before response slots were kept until the slice accepts) | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7 | Whole top +14 ps by the layout estimate and -85 ps on the unbuffered netlist (miss, 65 endpoints in the recall engine's issue, the tracker entries fed by the recall engine's hand-off, and the atomic unit's ALU), on commit 8d43a22, which holds this release's RTL. Nine of eleven units meet on both figures, the directory slice misses by 116 ps on the netlist and the atomic unit by 10 ps by the estimate, each on a path from an input that a register drives at the top. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 | Whole top +14 ps by the layout estimate and -85 ps on the unbuffered netlist (miss, 65 endpoints in the tracker entries fed by the recall engine's hand-off, the recall engine's issue and the atomic unit's ALU), on commit 8d43a22, which holds this release's RTL. Nine of eleven units meet on both figures, the directory slice misses by 116 ps on the netlist and the atomic unit by 10 ps by the estimate, each on a path from an input that a register drives at the top. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
 | 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706, which were not laid out. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
 
@@ -314,7 +314,7 @@ and branches that no run reached to `build/cov/missed.txt`.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top | `make synth` on commit 8d43a22, this release's RTL, gives +14 ps by the layout estimate and -85 ps on the unbuffered netlist (total negative slack -1,565 ps). The failing endpoints are the recall engine's next granule index of its issue (32, to -85 ps), the tracker's entries reached from the recall engine's claimed-writeback hand-off (31, to -45 ps) and two of the atomic unit's ALU forwarding registers (-42 ps). The atomic unit's bookkeeping paths, the worst before this release (-314 ps), no longer fail. Figures move by tens of ps between runs of unchanged logic, and an earlier run on 48bebdf put one directory slice's bypass at -329 ps over nets the netlist leaves unbuffered, while the three other slices and the unit run passed there. See `syn/README.rst` |
+| Clock missed on the unbuffered netlist of the whole top | `make synth` on commit 8d43a22, this release's RTL, gives +14 ps by the layout estimate and -85 ps on the unbuffered netlist (total negative slack -1,565 ps). The failing endpoints are the tracker's entries reached from the recall engine's claimed-writeback hand-off (31, to -85 ps), the recall engine's next granule index of its issue (32, to -23 ps) and two of the atomic unit's ALU forwarding registers (-42 ps). The atomic unit's bookkeeping paths, the worst before this release (-314 ps), no longer fail. Figures move by tens of ps between runs of unchanged logic, and an earlier run on 48bebdf put one directory slice's bypass at -329 ps over nets the netlist leaves unbuffered, while the three other slices and the unit run passed there. See `syn/README.rst` |
 | Unit runs that miss | The directory slice misses by 116 ps on the netlist from `i_snp_update_valid` into its P1 register (`make synth-unit` on 48bebdf, +5 ps by the estimate), an input that a register of the snoop engine drives at the top. The atomic unit misses by 10 ps by the estimate on its port-to-port lookup path `i_cam_granule` to `o_cam` (on 914065c, +95 ps on the netlist), whose input comes from a register of the directory slice at the top. The tracker (+23 ps, +39 ps on 580daf2) and the recall engine (+21 ps, +34 ps on 81a782f) now meet on both figures |
 | The tracker's routed netlist is not proved equal to its RTL | Its equivalence check ended without an answer (exit 2) at its 1,800 s budget, after timing repair had rebuilt 13,927 blocks of its logic. A longer budget was not tried. The ten other units are proved |
 | Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
