@@ -19,24 +19,48 @@ pnr_flow = nice make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
   WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
   PNR_UNIT=$(UNIT) PNR_NETLIST=$(abspath $(PNR_OUT)/synth/$(UNIT).v) PNR_SDC=$(abspath $(PNR_SDC))
 
+PNR_JOBS ?= 2
+PNR_REUSE ?= 1
+PNR_MIN_FREE_GB ?= 8
+
 .PHONY: pnr pnr-unit pnr-tools pnr-synth pnr-layout pnr-report pnr-equiv pnr-gates pnr-gates-test
 
-# Every unit in its own make, so one failure does not hide the others
+# Every unit in its own make target, so one failure does not hide the others
 pnr: pnr-tools
-	@failed=""; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
-	done; \
+	@mkdir -p $(PNR_DIR)
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -O line $(addprefix pnr-unit-,$(PNR_UNITS)); units=$$?; \
 	python3 tools/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
 	summary=$${PIPESTATUS[0]}; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
-	exit $$summary
+	[ $$units -eq 0 ] && [ $$summary -eq 0 ]
+
+pnr-unit-%: FORCE
+	@$(MAKE) --no-print-directory pnr-unit UNIT=$*
+
+# STAMP
+# Everything a unit's steps are built from, besides the recipes of this file. A unit whose stamp
+# matches and whose steps all passed is not laid out again.
+PNR_STAMP_FILES = $(call synth_unit_files,$(UNIT)) $(MACRO_MODELS) tools/synth.tcl $(SYNTH_UNIT_SDC) $(PNR_SDC) \
+  $(PNR_REPORT) $(dir $(PNR_CONFIG))macro_place.tcl tools/pnr_check.py $(wildcard dv/gates/*.py) \
+  $(PNR_TEST_$(UNIT)) $(if $(PNR_TEST_$(UNIT)),$(PNR_TEST_PACKAGES)) $(PNR_TEST_PACKAGES_$(UNIT)) \
+  $(PNR_TEST_SOURCES_$(UNIT))
 
 # Synthesis and layout come first. The checks of a finished layout all run, whatever each finds.
+# A step that can take several GB waits until the machine has PNR_MIN_FREE_GB available.
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: name the unit, as in UNIT=rpf_regs"; exit 1; }
-	@rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT)
-	@record() { echo "$$1 $$2" >> $(PNR_OUT)/steps.txt; }; \
-	step() { if $(MAKE) --no-print-directory pnr-$$1 UNIT=$(UNIT); then record $$1 pass; else record $$1 fail; return 1; fi; }; \
+	@stamp=$$(python3 tools/pnr_stamp.py $(UNIT) $(PNR_CONFIG) $(FLOW_HOME)/Makefile $(PNR_STAMP_FILES)) \
+	  || { echo "pnr $(UNIT): no stamp"; exit 1; }; \
+	if [ "$(PNR_REUSE)" = 1 ] && [ -f $(PNR_OUT)/stamp.txt ] && [ "$$(cut -d' ' -f1 $(PNR_OUT)/stamp.txt)" = "$${stamp%% *}" ] \
+	  && python3 tools/pnr_summary.py --passed $(PNR_DIR) $(UNIT) > /dev/null; then \
+	  echo "pnr $(UNIT): reused, stamp of $$(cut -d' ' -f2 $(PNR_OUT)/stamp.txt)"; touch $(PNR_OUT)/reused; exit 0; \
+	fi; \
+	rm -rf $(PNR_OUT) && mkdir -p $(PNR_OUT) && echo "$$stamp" > $(PNR_OUT)/stamp.txt; \
+	start=$$(date +%s); \
+	record() { echo "$$1 $$2" >> $(PNR_OUT)/steps.txt; echo "$$(( $$(date +%s) - start ))" > $(PNR_OUT)/wall.txt; }; \
+	memory() { until [ $$(awk '/^MemAvailable/ { print int($$2 / 1048576) }' /proc/meminfo) -ge $(PNR_MIN_FREE_GB) ]; do \
+	  [ -n "$$waited" ] || echo "pnr $(UNIT): waiting for $(PNR_MIN_FREE_GB) GB of free memory"; waited=1; sleep 30; done; }; \
+	step() { case $$1 in synth|layout|equiv) memory;; esac; \
+	  if $(MAKE) --no-print-directory pnr-$$1 UNIT=$(UNIT); then record $$1 pass; else record $$1 fail; return 1; fi; }; \
 	if step synth && step layout; then \
 	  failed=0; for check in report equiv gates; do step $$check || failed=1; done; exit $$failed; \
 	else \
@@ -83,7 +107,7 @@ pnr-report:
 PNR_EQUIV = $(PNR_OUT)/equiv
 PNR_FINAL = $(PNR_FLOW)/results/asap7/$(UNIT)/base/6_final.v
 PNR_EQUIV_LIBS = $(addprefix in/,$(patsubst %.gz,%,$(notdir $(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS))))
-PNR_EQUIV_WALL ?= 1800
+PNR_EQUIV_WALL ?= $(or $(PNR_EQUIV_WALL_$(UNIT)),1800)
 
 pnr-equiv:
 	@echo "pnr $(UNIT): equivalence of the routed netlist"

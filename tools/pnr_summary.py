@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Prints one line per unit of make pnr from the steps and figures each unit left behind."""
+"""Prints one line per unit of make pnr from the steps, figures and stamp each unit left behind."""
 
 import json
 import os
@@ -33,26 +33,50 @@ def read_unit(pnr_dir, unit):
         problems += [f"figure {name} missing" for name in FIGURES if name not in figures]
     else:
         problems.append("no figures.json")
-    return steps, figures, problems
+    stamp = read_word(os.path.join(pnr_dir, unit, "stamp.txt"), 1)
+    wall = read_word(os.path.join(pnr_dir, unit, "wall.txt"), 0)
+    if stamp is None:
+        problems.append("no stamp")
+    if wall is None or not wall.isdigit():
+        problems.append("no wall time")
+    reused = os.path.exists(os.path.join(pnr_dir, unit, "reused"))
+    return steps, figures, stamp, wall, reused, problems
+
+
+def read_word(path, index):
+    if not os.path.exists(path):
+        return None
+    with open(path) as record:
+        words = record.read().split()
+    return words[index] if len(words) > index else None
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_summary.py PNR_DIR UNIT..")
-    pnr_dir, units = sys.argv[1], sys.argv[2:]
+    # With --passed, only the exit code counts: 0 when the unit is complete and every step passed.
+    passed_only = len(sys.argv) > 1 and sys.argv[1] == "--passed"
+    arguments = sys.argv[2:] if passed_only else sys.argv[1:]
+    if len(arguments) < 2:
+        sys.exit("usage: pnr_summary.py [--passed] PNR_DIR UNIT..")
+    pnr_dir, units = arguments[0], arguments[1:]
     print(f"{'unit':18} {'cells':>7} {'area':>8} {'WC setup':>9} {'WC TNS':>8} {'WC hold':>8} {'BC setup':>9} "
-          f"{'BC hold':>8} {'DRC':>4}  steps")
+          f"{'BC hold':>8} {'DRC':>4} {'wall':>6}  result")
     incomplete = []
     for unit in units:
-        steps, figures, problems = read_unit(pnr_dir, unit)
+        steps, figures, stamp, wall, reused, problems = read_unit(pnr_dir, unit)
+        failed = [step for step in STEPS if step in steps and steps[step] != "pass"]
 
         def show(name, form="{:.1f}"):
             return form.format(figures[name]) if name in figures else "-"
 
-        verdicts = " ".join(f"{step}:{steps.get(step, 'not-run')}" for step in STEPS)
+        result = f"failed {', '.join(failed)}" if failed else "passed"
+        if stamp:
+            result += f", reused, stamp of {stamp}" if reused else f", stamp of {stamp}"
+        minutes = f"{int(wall) / 60:.1f}m" if wall and wall.isdigit() else "-"
         print(f"{unit:18} {show('synth_cells', '{:d}'):>7} {show('synth_area'):>8} "
               f"{show('setup_wns_WC'):>9} {show('setup_tns_WC'):>8} {show('hold_wns_WC'):>8} "
-              f"{show('setup_wns_BC'):>9} {show('hold_wns_BC'):>8} {show('drc', '{:d}'):>4}  {verdicts}")
+              f"{show('setup_wns_BC'):>9} {show('hold_wns_BC'):>8} {show('drc', '{:d}'):>4} {minutes:>6}  {result}")
+        if failed:
+            problems.append("failed " + ", ".join(f"{step} ({steps[step]})" for step in failed))
         if problems:
             incomplete.append(f"{unit}: " + ", ".join(problems))
     for line in incomplete:
