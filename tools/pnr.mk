@@ -28,7 +28,7 @@ PNR_MIN_FREE_GB ?= 8
 # Every unit in its own make target, so one failure does not hide the others
 pnr: pnr-tools
 	@mkdir -p $(PNR_DIR)
-	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -O line $(addprefix pnr-unit-,$(PNR_UNITS)); units=$$?; \
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) --output-sync=line $(addprefix pnr-unit-,$(PNR_UNITS)); units=$$?; \
 	python3 tools/pnr_summary.py $(PNR_DIR) $(PNR_UNITS) | tee $(PNR_DIR)/summary.txt; \
 	summary=$${PIPESTATUS[0]}; \
 	[ $$units -eq 0 ] && [ $$summary -eq 0 ]
