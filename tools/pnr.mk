@@ -14,8 +14,9 @@ PNR_FLOW = $(abspath $(PNR_OUT)/flow)
 comma := ,
 space := $(subst ,, )
 
-# One flow call. The stock flow's own synthesis is skipped by handing it the netlist.
-pnr_flow = nice make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+# One flow call. The stock flow's own synthesis is skipped by handing it the netlist. The flow's
+# make must not inherit -j or -k from make pnr, because its stages are not safe to run in parallel.
+pnr_flow = MAKEFLAGS= nice make --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
   WORK_HOME=$(PNR_FLOW) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
   PNR_UNIT=$(UNIT) PNR_NETLIST=$(abspath $(PNR_OUT)/synth/$(UNIT).v) PNR_SDC=$(abspath $(PNR_SDC))
 
