@@ -47,6 +47,12 @@ ifeq ($(PNR_UNIT),rpf_fabric_port)
 export HOLD_SLACK_MARGIN = 20
 endif
 
+# The RAS unit repaired to zero came out of routing 1.2 ps short of hold at BC, on inputs of
+# i_inj straight into their registers.
+ifeq ($(PNR_UNIT),rpf_ras)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
 # timed from its own tree.
 ifeq ($(PNR_UNIT),rpf_slice_xbar)
