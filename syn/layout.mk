@@ -54,7 +54,8 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
-# timed from its own tree.
+# timed from its own tree, and with 10 ps its registered ingress heads came out 2.1 ps short at
+# BC from i_atm_adm_ready.
 ifeq ($(PNR_UNIT),rpf_slice_xbar)
-export HOLD_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN = 20
 endif
