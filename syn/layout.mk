@@ -54,8 +54,8 @@ export HOLD_SLACK_MARGIN = 10
 endif
 
 # The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
-# timed from its own tree, and with 10 ps its registered ingress heads came out 2.1 ps short at
-# BC from i_atm_adm_ready.
+# timed from its own tree. With 10 ps, on the RTL that registers its ingress queue heads, it came
+# out 2.1 ps short at BC from i_sreq into its ingress FIFOs (u_pin_fifo).
 ifeq ($(PNR_UNIT),rpf_slice_xbar)
 export HOLD_SLACK_MARGIN = 20
 endif
