@@ -453,7 +453,9 @@ that entry, which reports it at its own Comp or timeout. A claim already in
 an entry gets the stamp at once. The directory no longer sees such a claim
 in the recall engine, so it names the line of the claimed writeback that its
 tracker lookup shows. A snoop that takes the claim carries the stamp to the
-snoop engine as above.
+snoop engine as above. The tracker sees the snoop results of every slice
+beside its own results for this, because a claim still in the recall engine
+is taken without a tracker command.
 
 The tracker lookup shows a claimed writeback as a claim only until its
 DBIDResp, because a snoop no longer takes the data after that. From the
@@ -580,6 +582,26 @@ well as one at the slice. A lookup that starts after the commit reads the
 message as sent. Before this change the snoop engine was asked a cycle or
 more ahead of the commit, and in a region under uncorrectable-error recovery
 a recall message and a forwarded snoop could both reach the slice.
+
+A recall message is checked against responses only when it is committed,
+and an Evict or writeback may be checked against a recall in either order,
+so its completion can reach the slice port while the message still waits
+in the crossbar. Each port of the crossbar therefore orders the two at its
+pins. Every ``SRSP_DATA``, ``SRSP_COMP`` and ``SRSP_WB_COMP`` beat carries
+its granule, which the tracker registers beside its response register
+(``o_rsp_granule``). The egress does not make such a response valid while a
+snoop or recall message for the same granule is valid at the port, and the
+snoop port does not make a message valid while a response for its granule
+has been shown and its last beat not taken. A data response stays open
+between its two beats, because its first beat may be taken before the
+second is ready. Whichever was shown first keeps the port, and the message
+goes first when both would appear in the same cycle. A shown message never
+waits for the response channel, so the slice's rule of taking messages
+without waiting on responses rules out a deadlock. Each port compares the
+message at its pins with the head of the egress's output queue and with a
+register that holds the open response's granule, so both 42-bit compares
+start from flops. Each port also carries 42 bits more in each of its eight
+response entries.
 
 Read timer
 ~~~~~~~~~~

@@ -32,6 +32,7 @@ module tb_req_tracker;
   logic                              rsp_valid;
   logic                              rsp_ready;
   trk_rsp_t                          rsp;
+  granule_t                          rsp_granule;
   logic                              rsp_done_valid;
   trk_id_t                           rsp_done_entry;
   logic                              lb_alloc_ready;
@@ -71,6 +72,7 @@ module tb_req_tracker;
   dir_op_t      [             D-1:0] update_op;
   logic         [             D-1:0] res_valid;
   dir_res_t     [             D-1:0] res;
+  logic         [             D-1:0] snp_res_valid;  // no snoop lookups in this bench
   logic         [             D-1:0] cmd_valid;
   trk_cmd_t     [             D-1:0] cmd;
   granule_t     [             D-1:0] cam_granule;
@@ -97,6 +99,8 @@ module tb_req_tracker;
   fence_stamp_t                      fence_perf;
   fence_stamp_t                      adm_stamp;
 
+  assign snp_res_valid = '0;
+
   // A directory slice takes one operation a cycle, completion updates first.
   assign update_ready = update_allow;
   assign check_ready  = check_allow & ~(update_valid & update_allow);
@@ -114,6 +118,7 @@ module tb_req_tracker;
       .o_rsp_valid       (rsp_valid),
       .i_rsp_ready       (rsp_ready),
       .o_rsp             (rsp),
+      .o_rsp_granule     (rsp_granule),
       .i_rsp_done_valid  (rsp_done_valid),
       .i_rsp_done_entry  (rsp_done_entry),
       .i_rsp_cleared     (rsp_cleared),
@@ -155,6 +160,7 @@ module tb_req_tracker;
       .o_dir_update      (update_op),
       .i_dir_res_valid   (res_valid),
       .i_dir_res         (res),
+      .i_snp_res_valid   (snp_res_valid),
       .i_dir_cmd_valid   (cmd_valid),
       .i_dir_cmd         (cmd),
       .i_cam_granule     (cam_granule),
@@ -1245,6 +1251,10 @@ module tb_req_tracker;
     if (tid < 0) begin
       fail($sformatf("slice response in slot %0d matches no request", flit.entry));
       return;
+    end
+    if (rsp_granule != txns[tid].g) begin
+      fail($sformatf("slice response in slot %0d names granule %0h, its request %0h", flit.entry,
+                     rsp_granule, txns[tid].g));
     end
     slot = int'(flit.entry);
     handoffs[flit.port]++;

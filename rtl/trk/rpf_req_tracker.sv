@@ -23,6 +23,7 @@ module rpf_req_tracker
     output logic                      o_rsp_valid,
     input  logic                      i_rsp_ready,
     output trk_rsp_t                  o_rsp,
+    output granule_t                  o_rsp_granule,
     input  logic                      i_rsp_done_valid,
     input  trk_id_t                   i_rsp_done_entry,
     input  rsp_seq_t [NUM_SLICES-1:0] i_rsp_cleared,
@@ -69,6 +70,7 @@ module rpf_req_tracker
     output dir_op_t  [NUM_DIR_SLICES-1:0] o_dir_update,
     input  logic     [NUM_DIR_SLICES-1:0] i_dir_res_valid,
     input  dir_res_t [NUM_DIR_SLICES-1:0] i_dir_res,
+    input  logic     [NUM_DIR_SLICES-1:0] i_snp_res_valid,  // snoop results on the same bus
     input  logic     [NUM_DIR_SLICES-1:0] i_dir_cmd_valid,
     input  trk_cmd_t [NUM_DIR_SLICES-1:0] i_dir_cmd,
     input  granule_t [NUM_DIR_SLICES-1:0] i_cam_granule,
@@ -424,6 +426,7 @@ module rpf_req_tracker
       .o_rsp_valid     (o_rsp_valid),
       .i_rsp_ready     (i_rsp_ready),
       .o_rsp           (o_rsp),
+      .o_rsp_granule   (o_rsp_granule),
       .i_rsp_done_valid(i_rsp_done_valid),
       .i_rsp_done_entry(i_rsp_done_entry),
       .i_rsp_cleared   (i_rsp_cleared),
@@ -566,7 +569,7 @@ module rpf_req_tracker
       .o_perf          (o_fence_perf),
       .i_alloc_rcl     (alloc_rcl),
       .i_alloc_rcl_line(rcl_info.line),
-      .i_dir_res_valid (i_dir_res_valid),
+      .i_snp_res_valid (i_snp_res_valid),
       .i_dir_res       (i_dir_res)
   );
 
