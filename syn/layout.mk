@@ -47,8 +47,15 @@ ifeq ($(PNR_UNIT),rpf_fabric_port)
 export HOLD_SLACK_MARGIN = 20
 endif
 
-# The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
-# timed from its own tree.
-ifeq ($(PNR_UNIT),rpf_slice_xbar)
+# The RAS unit repaired to zero came out of routing 1.2 ps short of hold at BC, on inputs of
+# i_inj straight into their registers.
+ifeq ($(PNR_UNIT),rpf_ras)
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# The crossbar repaired to zero came out of routing 4.8 ps short of hold at BC, with its ports
+# timed from its own tree. With 10 ps, on the RTL that registers its ingress queue heads, it came
+# out 2.1 ps short at BC from i_sreq into its ingress FIFOs (u_pin_fifo).
+ifeq ($(PNR_UNIT),rpf_slice_xbar)
+export HOLD_SLACK_MARGIN = 20
 endif
