@@ -174,8 +174,8 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | Whole top +14 ps by the layout estimate and -85 ps on the unbuffered netlist (miss, 65 endpoints in the tracker entries fed by the recall engine's hand-off, the recall engine's issue and the atomic unit's ALU), on commit 8d43a22, which holds this release's RTL. Nine of eleven units meet on both figures, the directory slice misses by 116 ps on the netlist and the atomic unit by 10 ps by the estimate, each on a path from an input that a register drives at the top. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners | All eleven units are laid out whole with every net routed, no router DRC violation and no negative setup or hold slack at WC or BC (worst setup +22.5 ps at WC in the tracker, worst hold +3.6 ps at BC in the atomic unit), and each passes its own testbench on its routed netlist. Ten routed netlists are proved equal to their RTL, and the tracker's check ended without an answer at its budget (miss). Eight units were laid out on commit db22ee7, before this landing's RTL changes, and the crossbar, tracker and atomic unit on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706, which were not laid out. Per unit in `syn/README.rst` | `make pnr-unit UNIT=...` for each unit, and `make pnr` over two groups of units (`make pnr` was not run over all eleven in one call) |
-| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, both on commit db22ee7 (before the merges of this release's fixes) | `make test-top-gates`, `make synth-gates` |
+| 320 MHz on ASAP7 after layout, slow and fast corners | Every unit is laid out whole with every net routed and no router DRC violation, every routed netlist is proved equal to its RTL, and each unit's testbench passes on its routed netlist. Ten units have no negative setup or hold slack at WC or BC (worst setup +17.6 ps at WC in the tracker, worst hold +3.0 ps at BC in the register file). The recall engine misses setup at WC by 6.9 ps (TNS -16.1 ps) on its port-to-port lookup paths `i_cam_*` to `o_cam` (miss). The crossbar and directory slice ran on a07bbf3, the merge of this release's RTL, the tracker on 0cbd0e4 (the RTL of 48bebdf, before the tracker's stamp hand-over of S2 and response granule of S3), and the other units on RTL that did not change after their run. Per unit in `syn/README.rst` | `make pnr PNR_JOBS=2 PNR_THREADS=3 PNR_EQUIV_WALL_rpf_req_tracker=2700` over all eleven units in one call (seven reused by their stamps), then `make pnr PNR_UNITS="rpf_slice_xbar rpf_dir_slice"` on a07bbf3 |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, on a07bbf3 (this release's RTL) | `make test-top-gates`, `make synth-gates` |
 
 `make test-top` has 176 runs: 124 directed tests, 15 random tests on seeds 1 to 3, and seven
 fixed seeds, six from sweeps of the random tests and one of a directed test (see the top-level
@@ -316,8 +316,8 @@ and branches that no run reached to `build/cov/missed.txt`.
 |---|---|
 | Clock missed on the unbuffered netlist of the whole top | `make synth` on commit 8d43a22, this release's RTL, gives +14 ps by the layout estimate and -85 ps on the unbuffered netlist (total negative slack -1,565 ps). The failing endpoints are the tracker's entries reached from the recall engine's claimed-writeback hand-off (31, to -85 ps), the recall engine's next granule index of its issue (32, to -23 ps) and two of the atomic unit's ALU forwarding registers (-42 ps). The atomic unit's bookkeeping paths, the worst before this release (-314 ps), no longer fail. Figures move by tens of ps between runs of unchanged logic, and an earlier run on 48bebdf put one directory slice's bypass at -329 ps over nets the netlist leaves unbuffered, while the three other slices and the unit run passed there. See `syn/README.rst` |
 | Unit runs that miss | The directory slice misses by 116 ps on the netlist from `i_snp_update_valid` into its P1 register (`make synth-unit` on 48bebdf, +5 ps by the estimate), an input that a register of the snoop engine drives at the top. The atomic unit misses by 10 ps by the estimate on its port-to-port lookup path `i_cam_granule` to `o_cam` (on 914065c, +95 ps on the netlist), whose input comes from a register of the directory slice at the top. The tracker (+23 ps, +39 ps on 580daf2) and the recall engine (+21 ps, +34 ps on 81a782f) now meet on both figures |
-| The tracker's routed netlist is not proved equal to its RTL | Its equivalence check ended without an answer (exit 2) at its 1,800 s budget, after timing repair had rebuilt 13,927 blocks of its logic. A longer budget was not tried. The ten other units are proved |
-| Eight units were laid out on older RTL, and not all in one call | Eight units were laid out on commit db22ee7, before the granule recall, the recall-answer fix, the repeated-request check, the timing fixes and the injection change were merged, and were not laid out again with the port timing taken from the unit's own clock tree. The crossbar, tracker and atomic unit ran on 55bf571, whose RTL is the current one but for the crossbar's timing fixes of c9b6706. `make pnr` ran over two groups of units, never over all eleven in one call. The hold slack at BC is under 7 ps in seven units |
+| The tracker's routed netlist needs a longer equivalence budget | It is proved equal to its RTL in about 1,950 s, past the 1,800 s default, so `make pnr` must be given `PNR_EQUIV_WALL_rpf_req_tracker=2700` |
+| Not every layout is of this release's RTL, and the recall engine misses setup after layout | The tracker was laid out on the RTL of 48bebdf, before the stamp hand-over (S2) and the response granule (S3) changed it, because its layout takes about an hour. The recall engine misses setup at WC by 6.9 ps on its lookup paths from `i_cam_*` to `o_cam`, which at the top start from registers of the directory slices. Of that, 17.9 ps comes from the port-timing rule, which times every port with the reference pin's late clock latency at launch and its early latency at capture (Other findings in `syn/README.rst`). The hold slack at BC is under 7 ps in six units |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known. `fence_wb_claim_timeout` admits the slice's writeback after the claimed writeback's tracker timeout and before its Comp, and passes, but its `SRSP_WB_COMP` again comes 12 cycles after the Comp, so the ports do not show whether the check ran in the window |
 | A recall message can reach a slice for a granule it has just given up to a forwarded snoop | The recall engine holds its message while a snoop of the granule is at the slice, but not from the slice's answer until the snoop's outcome is applied, so in those few cycles the message can still go. The outcome then marks the granule I in the recall entry, and the slice's clean answer is discarded, so no data leaves twice (known failure S4, fixed). `recall_snoop_held_fill_writeback` still sends the granule both a snoop and a recall message in 9 of its 50 cases. The specification sends the message only if the slice still holds the granule (Ordering where operations meet, Snoop, recall and atomic line) |
 | A slice writeback whose data a snoop took may count as performed before that snoop's SnpRespData leaves | Found by reasoning, with no test that reaches it. When the snoop takes the data before the writeback's check but its SnpRespData leaves after the check, the check performs the write, a few cycles early, so a release of the stream could complete just before the data reaches the home. In every traced run the SnpRespData left first. The specification (Fences) does not yet say which event performs such a write |
