@@ -174,7 +174,7 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 | eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
 | 320 MHz on ASAP7 | Whole top +14 ps by the layout estimate and -85 ps on the unbuffered netlist (miss, 65 endpoints in the tracker entries fed by the recall engine's hand-off, the recall engine's issue and the atomic unit's ALU), on commit 8d43a22, which holds this release's RTL. Nine of eleven units meet on both figures, the directory slice misses by 116 ps on the netlist and the atomic unit by 10 ps by the estimate, each on a path from an input that a register drives at the top. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners | Every unit is laid out whole with every net routed and no router DRC violation, every routed netlist is proved equal to its RTL, and each unit's testbench passes on its routed netlist. Ten units have no negative setup or hold slack at WC or BC (worst setup +17.6 ps at WC in the tracker, worst hold +3.0 ps at BC in the register file). The recall engine misses setup at WC by 6.9 ps (TNS -16.1 ps) on its port-to-port lookup paths `i_cam_*` to `o_cam` (miss). The crossbar and directory slice ran on a07bbf3, the merge of this release's RTL, the atomic unit again on 9a2045a, the tracker on 0cbd0e4 (the RTL of 48bebdf, before the tracker's stamp hand-over of S2 and response granule of S3), and the other units on RTL that did not change after their run. Per unit in `syn/README.rst` | `make pnr PNR_JOBS=2 PNR_THREADS=3 PNR_EQUIV_WALL_rpf_req_tracker=2700` over all eleven units in one call (seven reused by their stamps), then `make pnr PNR_UNITS="rpf_slice_xbar rpf_dir_slice"` on a07bbf3 |
+| 320 MHz on ASAP7 after layout, slow and fast corners | Every unit is laid out whole with every net routed and no router DRC violation, every routed netlist is proved equal to its RTL, and each unit's testbench passes on its routed netlist. Ten units have no negative setup or hold slack at WC or BC (worst setup +17.6 ps at WC in the tracker, worst hold +3.0 ps at BC in the register file). The recall engine misses setup at WC by 6.9 ps (TNS -16.1 ps) on its port-to-port lookup paths `i_cam_*` to `o_cam` (miss). The crossbar and directory slice ran on a07bbf3, the merge of this release's RTL, the atomic unit again on 9a2045a, the tracker on 0cbd0e4 (the RTL of 48bebdf, before the tracker's stamp hand-over of S2 and response granule of S3), and the other units on RTL that did not change after their run. Per unit in `syn/README.rst` | `make pnr PNR_JOBS=2 PNR_THREADS=3 PNR_EQUIV_WALL_rpf_req_tracker=2700` over all eleven units in one call (seven reused by their stamps), then `make pnr PNR_UNITS="rpf_slice_xbar rpf_dir_slice"` on a07bbf3 and `make pnr PNR_UNITS=rpf_atomic_unit` on 9a2045a |
 | synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top, and every control output is known after reset from X, on a07bbf3 (this release's RTL) | `make test-top-gates`, `make synth-gates` |
 
 `make test-top` has 176 runs: 124 directed tests, 15 random tests on seeds 1 to 3, and seven
