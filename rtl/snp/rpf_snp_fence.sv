@@ -32,7 +32,7 @@ module rpf_snp_fence
   // its data. The stamp moves into the TXDAT register with the answer, taken straight from the
   // hand-over when both meet, and goes to the fabric port beside the flit, which reports the
   // write performed once the flit is on the link. A snoop that already timed out sends no data
-  // for it, so its stamp is reported at once.
+  // for it, so its stamp is reported on its own.
   snp_id_t      [D-1:0] take_id_r;
   logic         [D-1:0] take_res_r;
   logic         [T-1:0] take_now;
@@ -42,8 +42,11 @@ module rpf_snp_fence
   fence_stamp_t         stamp_r             [T];
   logic                 txdat_stamp_valid_r;
   fence_stamp_t         txdat_stamp_r;
-  logic                 orphan;
-  fence_stamp_t         orphan_stamp;
+  logic         [D-1:0] orphan_new;
+  logic         [D-1:0] orphan_valid_r;
+  logic         [D-1:0] orphan_valid_nxt;
+  fence_stamp_t         orphan_stamp_r      [D];
+  logic         [D-1:0] orphan_pick;
   logic                 fence_perf_valid_r;
   fence_stamp_t         fence_perf_r;
 
@@ -65,14 +68,18 @@ module rpf_snp_fence
     if (i_txdat_load) begin
       stamp_valid_nxt[i_txdat_idx] = 1'b0;
     end
-    orphan = |(take_now & i_timed_out);
-    orphan_stamp = i_fence_take_stamp[0];
-    for (int unsigned t = 0; t < T; t++) begin
-      if (take_now[t] && i_timed_out[t]) begin
-        orphan_stamp = take_stamp_now[t];
-      end
-    end
   end
+
+  // Stamps of timed-out snoops wait per directory slice, because several can arrive in one cycle
+  // and the fence engine takes one a cycle.
+  always_comb begin
+    for (int unsigned d = 0; d < D; d++) begin
+      orphan_new[d] = i_fence_take_valid[d] && i_timed_out[take_id_r[d]];
+    end
+    orphan_valid_nxt = (orphan_valid_r & ~orphan_pick) | orphan_new;
+  end
+
+  assign orphan_pick = orphan_valid_r & (~orphan_valid_r + 1'b1);
 
   always_ff @(posedge i_clk) begin
     for (int unsigned d = 0; d < D; d++) begin
@@ -86,8 +93,13 @@ module rpf_snp_fence
     if (i_txdat_load) begin
       txdat_stamp_r <= take_now[i_txdat_idx] ? take_stamp_now[i_txdat_idx] : stamp_r[i_txdat_idx];
     end
-    if (orphan) begin
-      fence_perf_r <= orphan_stamp;
+    for (int unsigned d = 0; d < D; d++) begin
+      if (orphan_new[d]) begin
+        orphan_stamp_r[d] <= i_fence_take_stamp[d];
+      end
+      if (orphan_pick[d]) begin
+        fence_perf_r <= orphan_stamp_r[d];
+      end
     end
   end
 
@@ -97,13 +109,15 @@ module rpf_snp_fence
       stamp_valid_r <= '0;
       txdat_stamp_valid_r <= 1'b0;
       fence_perf_valid_r <= 1'b0;
+      orphan_valid_r <= '0;
     end else begin
       take_res_r <= i_dir_res_valid;
       stamp_valid_r <= stamp_valid_nxt;
       if (i_txdat_load) begin
         txdat_stamp_valid_r <= stamp_valid_r[i_txdat_idx] || take_now[i_txdat_idx];
       end
-      fence_perf_valid_r <= orphan;
+      fence_perf_valid_r <= |orphan_valid_r;
+      orphan_valid_r <= orphan_valid_nxt;
     end
   end
 
@@ -123,7 +137,8 @@ module rpf_snp_fence
   a_fence_stamp_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (stamp_valid_r & i_free) == '0);
 
-  a_fence_orphan_single :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(take_now & i_timed_out));
+  a_fence_orphan_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (orphan_new & orphan_valid_r & ~orphan_pick) == '0);
 
 endmodule
