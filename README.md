@@ -181,10 +181,15 @@ top-level tests. On two cores the same CPU time needs at least 70 minutes, which
 fixed seeds, six from sweeps of the random tests and one of a directed test (see the top-level
 testbench notes). The sweep of seeds 24 to 60 passed 550 of 555 runs and found four faults of
 the design (S1 to S4 of the known-failures note). All four are fixed since. A run of
-`.ci/run` on a fresh clone of commit ef42b95 with an empty `HOME` passed lint, elab, formal,
-test (all 21 targets) and coverage on eight cores in 45.5 minutes while other builds shared the
-machine. Its mutants step failed on one row, M09, whose line in the directory arbiter is gone
-since the starvation compare moved a cycle ahead, so the row left the table. The deliberate test
+`.ci/run` on a fresh clone of commit 8d43a22 with an empty `HOME`, on eight cores shared with
+other jobs, passed lint (50 s), elab (6 s), formal (221 s) and mutants (2,412 s, 42 of 42
+including the unchanged copies and six proofs), and 20 of the 21 test targets in 751 s, with all
+176 top-level runs passing. `test-snoop-engine` failed on seed 1 in its coverage build: two
+timed-out snoops took writeback stamps in one cycle, and the snoop engine could report only one
+of them to the fence engine, so a release could wait forever. The stamps of timed-out snoops
+now wait in one slot per directory slice (4b8e8af). The snoop engine's testbench, lint and five
+top-level fence and snoop-timeout tests pass on that commit, and `make test` with
+`make coverage` was run on it once more after that run (see below). The deliberate test
 bugs of `dv/mutants/mutants.tsv` now number 31 across eleven unit folders. A fault counts as
 caught only when its test fails at run time and the same test passes on an unchanged copy,
 which `make mutants` runs first. Six faults survive their tests and are listed as equivalent to
