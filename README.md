@@ -94,13 +94,16 @@ the table gives CPU seconds. The top-level suite was then 147 runs.
 | `make mutants`, `MUTANT_JOBS=2` | about 3,050 s, unchanged copies included | about 25 minutes |
 
 Summed, a quiet two-core machine should have taken about an hour for `.ci/run` at the time of
-that table. The last `.ci/run` on eight cores, on a fresh clone of commit ef42b95 with other
-builds on the machine, took 45.5 minutes (lint 61 s, elab 8 s, formal 234 s, mutants 1,430 s,
-test 923 s, coverage 68 s) and 130 minutes of user CPU time plus 9 of system time. The table
-predates the equivalence proofs that `make mutants` now runs, three formal sets and eight
-top-level tests. On two cores the same CPU time needs at least 70 minutes, which is inside the
-120 minutes but more than twice the half hour aimed at. That figure is an estimate, and
-`.ci/run` was not run on two cores.
+that table. A `.ci/run` on eight cores, on a fresh clone of commit ef42b95 with other builds on
+the machine, took 45.5 minutes (lint 61 s, elab 8 s, formal 234 s, mutants 1,430 s, test 923 s,
+coverage 68 s) and 130 minutes of user CPU time plus 9 of system time. The last one, on
+8d43a22, took 50 s, 6 s, 221 s, 2,412 s and 751 s for lint, elab, formal, mutants and test on a
+machine that layout and synthesis jobs shared. Its mutants step now holds six equivalence
+proofs, run one at a time, and the proof of M24 alone took 974 s. The table predates those
+proofs, three formal sets and the top-level tests added since. On two cores the CPU time of the
+ef42b95 run needs at least 70 minutes, and the proofs added since add about 25 minutes of one
+core, which is inside the 120 minutes but far more than the half hour aimed at. That figure is
+an estimate, and `.ci/run` was not run on two cores.
 
 
 ## Features that work
