@@ -191,8 +191,11 @@ including the unchanged copies and six proofs), and 20 of the 21 test targets in
 timed-out snoops took writeback stamps in one cycle, and the snoop engine could report only one
 of them to the fence engine, so a release could wait forever. The stamps of timed-out snoops
 now wait in one slot per directory slice (4b8e8af). The snoop engine's testbench, lint and five
-top-level fence and snoop-timeout tests pass on that commit, and `make test` with
-`make coverage` was run on it once more after that run (see below). The deliberate test
+top-level fence and snoop-timeout tests pass on that commit. On a fresh clone of 77b34d0, which
+holds that fix, `make test` passed all 21 targets (all 176 top-level runs) and `make coverage`
+counted 99.1% of lines and 98.7% of branches, with 82 of 83 cover points hit and one waived.
+Lint, elab, formal and mutants were not run again after the fix, which changes one file of the
+snoop engine and no row of the planted-fault table. The deliberate test
 bugs of `dv/mutants/mutants.tsv` now number 31 across eleven unit folders. A fault counts as
 caught only when its test fails at run time and the same test passes on an unchanged copy,
 which `make mutants` runs first. Six faults survive their tests and are listed as equivalent to
@@ -308,11 +311,11 @@ that run.
 
 Coverage is measured by `make coverage` over the counts that the builds of `make test` write,
 on the files of `rtl/rpf.f`, against the requirements' 90% of lines and of branches. The last
-run (the `.ci/run` of commit ef42b95) merged 199 runs (every unit run and all 164 top-level runs)
-and measured 99.1% of lines (4,414 of 4,455) and 98.6% of branches (1,416 of 1,436). The 12 rows
-of `dv/cov/exclusions.tsv` take out 110 lines, each with its reason. Of the 80 cover points of
-the test plan, 79 were hit, the fatal tag error among them, and the last is waived with its
-reason in `dv/cov/cover_waivers.tsv`.
+run (`make test` and `make coverage` on a fresh clone of commit 77b34d0) merged 212 runs (every
+unit run and all 176 top-level runs) and measured 99.1% of lines (4,538 of 4,577) and 98.7% of
+branches (1,447 of 1,466). The 12 rows of `dv/cov/exclusions.tsv` take out 110 lines, each with
+its reason. Of the 83 cover points of the test plan, 82 were hit, the fatal tag error among them,
+and the last is waived with its reason in `dv/cov/cover_waivers.tsv`.
 `c_snoop_supersedes_writeback` is no longer reached since writeback checks wait behind a
 forwarded snoop of their granule, and we believe it unreachable, which is not proved. The
 figures per file are printed by the target and written to `build/cov/report.txt`, and the lines
