@@ -2422,6 +2422,25 @@ module tb_dir_slice;
   endtask
 
   // A victim hand-off met by ops on the old region, then recall outcomes and the release
+  // Every granule of the set given up, so that its recalls end and the next round starts empty
+  task automatic empty_set(int unsigned set, bit wait_orphans);
+    recall_active = 1;
+    for (int way = 0; way < NUM_WAYS; way++) begin
+      if (m_valid[set][way]) begin
+        for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
+          if (m_gs[set][way][granule] != GS_I) begin
+            push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
+          end
+        end
+      end
+    end
+    drain(400);
+    for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
+    for (int spin = 0; wait_orphans && spin < 2000 && m_orphan_line.num() > 0; spin++) step();
+    recall_active = 0;
+    drain(100);
+  endtask
+
   task automatic bypass_victims();
     int unsigned set;
     dir_res_t got;
@@ -2500,21 +2519,7 @@ module tb_dir_slice;
         end
         drain(100);
       end
-      // empty the set for the next round
-      recall_active = 1;
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (m_valid[set][way]) begin
-          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
-            if (m_gs[set][way][granule] != GS_I) begin
-              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
-            end
-          end
-        end
-      end
-      drain(400);
-      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
-      recall_active = 0;
-      drain(100);
+      empty_set(set, 0);
     end
     slot_always = 0;
   endtask
@@ -2808,22 +2813,7 @@ module tb_dir_slice;
       drain(100);
       expect_last(DRES_WB_TAKEN, "writeback checked after the snoop took its data");
 
-      // empty the set for the next round
-      recall_active = 1;
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (m_valid[set][way]) begin
-          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
-            if (m_gs[set][way][granule] != GS_I) begin
-              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
-            end
-          end
-        end
-      end
-      drain(400);
-      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
-      for (int spin = 0; spin < 2000 && m_orphan_line.num() > 0; spin++) step();
-      recall_active = 0;
-      drain(100);
+      empty_set(set, 1);
     end
     check(replays == 4, $sformatf("%0d outcomes replayed, want 4", replays));
     slot_always = 0;
@@ -2896,22 +2886,7 @@ module tb_dir_slice;
         end
       end
 
-      // empty the set for the next round
-      recall_active = 1;
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (m_valid[set][way]) begin
-          for (int granule = 0; granule < GRANULES_PER_REGION; granule++) begin
-            if (m_gs[set][way][granule] != GS_I) begin
-              push(outcome_op(make_region(m_tag[set][way], set), granule, GS_I), 0);
-            end
-          end
-        end
-      end
-      drain(400);
-      for (int spin = 0; spin < 2000 && free_recalls() < NUM_RECALL; spin++) step();
-      for (int spin = 0; spin < 2000 && m_orphan_line.num() > 0; spin++) step();
-      recall_active = 0;
-      drain(100);
+      empty_set(set, 1);
     end
     check(singles_allocated >= 9, $sformatf("only %0d granule recalls", singles_allocated));
     slot_always = 0;
