@@ -50,6 +50,10 @@ Units
      - 1
      - 64 unique lines, per-line queues of atomics, the ALU with result
        forwarding, acquisitions through the tracker
+   * - ``rpf_fence_engine``
+     - 1
+     - outstanding writes per stream and epoch, fences of 16 streams
+       completed in stream order
    * - ``rpf_line_buffer``
      - 1
      - 96 lines of 64 bytes with poison, in two banks by beat
@@ -78,7 +82,9 @@ RAMs
 ----
 
 Every RAM is a ``rpf_ram_1r1w`` with a registered read. Arrays over 4,096
-bits map to ASAP7 ``fakeregfile_128x64`` macros; smaller ones are flops.
+bits map to ASAP7 ``fakeregfile_128x64`` macros, and arrays of 4,096 bits or
+fewer are flops inside the wrapper. The two 32 x 128 operand RAMs of the
+atomic unit are of the second kind.
 
 .. list-table::
    :header-rows: 1
@@ -227,11 +233,12 @@ while the queue and the atomic in S1 leave room.
 
 Fill beats are taken from the fabric port's writes into the line buffer. The
 unit maps the fill line of each acquisition back to its own line and writes
-the beats into its RAM through a small queue, because results own the write
-port. The queue stops issue while it holds any beat, which bounds it at
-three and keeps a stream of back-to-back atomics from starving a fill. A line becomes held in the cycle after its second beat is in the
-RAM. The tracker frees the fill line at the fill, and sends CompAck once the
-unit reports the first atomic on the line.
+the beats into its RAM through a queue of six entries, because results own
+the write port. The queue stops issue while it holds any beat, which bounds
+its use at three and keeps a stream of back-to-back atomics from starving a fill. A
+line becomes held in the cycle after its second beat is in the RAM. The
+tracker frees the fill line at the fill, and sends CompAck once the unit
+reports the first atomic on the line.
 
 A line that is given up drains its atomics from S1 and S2, and a copy engine
 then reads both rows into a line-buffer line, one line at a time.
@@ -260,8 +267,9 @@ the RAM, so far results leave in order with the near ones.
 
 The offers leave from registers, the claimed writebacks' included. The
 offer register keeps the granule it was loaded with, and ``o_acq_pending``
-is set a cycle ahead from the next line states. The tracker decodes both in the cycle it admits them, and the
-decode from the line states was the worst path of the whole top. The flag is
+is set a cycle ahead from the next line states. The tracker decodes both in
+the cycle it admits them, and the decode from the line states was the worst
+path of the whole top. The flag is
 set from the moves into a wait rather than from the next line states
 themselves, and none of those moves reads the issue choice or the
 eviction pick. An assertion holds the two equal.
@@ -273,13 +281,13 @@ registered queue count, which keeps the issue choice off the line states.
 The next far atomic of a granule therefore leaves a cycle later than it
 could, which no performance target counts.
 
-The unit is split into four modules: ``rpf_atm_queue`` (admission register,
-line tags, slots and per-line queues), ``rpf_atm_pipe`` (issue, the
-pipeline, the RAM, results and the copy engine), ``rpf_atm_acq``
-(acquisition and far offers, fill capture and claimed writebacks) and
-``rpf_atomic_unit`` itself, which keeps the line states, the lookups and
-commands of the directory slices and the choice of a line to write back
-(``rpf_atm_lru``).
+The unit is split into ``rpf_atm_queue`` (admission register, line tags,
+slots and per-line queues), ``rpf_atm_pipe`` (issue, the pipeline, the RAM,
+results and the copy engine, with the ALU in ``rpf_atm_alu``),
+``rpf_atm_acq`` (acquisition and far offers, fill capture and claimed
+writebacks) and ``rpf_atomic_unit`` itself, which keeps the line states, the
+lookups and commands of the directory slices and the choice of a line to
+write back (``rpf_atm_lru``).
 
 RAS unit
 --------

@@ -141,7 +141,11 @@ merge, decode, victim and the table lookups with their P2 merge),
 ``rpf_dir_decide`` (the P3 decision), ``rpf_dir_write`` (the P3 row write,
 injection and initialisation writes) and ``rpf_dir_ras`` (uncorrectable ways,
 quarantine and error reports). ``rpf_dir_slice`` holds the RAM, the stage
-registers and the side effects.
+registers and the side effects. Inside the view, ``rpf_dir_way_dec`` decodes
+the three codewords of each way, ``rpf_plru`` keeps the 7-bit tree of every
+set in flops, and two ``rpf_dir_victim`` instances choose the victim from
+the row that P3 will leave and from the row as read. ``rpf_dir_write``
+encodes each written way with ``rpf_dir_way_enc``.
 
 Units
 -----
@@ -172,7 +176,13 @@ Units
    snoop requests, responses without data (``from_dir`` selects the top
    TXRSP priority) and responses with data (``snp_txdat_t``). Toward the
    line buffer: RXDAT writes, TXDAT reads, one free port. Inputs
-   ``i_dir_starve`` and ``i_init_done``.
+   ``i_dir_starve`` and ``i_init_done``. ``rpf_fab_rx`` holds the RXSNP and
+   RXRSP buffers and ``rpf_fab_rxdat`` the RXDAT buffer, each giving its
+   credits through an ``rpf_fab_rx_credit``. ``rpf_fab_txreq``,
+   ``rpf_fab_txrsp`` and ``rpf_fab_txdat`` drive the TX channels, each
+   spending the home's credits through an ``rpf_fab_tx_credit``.
+   ``rpf_retry_bank`` holds the requests under Retry and the banked grants,
+   and ``rpf_fab_err`` reports the port's error records one a cycle.
 
 ``rpf_slice_xbar``
    Slice pins. Ingress queues per port, the owning-port check, writeback
@@ -263,6 +273,21 @@ Units
    (``atm_cam_t``) for the directory slices and commands from P3. See
    `Atomic unit channels`_.
 
+``rpf_fence_engine``
+   Outstanding writes per stream and epoch (16 streams, 8 epochs, 8-bit
+   counters) and a ring of four open fences per stream. From the crossbar it
+   takes the writes and fences of each port's handshake one cycle late, and the
+   fence requests at admission (``o_adm_ready`` is always high). It raises
+   ``o_write_block`` for a stream while one of its counts is above 231.
+   Performed writes arrive as stamps on five always-accepted inputs, one a
+   cycle each: the crossbar (writes withdrawn by a protocol error), the
+   tracker, the snoop engine, the atomic unit and the fabric port's TXDAT.
+   Completions leave as one-flit ``SRSP_FENCE`` responses (``srsp_short_t``)
+   toward the crossbar. An eight-deep queue per port keeps the stream of each
+   ``SRSP_FENCE`` until its slice accepts it (``i_taken``), and
+   ``o_done_valid`` with ``o_done_stream`` then tells the crossbar that the
+   stream has a free slot again.
+
 ``rpf_ras``
    Per directory slice a ``dir_ras_t`` from the slice and a ``ras_dir_t``
    back. The slice takes a scrub read (``scrub_valid``, ``scrub_set``,
@@ -273,7 +298,9 @@ Units
    ``ue_full``, hands off ``ue_pending`` to the recall engine and reports
    every way rewritten invalid with ``ue_release``. Toward the register
    file: the injection request and its completion, ``UE_BUSY`` and the
-   ``UE_DONE`` pulse.
+   ``UE_DONE`` pulse. Each directory slice has its own ``rpf_ras_scrub``
+   (walk pointer, pending scrub read and injection reads), and
+   ``rpf_ras_ue_queue`` holds the eight regions under recovery.
 
 ``rpf_regs``
    APB4 completer, configuration, interrupt, first-error capture and
