@@ -5,7 +5,7 @@ The architecture plan was reviewed before design work by reviewers who had no pa
 
 The budget review found no fault against the atomic target or against the RAM and macro counts.
 
-The proposed shorter read lifetime (microarchitecture note, Read lifetime, and the changes marked as proposed in the specification) was reviewed before its RTL by a reviewer who had no part in it. We worked the races through the proposal against the RTL it builds on (request tracker, snoop engine, recall engine, directory slice decision and merges, crossbar egress, line-buffer read arbitration and fabric TXRSP path): a snoop meeting the fill at each step, a recall meeting the fill, reset, the tracker timeout, a CleanUnique losing its copy, Retry with a banked grant, writeback and Evict completions, the atomic unit's acquisitions and the snoop answer bound. We recomputed the budget and the entry counts from the proposal's own figures. The entry counts and the reset, Retry and CleanUnique cases held. The acquisition case held as far as the specification describes it, because the atomic unit is not built. The messages model was run again unchanged in its base and Retry configurations (``make model`` with two verifier threads) and found no error, with the state counts that the protocol model notes record. The region configuration and the top-level tests were not run, because neither the model nor the RTL changed. The review found the faults R3-1 to R3-5. Their fixes are written into the note and the specification. The response slots, CompAck at the hand-off, the snoop hold with its paused timer, the read timer stopping at the first beat and the recall engine's check at commit are now built (microarchitecture note, Read lifetime). The direct TXREQ load and the completion update from the first beat are not.
+The proposed shorter read lifetime (microarchitecture note, Read lifetime, and the changes marked as proposed in the specification) was reviewed before its RTL by a reviewer who had no part in it. We worked the races through the proposal against the RTL it builds on (request tracker, snoop engine, recall engine, directory slice decision and merges, crossbar egress, line-buffer read arbitration and fabric TXRSP path): a snoop meeting the fill at each step, a recall meeting the fill, reset, the tracker timeout, a CleanUnique losing its copy, Retry with a banked grant, writeback and Evict completions, the atomic unit's acquisitions and the snoop answer bound. We recomputed the budget and the entry counts from the proposal's own figures. The entry counts and the reset, Retry and CleanUnique cases held. The acquisition case held as far as the specification describes it, because the atomic unit was not built then. The messages model was run again unchanged in its base and Retry configurations (``make model`` with two verifier threads) and found no error, with the state counts that the protocol model notes record. The region configuration and the top-level tests were not run, because neither the model nor the RTL changed. The review found the faults R3-1 to R3-5. Their fixes are written into the note and the specification. The response slots, CompAck at the hand-off, the snoop hold with its paused timer, the read timer stopping at the first beat and the recall engine's check at commit are now built (microarchitecture note, Read lifetime). The direct TXREQ load and the completion update from the first beat are not.
 
 Severity is high for a loss of coherence, data or progress in ordinary operation, and medium for one that needs a rarer condition (an error, a full resource or an adversarial traffic pattern) or that misses a performance target. Low marks a fault of the documents alone.
 
@@ -29,7 +29,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A recall takes an S granule under an outstanding CleanUnique. The home saw no conflict and completes the upgrade without data, so the slice ends up U with no valid data. Holding the recall until the upgrade completes deadlocks against the completion update, which waits for the recall.
      - high
      - A recall holds the message for a granule whose upgrade is at the home. The upgrade's completion update applies inside the recall entry (granule U), and the granule is then recalled as U.
-     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is ``atomic_upgrade_lost``. An acquisition recalls the whole region rather than the one granule, a known deviation.
+     - Recall engine unit test (message held while the upgrade is at the home, SET_UNIQUE into the entry), directory slice unit test (completion into a recall entry), Rumur message model, top-level ``recall_with_traffic`` and ``random_recall``, and for the UE recall ``ras_ue_upgrade_at_home`` and ``ras_ue_upgrade_held``. The atomic variant is ``atomic_upgrade_lost``, in which the acquisition recalls the one granule from its slice.
    * - DR-03
      - A timeout freed a writeback's ID. A late DBIDResp finds no data, so the home waits forever and serialises the granule behind it. A late CompData is never acknowledged. Requests held under Retry time out and leak IDs.
      - high
@@ -59,7 +59,7 @@ The last column names the tests and runs that cover each finding, and says where
      - A release overtakes an earlier write still queued on another port, because epochs were stamped at admission. A writeback whose data a recall took was counted done before the recall's writeback was acknowledged.
      - high
      - Writes are stamped and counted at the ingress handshake. A writeback that takes over a stamped write's data inherits the stamp. A write taken by a snoop is performed when the snoop's answer leaves.
-     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. A writeback whose check finds its data in a recall claim, or in the claimed writeback the tracker holds, passes its stamp to that writeback (top-level ``fence_random_recall``, seeds 1 to 3). Open: a writeback checked after the claimed writeback's DBIDResp is still counted as performed at its check.
+     - Top-level ``fence_release`` (writebacks on seven ports, releases on the eighth two cycles later, with a slow home). Crossbar unit test: every write and fence stamp checked against a model of the handshakes. Fence engine unit test: releases checked against every covered write still outstanding. A writeback whose check finds its data in a recall claim, or in the claimed writeback the tracker holds, passes its stamp to that writeback (top-level ``fence_random_recall``, seeds 1 to 3). A writeback checked while the claimed writeback is between its DBIDResp and its Comp waits for that Comp. Only the unit tests reach that window, and ``fence_wb_after_claim_dbid`` and ``fence_wb_claim_timeout`` pass at the top without showing it.
    * - DR-09
      - No line-buffer class guaranteed recall data. With every recall slot busy and reads and queued writebacks holding every line, a recall cannot send its next message, which is a deadlock.
      - medium
@@ -69,17 +69,17 @@ The last column names the tests and runs that cover each finding, and says where
      - Victim choice (popcount and an 8-way minimum) and the P3 write and bypass do not fit one 3,125 ps stage (about 3.3 to 3.9 ns).
      - high
      - Popcount in P1 on the raw data, minimum in P2, and P3 applies a registered victim. The bypass substitutes the count of the way being written.
-     - ``make synth-unit UNIT=rpf_dir_slice`` meets 3,125 ps (see the synthesis notes), and the directory slice unit test covers back-to-back operations of every pair of kinds in one set.
+     - ``make synth-unit UNIT=rpf_dir_slice`` meets 3,125 ps by the layout estimate (+5 ps) and misses by 116 ps on the unbuffered netlist, from an input that a register drives at the top. ``make pnr`` meets it at both corners after layout (synthesis notes). The directory slice unit test covers back-to-back operations of every pair of kinds in one set.
    * - DR-11
      - Steady read streaming evicts a line for every fill. Clean Evicts sent to the home held trackers for the home latency, needing about 100 trackers against 64 and giving 58% of the data channel.
      - high
      - A clean eviction completes at the directory with no home transaction. The home may snoop the granule later and is answered I. ``CONFIG.EVICT_TO_HOME`` sends Evicts to the home instead.
-     - Top-level ``perf_read_bw`` (0.873 of the RX data channel, a miss against 0.90, listed as a known issue) and ``evict_to_home``.
+     - Top-level ``perf_read_bw`` (0.943 of the RX data channel against 0.90 since the shorter read lifetime, ``make test``) and ``evict_to_home``.
    * - DR-12
      - UE recovery was gated on tracker entries for the recall writebacks. With reads holding the shared trackers, 32 dirty granules take about 330 cycles.
      - high
      - The region returns to service when every granule has answered and every dirty granule is claimed in a recall line. The writebacks follow as entries free. An injection is followed at once by a scrub read.
-     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation), RAS unit test (injection reads before and after the corrupting write) and top-level ``ue_recovery_target`` (111 cycles from ``DIR_UE`` to ``UE_DONE`` under read load, ``make test``).
+     - Recall engine unit test (a region of 32 dirty granules released 52 cycles after allocation), RAS unit test (injection reads before and after the corrupting write) and top-level ``ue_recovery_target`` (109 cycles from ``DIR_UE`` to ``UE_DONE`` under read load, ``make test``).
    * - DR-13
      - TXRSP has no slack at one snoop per cycle. A forwarded answer or a CompAck either pushes every later miss past 8 cycles or starves forever. Scrub pre-empting P0 has the same effect.
      - medium
@@ -108,7 +108,7 @@ The last column names the tests and runs that cover each finding, and says where
    * - R2-5
      - Snoops arrive one per cycle for regions of one directory slice. Snoop lookups win its arbiter every cycle, a completion update never issues, the fill never reaches its slice and the read's CompAck is never sent.
      - medium
-     - A state update, request check, recall operation, scrub or injection read that has waited ``STARVE_LIMIT`` (16) cycles at its arbiter makes the agent withhold all RXSNP credit returns until it has been served. Snoops then stop within eight more. Every snoop is answered within ``2R + 520`` cycles when the slices answer within ``R``.
+     - A state update, request check, recall operation, scrub or injection read that has waited ``STARVE_LIMIT`` (16) cycles at its arbiter makes the agent withhold all RXSNP credit returns until it has been served. Snoops then stop within eight more. Every snoop is answered within a bound when the slices answer within ``R``, now ``2R + 1032`` cycles (R3-2).
      - Directory slice unit test (starvation raises ``o_starve``), fabric port unit test (snoops stop within eight once a slice starves) and the Rumur arbiter model.
    * - R2-6
      - With one request per granule per slice, eight slices issuing atomics to one address have at most eight outstanding. With a round trip of about 16 cycles through ingress, admission, execution and the response, that is at most one atomic every two cycles, and any bubble misses the target.
