@@ -265,6 +265,17 @@ Units
    runs the recall timeouts and writes their poisoned data, and
    ``rpf_rcl_errors`` records bad answers and timeouts.
 
+Both engines check each slice answer again behind the crossbar. The
+crossbar drops an answer with an unknown ID and turns a kept state that the
+message does not allow into I, so those two checks of the engines do not fire
+in practice. What remains is a dirty answer to a message sent without a line
+(a snoop of a granule the directory shows S, or a recall message for a clean
+granule). The engine reports it as a slice protocol error with syndrome 10,
+its own unit code (4 or 5) and instance 0, and the snoop engine takes such an
+answer as clean. The
+specification lists no such code, because it leaves a slice that breaks an
+unchecked rule unspecified.
+
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
    crossbar, per-line queues in admission order, the ALU with result
