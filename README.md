@@ -47,6 +47,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 - `doc/design_review.rst`: the plan's review findings with their fixes and covering tests.
 - `doc/test_plan.rst`: the features and rules that tests must exercise, with their cover points.
 - `doc/protocol_model.rst`: the Rumur models and what they found.
+- `dv/top/README.rst` and `dv/top/FAILURES.rst`: the top-level testbench and its known failures.
 - `syn/README.rst`: synthesis results per unit.
 - `sw/rpf_regs.h`: the register map for software.
 - `tools/README.rst`: which tool runs each step, and their versions.
@@ -56,7 +57,7 @@ target on ASAP7) and one synchronous active-low reset drive the block.
 | command | what it does |
 |---|---|
 | `make test` | every unit and top-level test; this is the test command CI runs |
-| `make test-top-pending` | top-level tests of features not built yet, outside `make test` |
+| `make test-top-pending` | top-level tests of features not built yet, outside `make test` (none at present) |
 | `make lint` | Verilator `-Wall`, slang and Verible on the shipped build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
 | `make mutants` | planted faults of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS`, and the equivalence proofs of the survivors listed in `dv/mutants/proved.tsv` |
