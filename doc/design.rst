@@ -665,7 +665,9 @@ ports show. Before and after the change, over 10,000 cycles:
 
 The test's own line for the last segment prints an overflowed mean, because
 CompAck now comes before the acceptance. The slot occupancy has not been
-recorded.
+recorded. A response slot is now kept until the slice accepts the response,
+and the share of the RX data channel that ``make test`` measures since then
+is given in the README (Measured results).
 
 Not built
 ~~~~~~~~~

@@ -50,6 +50,10 @@ specification and the fence and snoop sections of the design.
        chains)
      - ``trk_chains``
      - k-induction with four entries
+   * - An operation waiting at a directory slice's arbiter is served within ``STARVE_LIMIT`` plus
+       13 cycles once the RXSNP credits are withheld (Withholding RXSNP credits)
+     - ``dir_arb``
+     - k-induction for every limit from 0 to 255
 
 Cover points
 ------------
