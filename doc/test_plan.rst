@@ -60,7 +60,10 @@ Cover points
 
 The tests named are those that hit a point in the coverage run behind the figures of the
 README. Unit tests go by their make target and top-level tests by their name, and where many
-top-level runs hit a point only the first four in alphabetical order are named.
+top-level runs hit a point only the first four in alphabetical order are named. The far-mode
+row is the exception: its tests come from single runs on seed 1 of a coverage build of this
+release's RTL (``make test-atm-unit`` and five top-level atomic tests), not from the full
+run.
 
 .. list-table::
    :header-rows: 1
@@ -83,7 +86,7 @@ top-level runs hit a point only the first four in alphabetical order are named.
      - ``c_snoop_waits_for_recall`` (directory slice)
    * - Snoop taking the data of a checked writeback before DBIDResp (Snoop and slice requests)
      - ``test-dir-slice``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``fence_random_basic``, ``fence_random_recall`` and 18 more top-level runs
-     - ``c_snoop_takes_writeback``, ``c_snoop_supersedes_writeback`` (directory slice)
+     - ``c_snoop_takes_writeback``, ``c_snoop_supersedes_writeback`` (directory slice). The second is no longer hit and is waived with its reason
    * - Snoop taking data claimed by a recall (Snoop, recall and atomic line)
      - ``test-dir-slice``, ``atomic_far_mode``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``fence_random_recall`` and 1 more top-level runs
      - ``c_snoop_takes_recall_claim`` (directory slice)
@@ -123,9 +126,9 @@ top-level runs hit a point only the first four in alphabetical order are named.
    * - Each atomic operation in both sizes (Atomics)
      - ``test-atm-unit``, ``atomic_acquire_retry_snoop``, ``atomic_acquire_snoop``, ``atomic_after_read_unique``, ``atomic_far_dirty`` and 16 more top-level runs
      - ``c_add_32``, ``c_add_64``, ``c_smin_32``, ``c_smin_64``, ``c_smax_32``, ``c_smax_64``, ``c_umin_32``, ``c_umin_64``, ``c_umax_32``, ``c_umax_64``, ``c_and_32``, ``c_and_64``, ``c_or_32``, ``c_or_64``, ``c_xor_32``, ``c_xor_64``, ``c_swap_32``, ``c_swap_64``, ``c_cas_32``, ``c_cas_64`` (atomic unit)
-   * - Far mode (Atomics)
-     - none
-     - ``c_far_atomic`` (not hit: ``c_far_atomic``) (top)
+   * - Far mode: far atomics sent, the next head offered or the line freed after a far issue, and the loss count cleared when a queue drains in near mode (Atomics)
+     - ``test-atm-unit``, ``atomic_far_dirty``, ``atomic_far_mode``, ``atomic_far_retry_storm``, ``atomic_random_cpu`` and more top-level runs. ``c_loss_clear_draining`` is hit by ``test-atm-unit`` seed 1 alone
+     - ``c_far_atomic`` (top), ``c_far_next_again``, ``c_far_next_free``, ``c_loss_clear_draining`` (atomic unit)
    * - Each fence kind and scope (Fences)
      - ``fence_all_streams``, ``fence_epoch_window``, ``fence_later_write``, ``fence_no_writes`` and 16 more top-level runs
      - ``c_fence_acquire_device``, ``c_fence_acquire_system``, ``c_fence_release_device``, ``c_fence_release_system`` (top)
