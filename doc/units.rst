@@ -201,7 +201,11 @@ Units
    ``rpf_xbar_stamp`` gives the fence stamps, ``rpf_xbar_admit`` admits the
    queue heads, ``rpf_xbar_lb`` arbitrates the line-buffer allocation, write,
    read and free ports, and ``rpf_xbar_report`` the done reports, error
-   events, line lookups and engine reports.
+   events, line lookups and engine reports. The error events of the eight
+   ingress ports and the eight snoop-response ports wait in their ports and
+   leave for the register file one a cycle, in round-robin order, so events
+   of one cycle at several ports reach the first-error capture in different
+   cycles.
 
 ``rpf_req_tracker``
    64 entries, per-granule chains, request checks and completion updates
