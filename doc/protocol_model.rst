@@ -14,7 +14,8 @@ installs ``rumur`` if it is missing, compiles the generated C with
 ``cc -O2 -mcx16`` into ``build/model/`` and fails on any error, deadlock, cover
 point not hit, or run longer than 300 s.
 
-Every counterexample is also a directed test description in
+Every counterexample is also a top-level test of the same name. The first
+six also have a written test description in
 ``dv/tests/cases/model_cex_<n>.txt``.
 
 Results
