@@ -54,7 +54,9 @@ source's own result valid, one result per directory slice per cycle.
        line when a checked writeback before DBIDResp or a recall claim holds
        the data (side effect ``TCMD_WB_TAKEN`` or ``RCMD_TAKEN``);
        ``DRES_WAIT`` when a recall entry still holds the granule;
-       otherwise ``DRES_FORWARD`` with the slice snoop opcode, plus
+       ``DRES_HOLD_RSP`` when the snoop would be forwarded while the tracker
+       shows ``rsp_unaccepted`` for the granule; otherwise ``DRES_FORWARD``
+       with the slice snoop opcode, plus
        ``TCMD_MARK_LOST`` when the snoop invalidates and the granule has an
        upgrade in the tracker. In a region under uncorrectable-error
        recovery the snoop waits only while the granule's recall message is
@@ -65,7 +67,11 @@ source's own result valid, one result per directory slice per cycle.
        the region is under recall and the slice kept nothing;
        ``DRES_DONE``. When the slice kept I and the granule has an upgrade
        in the tracker, also ``TCMD_MARK_LOST``, even for an upgrade admitted
-       after the snoop's lookup and even when the outcome replays
+       after the snoop's lookup and even when the outcome replays. A dirty
+       answer that meets a claimed writeback of the granule sends
+       ``TCMD_WB_SUPERSEDED``, so that writeback's WriteData is marked
+       invalid. No run reaches this since writeback checks wait while a
+       snoop of their granule is forwarded
    * - ``DOP_CHECK``
      - tracker, request check
      - see the next table
@@ -88,7 +94,8 @@ source's own result valid, one result per directory slice per cycle.
      - recall engine, recall op
      - ``RCMD_RELEASE``; an uncorrectable way is rewritten invalid
    * - ``DOP_SCRUB``
-     - the slice itself, free slots only
+     - RAS unit (scrub walk and the reads around an injection), free slots
+       only
      - reads the set, corrects and writes back single-bit errors
 
 Request checks at P3:
@@ -111,7 +118,9 @@ Request checks at P3:
        set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
        recall entry holds it U unanswered; ``DRES_WAIT`` while a claimed
        writeback of the granule is between its DBIDResp and its Comp;
-       otherwise ``DRES_WB_TAKEN``
+       otherwise ``DRES_WB_TAKEN``, with ``TCMD_WB_INHERITED`` and the
+       claim's line when a recall claim or a claimed writeback in the tracker
+       holds the data
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
