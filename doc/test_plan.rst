@@ -51,7 +51,8 @@ specification and the fence and snoop sections of the design.
      - ``trk_chains``
      - k-induction with four entries
    * - An operation waiting at a directory slice's arbiter is served within ``STARVE_LIMIT`` plus
-       13 cycles once the RXSNP credits are withheld (Withholding RXSNP credits)
+       13 cycles when at most eight snoops arrive once it starves, which withholding the RXSNP
+       credits ensures (Withholding RXSNP credits)
      - ``dir_arb``
      - k-induction for every limit from 0 to 255
 
