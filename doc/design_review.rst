@@ -69,7 +69,7 @@ The last column names the tests and runs that cover each finding, and says where
      - Victim choice (popcount and an 8-way minimum) and the P3 write and bypass do not fit one 3,125 ps stage (about 3.3 to 3.9 ns).
      - high
      - Popcount in P1 on the raw data, minimum in P2, and P3 applies a registered victim. The bypass substitutes the count of the way being written.
-     - ``make synth-unit UNIT=rpf_dir_slice`` meets 3,125 ps by the layout estimate (+5 ps) and misses by 116 ps on the unbuffered netlist, from an input that a register drives at the top. ``make pnr`` meets it at both corners after layout (synthesis notes). The directory slice unit test covers back-to-back operations of every pair of kinds in one set.
+     - Against 3,125 ps, ``make synth-unit UNIT=rpf_dir_slice`` gives +5 ps by the layout estimate and -116 ps on the unbuffered netlist, on a path from an input that a register drives at the top. After layout (``make pnr``) the unit meets the clock at both corners (synthesis notes). The directory slice unit test covers back-to-back operations of every pair of kinds in one set.
    * - DR-11
      - Steady read streaming evicts a line for every fill. Clean Evicts sent to the home held trackers for the home latency, needing about 100 trackers against 64 and giving 58% of the data channel.
      - high
