@@ -54,7 +54,9 @@ source's own result valid, one result per directory slice per cycle.
        line when a checked writeback before DBIDResp or a recall claim holds
        the data (side effect ``TCMD_WB_TAKEN`` or ``RCMD_TAKEN``);
        ``DRES_WAIT`` when a recall entry still holds the granule;
-       otherwise ``DRES_FORWARD`` with the slice snoop opcode, plus
+       ``DRES_HOLD_RSP`` when the snoop would be forwarded while the tracker
+       shows ``rsp_unaccepted`` for the granule; otherwise ``DRES_FORWARD``
+       with the slice snoop opcode, plus
        ``TCMD_MARK_LOST`` when the snoop invalidates and the granule has an
        upgrade in the tracker. In a region under uncorrectable-error
        recovery the snoop waits only while the granule's recall message is
@@ -65,7 +67,11 @@ source's own result valid, one result per directory slice per cycle.
        the region is under recall and the slice kept nothing;
        ``DRES_DONE``. When the slice kept I and the granule has an upgrade
        in the tracker, also ``TCMD_MARK_LOST``, even for an upgrade admitted
-       after the snoop's lookup and even when the outcome replays
+       after the snoop's lookup and even when the outcome replays. A dirty
+       answer that meets a claimed writeback of the granule sends
+       ``TCMD_WB_SUPERSEDED``, so that writeback's WriteData is marked
+       invalid. No run reaches this since writeback checks wait while a
+       snoop of their granule is forwarded
    * - ``DOP_CHECK``
      - tracker, request check
      - see the next table
@@ -88,7 +94,8 @@ source's own result valid, one result per directory slice per cycle.
      - recall engine, recall op
      - ``RCMD_RELEASE``; an uncorrectable way is rewritten invalid
    * - ``DOP_SCRUB``
-     - the slice itself, free slots only
+     - RAS unit (scrub walk and the reads around an injection), free slots
+       only
      - reads the set, corrects and writes back single-bit errors
 
 Request checks at P3:
@@ -111,7 +118,9 @@ Request checks at P3:
        set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
        recall entry holds it U unanswered; ``DRES_WAIT`` while a claimed
        writeback of the granule is between its DBIDResp and its Comp;
-       otherwise ``DRES_WB_TAKEN``
+       otherwise ``DRES_WB_TAKEN``, with ``TCMD_WB_INHERITED`` and the
+       claim's line when a recall claim or a claimed writeback in the tracker
+       holds the data
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
@@ -141,7 +150,11 @@ merge, decode, victim and the table lookups with their P2 merge),
 ``rpf_dir_decide`` (the P3 decision), ``rpf_dir_write`` (the P3 row write,
 injection and initialisation writes) and ``rpf_dir_ras`` (uncorrectable ways,
 quarantine and error reports). ``rpf_dir_slice`` holds the RAM, the stage
-registers and the side effects.
+registers and the side effects. Inside the view, ``rpf_dir_way_dec`` decodes
+the three codewords of each way, ``rpf_plru`` keeps the 7-bit tree of every
+set in flops, and two ``rpf_dir_victim`` instances choose the victim from
+the row that P3 will leave and from the row as read. ``rpf_dir_write``
+encodes each written way with ``rpf_dir_way_enc``.
 
 Units
 -----
@@ -172,7 +185,13 @@ Units
    snoop requests, responses without data (``from_dir`` selects the top
    TXRSP priority) and responses with data (``snp_txdat_t``). Toward the
    line buffer: RXDAT writes, TXDAT reads, one free port. Inputs
-   ``i_dir_starve`` and ``i_init_done``.
+   ``i_dir_starve`` and ``i_init_done``. ``rpf_fab_rx`` holds the RXSNP and
+   RXRSP buffers and ``rpf_fab_rxdat`` the RXDAT buffer, each giving its
+   credits through an ``rpf_fab_rx_credit``. ``rpf_fab_txreq``,
+   ``rpf_fab_txrsp`` and ``rpf_fab_txdat`` drive the TX channels, each
+   spending the home's credits through an ``rpf_fab_tx_credit``.
+   ``rpf_retry_bank`` holds the requests under Retry and the banked grants,
+   and ``rpf_fab_err`` reports the port's error records one a cycle.
 
 ``rpf_slice_xbar``
    Slice pins. Ingress queues per port, the owning-port check, writeback
@@ -191,7 +210,11 @@ Units
    ``rpf_xbar_stamp`` gives the fence stamps, ``rpf_xbar_admit`` admits the
    queue heads, ``rpf_xbar_lb`` arbitrates the line-buffer allocation, write,
    read and free ports, and ``rpf_xbar_report`` the done reports, error
-   events, line lookups and engine reports.
+   events, line lookups and engine reports. The error events of the eight
+   ingress ports and the eight snoop-response ports wait in their ports and
+   leave for the register file one a cycle, in round-robin order, so events
+   of one cycle at several ports reach the first-error capture in different
+   cycles.
 
 ``rpf_req_tracker``
    64 entries, per-granule chains, request checks and completion updates
@@ -255,6 +278,17 @@ Units
    runs the recall timeouts and writes their poisoned data, and
    ``rpf_rcl_errors`` records bad answers and timeouts.
 
+Both engines check each slice answer again behind the crossbar. The
+crossbar drops an answer with an unknown ID and turns a kept state that the
+message does not allow into I, so those two checks of the engines do not fire
+in practice. What remains is a dirty answer to a message sent without a line
+(a snoop of a granule the directory shows S, or a recall message for a clean
+granule). The engine reports it as a slice protocol error with syndrome 10,
+its own unit code (4 or 5) and instance 0, and the snoop engine takes such an
+answer as clean. The
+specification lists no such code, because it leaves a slice that breaks an
+unchecked rule unspecified.
+
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
    crossbar, per-line queues in admission order, the ALU with result
@@ -262,6 +296,21 @@ Units
    a given-up line into the line buffer, claimed writebacks, a lookup port
    (``atm_cam_t``) for the directory slices and commands from P3. See
    `Atomic unit channels`_.
+
+``rpf_fence_engine``
+   Outstanding writes per stream and epoch (16 streams, 8 epochs, 8-bit
+   counters) and a ring of four open fences per stream. From the crossbar it
+   takes the writes and fences of each port's handshake one cycle late, and the
+   fence requests at admission (``o_adm_ready`` is always high). It raises
+   ``o_write_block`` for a stream while one of its counts is above 231.
+   Performed writes arrive as stamps on five always-accepted inputs, one a
+   cycle each: the crossbar (writes withdrawn by a protocol error), the
+   tracker, the snoop engine, the atomic unit and the fabric port's TXDAT.
+   Completions leave as one-flit ``SRSP_FENCE`` responses (``srsp_short_t``)
+   toward the crossbar. An eight-deep queue per port keeps the stream of each
+   ``SRSP_FENCE`` until its slice accepts it (``i_taken``), and
+   ``o_done_valid`` with ``o_done_stream`` then tells the crossbar that the
+   stream has a free slot again.
 
 ``rpf_ras``
    Per directory slice a ``dir_ras_t`` from the slice and a ``ras_dir_t``
@@ -273,7 +322,9 @@ Units
    ``ue_full``, hands off ``ue_pending`` to the recall engine and reports
    every way rewritten invalid with ``ue_release``. Toward the register
    file: the injection request and its completion, ``UE_BUSY`` and the
-   ``UE_DONE`` pulse.
+   ``UE_DONE`` pulse. Each directory slice has its own ``rpf_ras_scrub``
+   (walk pointer, pending scrub read and injection reads), and
+   ``rpf_ras_ue_queue`` holds the eight regions under recovery.
 
 ``rpf_regs``
    APB4 completer, configuration, interrupt, first-error capture and
