@@ -30,6 +30,7 @@ module tb_snoop_engine;
   logic                   txdat_valid;
   logic                   txdat_ready;
   snp_txdat_t             txdat;
+  logic                   txdat_sent;
   logic           [D-1:0] lookup_valid;
   logic           [D-1:0] lookup_ready;
   dir_op_t        [D-1:0] lookup;
@@ -76,6 +77,7 @@ module tb_snoop_engine;
       .o_txdat_valid     (txdat_valid),
       .i_txdat_ready     (txdat_ready),
       .o_txdat           (txdat),
+      .i_txdat_sent      (txdat_sent),
       .o_dir_lookup_valid(lookup_valid),
       .i_dir_lookup_ready(lookup_ready),
       .o_dir_lookup      (lookup),
@@ -125,6 +127,11 @@ module tb_snoop_engine;
   int unsigned holds_given;
   int unsigned late_pct;  // forwards whose slice answers after the timeout
   int unsigned replay_pct;  // outcomes the directory replays once
+  int unsigned dirty_pct;  // forwards under U whose slice answers dirty
+  int unsigned link_pct;  // cycles in which the link sends a queued SnpRespData
+  bit link_hold;  // the home gives no TXDAT credits
+  bit directed_cam;  // the directory slices look up one granule chosen by a directed case
+  granule_t directed_granule;
   bit check_miss_exact;  // a miss is answered exactly 5 cycles after acceptance
   bit check_miss_bound;  // a miss is answered at most 6 cycles after acceptance
 
@@ -174,6 +181,9 @@ module tb_snoop_engine;
     bit       poison_seen;
     bit       stamped;      // a writeback's fence stamp was handed over with its data
     bit       stamp_seen;
+    bit       dat_owed;     // a data answer is due: a take, or a dirty outcome applied
+    int       dat_owed_cyc;
+    bit       dat_left;     // its last beat is on the link
   } snoop_t;
 
   snoop_t   sn                [int];
@@ -215,6 +225,9 @@ module tb_snoop_engine;
     int id;
   } pending_ans_t;
   pending_ans_t ans_q      [$];
+
+  // Snoops whose SnpRespData waits for the link, in TXDAT order
+  int           link_q     [$];
 
   // Generator queue
   int           gen_q      [$];
@@ -305,6 +318,9 @@ module tb_snoop_engine;
     sn[id].poison_seen = 0;
     sn[id].stamped = 0;
     sn[id].stamp_seen = 0;
+    sn[id].dat_owed = 0;
+    sn[id].dat_owed_cyc = 0;
+    sn[id].dat_left = 0;
     sn[id].scen = pick_scen();
     sn[id].granule = next_granule;
     gran_owner[next_granule] = id;
@@ -314,7 +330,7 @@ module tb_snoop_engine;
     sn[id].txn = txn;
     sn[id].waits_left = pct(wait_pct) ? 1 + int'($urandom % 3) : 0;
     sn[id].keep_s = (sn[id].op == FSNP_SHARED) && pct(50);
-    sn[id].dirty = (sn[id].scen == SC_FWD_U || sn[id].scen == SC_FWD_UE) && pct(60);
+    sn[id].dirty = (sn[id].scen == SC_FWD_U || sn[id].scen == SC_FWD_UE) && pct(dirty_pct);
     sn[id].late = (sn[id].scen != SC_MISS) && (sn[id].scen != SC_TAKE) && pct(late_pct);
     sn[id].has_line = (sn[id].scen == SC_FWD_U) || (sn[id].scen == SC_FWD_UE);
     // Holds last longer than the timeout in all, which the paused timer must not count.
@@ -465,6 +481,16 @@ module tb_snoop_engine;
           id = tag_owner[int'(res[d].tag)];
           sn[id].outcome_done = 1;
           sn[id].outcome_cyc = cyc;
+          if (sn[id].dirty && !sn[id].late) begin
+            sn[id].dat_owed = 1;
+            sn[id].dat_owed_cyc = cyc;
+          end
+        end
+        if (res_valid[d] && res[d].opc == DOP_SNP_LOOKUP && res[d].res == DRES_TAKE_DATA) begin
+          int id;
+          id = tag_owner[int'(res[d].tag)];
+          sn[id].dat_owed = 1;
+          sn[id].dat_owed_cyc = cyc;
         end
         // A writeback's stamp follows a take of its data, or a dirty answer that supersedes it.
         fence_take_valid[d] <= 1'b0;
@@ -606,6 +632,17 @@ module tb_snoop_engine;
       txrsp_ready <= pct(txrsp_ready_pct) != 0;
       txdat_ready <= pct(txdat_ready_pct) != 0;
 
+      // Fabric port and link: SnpRespData leaves in order, and its last beat is reported
+      if (txdat_valid && txdat_ready && txn_owner.exists(int'(txdat.txn))) begin
+        link_q.push_back(txn_owner[int'(txdat.txn)]);
+      end
+      txdat_sent <= 1'b0;
+      if (link_q.size() > 0 && !link_hold && pct(link_pct) != 0) begin
+        sn[link_q[0]].dat_left = 1;
+        void'(link_q.pop_front());
+        txdat_sent <= 1'b1;
+      end
+
       // Recall engine lookup: a snoop is at its slice from the forward decision to the answer,
       // and a snoop being looked up counts too, give or take a cycle at either end
       begin
@@ -636,7 +673,20 @@ module tb_snoop_engine;
             fail($sformatf("directory cam %b for granule %h missed a forwarded snoop",
                            dir_cam_fwd, cam_granule));
         end
-        if (next_id > 0 && pct(70) != 0) begin
+        // A writeback check must not find the granule free while the snoop's data answer has not
+        // reached the link, or the write would count as performed ahead of its data.
+        if (gran_owner.exists(cam_granule)) begin
+          int k;
+          k = gran_owner[cam_granule];
+          if (sn[k].dat_owed && (sn[k].dat_owed_cyc < cyc) && !sn[k].dat_left &&
+              (dir_cam_fwd != '1)) begin
+            fail($sformatf("directory cam %b for granule %h while its data is not on the link",
+                           dir_cam_fwd, cam_granule));
+          end
+        end
+        if (directed_cam) begin
+          cam_granule <= directed_granule;
+        end else if (next_id > 0 && pct(70) != 0) begin
           int k;
           k = (next_id > 40) ? next_id - 1 - int'($urandom % 40) : int'($urandom % next_id);
           cam_granule <= sn[k].granule;
@@ -813,6 +863,51 @@ module tb_snoop_engine;
       fail($sformatf("%0d forwarded answers went ahead of the miss stream, expected 1", escaped));
   endtask
 
+  // The home gives no TXDAT credits while a forwarded snoop's dirty answer waits, first in the
+  // engine's TXDAT register and then in the fabric port. A writeback check of the granule must
+  // wait until the last beat is on the link, and may go on a few cycles later.
+  function automatic void window_check(int id, string where);
+    if (dir_cam_fwd != '1)
+      fail($sformatf("fence window: check of granule %h passes while the answer of snoop %0d is %s",
+                     sn[id].granule, id, where));
+  endfunction
+
+  task automatic run_fence_window();
+    int id;
+    int start;
+    set_mix(0, 0, 0, 100, 0);
+    dirty_pct = 100;
+    txdat_ready_pct = 0;
+    link_hold = 1;
+    id = next_id;
+    directed_granule = next_granule;
+    directed_cam = 1;
+    gen_budget = 1;
+    start = cyc;
+    while (!(sn.exists(id) && sn[id].outcome_done) && cyc - start < 2000) @(posedge clk);
+    if (!sn.exists(id) || !sn[id].outcome_done) fail("fence window: outcome never applied");
+    repeat (40) begin
+      @(posedge clk);
+      window_check(id, "in the TXDAT register");
+    end
+    txdat_ready_pct = 100;
+    start = cyc;
+    while (!sn[id].responded && cyc - start < 200) @(posedge clk);
+    if (!sn[id].responded) fail("fence window: answer never left the engine");
+    repeat (40) begin
+      @(posedge clk);
+      window_check(id, "in the fabric port");
+    end
+    link_hold = 0;
+    while (!sn[id].dat_left && cyc - start < 400) @(posedge clk);
+    start = cyc;
+    while (dir_cam_fwd != '0 && cyc - start < 4) @(posedge clk);
+    if (dir_cam_fwd != '0) fail("fence window: check still waits after the data left");
+    directed_cam = 0;
+    dirty_pct = 60;
+    $display("fence window: check held until snoop %0d's data left", id);
+  endtask
+
   function automatic void set_mix(int miss, int take, int fwd_s, int fwd_u, int fwd_ue);
     mix_pct[0] = miss;
     mix_pct[1] = take;
@@ -845,6 +940,12 @@ module tb_snoop_engine;
     late_pct = 0;
     replay_pct = 0;
     replays_given = 0;
+    dirty_pct = 60;
+    link_pct = 100;
+    link_hold = 0;
+    directed_cam = 0;
+    directed_granule = '0;
+    txdat_sent = 1'b0;
     check_miss_exact = 0;
     check_miss_bound = 0;
     set_mix(100, 0, 0, 0, 0);
@@ -875,6 +976,8 @@ module tb_snoop_engine;
 
     run_forwards_in_miss_stream();
 
+    run_fence_window();
+
     // Every kind, waits on recalls, back-pressure everywhere
     set_mix(30, 10, 25, 25, 10);
     wait_pct = 20;
@@ -886,7 +989,9 @@ module tb_snoop_engine;
     alloc_ready_pct = 50;
     slice_lat_max = 24;
     replay_pct = 20;
+    link_pct = 40;
     run_phase("mixed with back-pressure", 1500, 40000);
+    link_pct = 100;
     settle_lines();
     replay_pct = 0;
     if (replays_given < 50) fail($sformatf("only %0d outcomes replayed", replays_given));
@@ -935,6 +1040,7 @@ module tb_snoop_engine;
 
     // Totals
     repeat (20) @(posedge clk);
+    if (link_q.size() != 0) fail($sformatf("%0d SnpRespData never reached the link", link_q.size()));
     if (evt_dir_count != exp_dir_count || evt_fwd_count != exp_fwd_count)
       fail($sformatf(
            "events dir %0d fwd %0d, expected %0d and %0d",

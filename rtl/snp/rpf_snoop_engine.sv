@@ -20,6 +20,7 @@ module rpf_snoop_engine
     output logic                                o_txdat_valid,
     input  logic                                i_txdat_ready,
     output snp_txdat_t                          o_txdat,
+    input  logic                                i_txdat_sent,
     // directory slices
     output logic           [NUM_DIR_SLICES-1:0] o_dir_lookup_valid,
     input  logic           [NUM_DIR_SLICES-1:0] i_dir_lookup_ready,
@@ -262,13 +263,14 @@ module rpf_snoop_engine
   assign direct_txn = answer_txn[direct_dslice];
 
   // ANSWERS
-  logic       sel_direct;
-  logic       rsp_load_pend;
-  snp_id_t    rsp_load_idx;
-  logic       txdat_load;
-  snp_id_t    txdat_idx;
-  logic       ans_err;
-  err_event_t ans_err_event;
+  logic               sel_direct;
+  logic               rsp_load_pend;
+  snp_id_t            rsp_load_idx;
+  logic               txdat_load;
+  snp_id_t            txdat_idx;
+  logic               ans_err;
+  err_event_t         ans_err_event;
+  logic       [D-1:0] dir_cam_flight;
 
   rpf_snp_answer u_answer (
       .i_clk             (i_clk),
@@ -296,6 +298,9 @@ module rpf_snoop_engine
       .o_txdat_valid     (o_txdat_valid),
       .i_txdat_ready     (i_txdat_ready),
       .o_txdat           (o_txdat),
+      .i_txdat_sent      (i_txdat_sent),
+      .i_cam_granule     (i_dir_cam_granule),
+      .o_cam_flight      (dir_cam_flight),
       .i_ans_err         (ans_err_event),
       .o_err             (o_err),
       .o_evt_dir_answered(o_evt_dir_answered),
@@ -675,6 +680,8 @@ module rpf_snoop_engine
   // A writeback or Evict check waits while a snoop of its granule may still be forwarded or is
   // at the slice, because its completion would reach the slice ahead of the message and the
   // slice would then answer without the data. A lookup still in the pipeline counts too.
+  // The check also waits until a data answer for the granule is on the link, because a writeback
+  // whose data that answer carries is performed at its check, and its fence must not pass the data.
   logic [T-1:0] fwd_open;
   logic [T-1:0] dir_cam_vec[D];
 
@@ -688,11 +695,12 @@ module rpf_snoop_engine
   for (genvar d = 0; d < D; d++) begin : g_dir_cam
     always_comb begin
       for (int unsigned t = 0; t < T; t++) begin
-        dir_cam_vec[d][t] = fwd_open[t] && (granule_r[t] == i_dir_cam_granule[d]);
+        dir_cam_vec[d][t] = (fwd_open[t] || dat_pend_r[t]) &&
+            (granule_r[t] == i_dir_cam_granule[d]);
       end
     end
 
-    assign o_dir_cam_fwd[d] = |dir_cam_vec[d];
+    assign o_dir_cam_fwd[d] = (|dir_cam_vec[d]) || dir_cam_flight[d];
   end
 
   // SLICE ERRORS

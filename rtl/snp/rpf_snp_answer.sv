@@ -33,6 +33,10 @@ module rpf_snp_answer
     output logic                              o_txdat_valid,
     input  logic                              i_txdat_ready,
     output snp_txdat_t                        o_txdat,
+    input  logic                              i_txdat_sent,  // SnpRespData last beat sent
+    // data answers not yet on the link, for writeback and Evict checks
+    input  granule_t   [  NUM_DIR_SLICES-1:0] i_cam_granule,
+    output logic       [  NUM_DIR_SLICES-1:0] o_cam_flight,
     // errors and events
     input  err_event_t                        i_ans_err,
     output err_event_t                        o_err,
@@ -167,20 +171,24 @@ module rpf_snp_answer
   assign o_txrsp = txrsp_r;
 
   // TXDAT
-  logic       txdat_valid_r;
-  snp_txdat_t txdat_r;
-  logic       txdat_fwd_r;  // a message went to the slice for this answer
-  granule_t   txdat_granule_r;
-  logic       txdat_load;
-  snp_id_t    txdat_idx;
-  logic       txdat_any;
+  logic               txdat_valid_r;
+  snp_txdat_t         txdat_r;
+  logic               txdat_fwd_r;  // a message went to the slice for this answer
+  granule_t           txdat_granule_r;
+  logic               txdat_load;
+  snp_id_t            txdat_idx;
+  logic               txdat_any;
+  logic               flight_full;
+  logic       [T-1:0] dat_req;
+
+  assign dat_req = flight_full ? '0 : i_dat_pend;
 
   rpf_rr_arb #(
       .N(T)
   ) u_arb_txdat (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (i_dat_pend),
+      .i_req        (dat_req),
       .i_advance    (txdat_load),
       /* verilator lint_off PINCONNECTEMPTY */
       // The index is enough.
@@ -214,6 +222,54 @@ module rpf_snp_answer
 
   assign o_txdat_valid = txdat_valid_r;
   assign o_txdat = txdat_r;
+
+  // DATA IN FLIGHT
+  // The fabric port queues TXDAT behind this register, and an answer can wait there for link
+  // credits after its tracker is free. Its granule is kept here, in load order, until its last
+  // beat is on the link, so that a writeback check cannot count the write performed before the
+  // data has left. FLIGHT covers this register, the fabric port's queue of four and its two
+  // pipeline stages, and loads stop while it is full.
+  localparam int unsigned FLIGHT = 8;
+  localparam int unsigned FLIGHT_W = $clog2(FLIGHT);
+
+  logic     [  FLIGHT-1:0] flight_valid_r;
+  granule_t                flight_granule_r[FLIGHT];
+  logic     [FLIGHT_W-1:0] flight_head_r;
+  logic     [FLIGHT_W-1:0] flight_tail_r;
+
+  assign flight_full = flight_valid_r[flight_tail_r];
+
+  always_ff @(posedge i_clk) begin
+    if (txdat_load) begin
+      flight_granule_r[flight_tail_r] <= i_granule[txdat_idx];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flight_valid_r <= '0;
+      flight_head_r  <= '0;
+      flight_tail_r  <= '0;
+    end else begin
+      if (i_txdat_sent) begin
+        flight_valid_r[flight_head_r] <= 1'b0;
+        flight_head_r <= flight_head_r + 1'b1;
+      end
+      if (txdat_load) begin
+        flight_valid_r[flight_tail_r] <= 1'b1;
+        flight_tail_r <= flight_tail_r + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned d = 0; d < NUM_DIR_SLICES; d++) begin
+      o_cam_flight[d] = 1'b0;
+      for (int unsigned f = 0; f < FLIGHT; f++) begin
+        o_cam_flight[d] |= flight_valid_r[f] && (flight_granule_r[f] == i_cam_granule[d]);
+      end
+    end
+  end
 
 
   // ERRORS
@@ -303,6 +359,11 @@ module rpf_snp_answer
   a_dir_answer_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     sel_fwd && !dir_idle |-> fwd_urgent && fwd_escape_r);
+
+  // Every SnpRespData on the link was loaded here first.
+  a_flight_sent_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_txdat_sent |-> flight_valid_r[flight_head_r]);
 
   a_txdat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -185,6 +185,7 @@ module rpf_top
   logic snp_txrsp_ready;
   snp_txrsp_t snp_txrsp;
   logic snp_txdat_valid;
+  logic snp_txdat_sent;  // last beat of a SnpRespData on the link
   logic snp_txdat_ready;
   snp_txdat_t snp_txdat;
   logic snp_msg_valid;
@@ -647,6 +648,8 @@ module rpf_top
   );
 
   // SNOOP ENGINE
+  assign snp_txdat_sent = o_txdat_valid && (o_txdat.op == FDAT_SNP_RESP_DATA) && o_txdat.beat;
+
   rpf_snoop_engine u_snoop_engine (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -660,6 +663,7 @@ module rpf_top
       .o_txdat_valid     (snp_txdat_valid),
       .i_txdat_ready     (snp_txdat_ready),
       .o_txdat           (snp_txdat),
+      .i_txdat_sent      (snp_txdat_sent),
       .o_dir_lookup_valid(snp_lookup_valid),
       .i_dir_lookup_ready(snp_lookup_ready),
       .o_dir_lookup      (snp_lookup),
