@@ -569,6 +569,12 @@ answers a second granule lookup for each directory slice at P2, and a
 writeback or Evict check gets ``DRES_WAIT`` while a snoop of its granule is
 being looked up, waits for a line or the snoop channel, is at the slice, or
 waits for its outcome. The check runs again once the outcome is applied.
+It also waits while a data answer of a snoop of the granule has not yet had
+its last beat on the link, in the snoop engine or in the fabric port's TXDAT
+queue, because the writeback is performed at that check and its release
+must not complete before the data has left. The snoop engine keeps the
+granule of each data answer it loads, up to eight, until the link shows
+the last beat of that SnpRespData, and loads no answer while eight are held.
 A writeback then finds the granule S or I and completes without going to
 the home, because its data left in the slice's SnpRespData. Such a
 writeback is admitted but never sent, so ``PERF_WRITEBACK`` counts the

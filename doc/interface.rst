@@ -353,7 +353,7 @@ A system-scope release closes the current epoch of its stream at its own ingress
 - when the SnpRespData that carried its data has been sent, if a snoop took it;
 - when the Comp arrives for the recall or atomic-unit writeback that took over its data, which inherits the write's stamp;
 - at execution, for a near atomic, and at the home's Comp for a far atomic;
-- at its check, for a writeback whose data had already left by a snoop response before it was checked;
+- at its check, for a writeback whose data a snoop response had taken before it was checked. The check waits until the last beat of that SnpRespData has been sent;
 - at its timeout, for a writeback whose tracker entry timed out.
 
 Acquires of either scope and device-scope releases complete when every earlier fence of their stream has completed. Fences of one stream complete in ingress order. Two fences of one stream accepted in the same cycle are ordered by port number, lower first. Fences of different streams are independent.

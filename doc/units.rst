@@ -220,7 +220,8 @@ Units
    to the owning slice, snoop-class lines, the response to the home, a
    lookup port telling the recall engine that a snoop for a granule is being
    looked up or is outstanding at the slice, a lookup port per directory
-   slice that shows a snoop of a granule from its lookup to its outcome, and
+   slice that shows a snoop of a granule from its lookup to its outcome, or
+   until the last beat of its data answer is on the link, and
    the combinational line lookup for the xbar. The tracker table, its
    timers, the lookup and outcome registers and the recall and directory
    slice lookups stay in the unit. ``rpf_snp_send`` picks the snoop lines,
