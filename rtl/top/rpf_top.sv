@@ -1062,6 +1062,18 @@ module rpf_top
   c_error_11_dir_ce :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     error_seen[11]);
+
+  // PARKED FENCE STAMPS
+  // A stamp parked under a recall claim's line leaves only when a snoop takes the claim or the
+  // claim is allocated in the tracker, so the line must hold the claim while the stamp waits.
+  // Neither unit has a port for its half, so both are read by name here, in simulation only.
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_parked_assert
+    a_parked_stamp_claimed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_req_tracker.u_fence.parked_valid_r[line] |->
+          u_recall_engine.u_lines.state_r[line] inside
+          {rpf_rcl_pkg::LN_CLAIM, rpf_rcl_pkg::LN_ARM, rpf_rcl_pkg::LN_OFFER});
+  end
 `endif
 
 endmodule
