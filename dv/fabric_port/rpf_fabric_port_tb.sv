@@ -370,6 +370,8 @@ module rpf_fabric_port_tb;
   int unsigned expect_id_errors;
   int unsigned count_poison_flits;
   int unsigned seen_poison_records;
+  int unsigned count_rsp_poison_flits;
+  int unsigned seen_rsp_poison_records;
   int unsigned seen_hdr_errors;
   int unsigned seen_word_errors;
   int unsigned seen_id_errors;
@@ -398,6 +400,8 @@ module rpf_fabric_port_tb;
   bit          fwd_pending_prev;
   bit          ack_pending_prev;
   bit          poison_due;
+  int unsigned poison_arrived;  // poisoned RX flits of the last cycle
+  int unsigned poison_waiting;
   bit          junk_quiet;
 
   typedef enum int {
@@ -405,6 +409,7 @@ module rpf_fabric_port_tb;
     PHASE_INIT,
     PHASE_TRAFFIC,
     PHASE_DRAIN,
+    PHASE_UNEXPECTED,
     PHASE_WITHHOLD,
     PHASE_DONE
   } phase_e;
@@ -677,12 +682,21 @@ module rpf_fabric_port_tb;
     end
     // No snoop answer here carries a fence stamp, so no write is reported performed.
     if (o_fence_perf_valid) fail("performed write reported without a stamp");
+    // A poisoned flit on each of RXRSP and RXDAT in one cycle gives two events in a row.
+    poison_due = poison_arrived > 0 || poison_waiting > 0;
     if (o_evt_poison != poison_due) begin
       fail($sformatf("poison event %0d, the model expects %0d", o_evt_poison, poison_due));
     end
-    poison_due = i_rxdat_valid && even_fdat_hdr(i_rxdat) == i_rxdat.hdr_parity &&
-        i_rxdat.poison != '0;
-    count_poison_flits += 32'(poison_due);
+    poison_waiting = poison_waiting + poison_arrived - 32'(poison_due);
+    poison_arrived = 0;
+    if (i_rxdat_valid && even_fdat_hdr(i_rxdat) == i_rxdat.hdr_parity && i_rxdat.poison != '0) begin
+      poison_arrived++;
+    end
+    if (i_rxrsp_valid && even_frxrsp(i_rxrsp) == i_rxrsp.parity && i_rxrsp.result_poison) begin
+      poison_arrived++;
+      count_rsp_poison_flits++;
+    end
+    count_poison_flits += poison_arrived;
 
     // Nothing is taken or sent before the link is enabled
     if (!snp_enabled && (o_trk_txreq_ready || o_trk_ack_ready || o_trk_wdata_ready
@@ -878,10 +892,17 @@ module rpf_fabric_port_tb;
           end else begin
             id_syndromes.delete(where[0]);
           end
+          if (o_err.addr != '0) fail($sformatf("unknown-id record address %h", o_err.addr));
         end
         ERR_POISON: begin
           seen_poison_records++;
-          if (o_err.syndrome[5:4] != 2'd0 || o_err.syndrome[3:0] == '0) begin
+          if (o_err.syndrome[5:4] == 2'd1) begin
+            seen_rsp_poison_records++;
+            if (o_err.syndrome[3:0] != 4'b0001 || o_err.addr != '0) begin
+              fail($sformatf("RXRSP poison record syndrome %h address %h", o_err.syndrome,
+                             o_err.addr));
+            end
+          end else if (o_err.syndrome[5:4] != 2'd0 || o_err.syndrome[3:0] == '0) begin
             fail($sformatf("poison record syndrome %h", o_err.syndrome));
           end
         end
@@ -930,6 +951,7 @@ module rpf_fabric_port_tb;
   function automatic void tracker_takes_rsp(trk_rxrsp_t rsp);
     int unsigned entry;
     entry = 32'(rsp.entry);
+    if (rsp.op > FRXRSP_PCRD_GRANT) return;  // reported by the tracker
     if (entry_state[entry] != ENTRY_SENT) begin
       fail($sformatf("response for entry %0d that has no request at the home", entry));
       return;
@@ -1429,6 +1451,8 @@ module rpf_fabric_port_tb;
     fwd_pending_prev = 1'b0;
     ack_pending_prev = 1'b0;
     poison_due = 1'b0;
+    poison_arrived = 0;
+    poison_waiting = 0;
     junk_quiet = 1'b0;
   endfunction
 
@@ -1697,6 +1721,8 @@ module rpf_fabric_port_tb;
     count_first_access = 0;
     count_poison_flits = 0;
     seen_poison_records = 0;
+    count_rsp_poison_flits = 0;
+    seen_rsp_poison_records = 0;
     withhold_case = 0;
     for (int channel = 0; channel < 3; channel++) count_flits[channel] = 0;
     i_cfg = '0;
@@ -1790,6 +1816,12 @@ module rpf_fabric_port_tb;
         drive_tx_credits(1'b1);
         if (resets_done < NUM_RESETS && cycle == reset_at[resets_done]) begin
           check_error_counts("before a reset in traffic");
+          // Records of poisoned Comps still queued in the port are lost with the reset.
+          if (count_rsp_poison_flits > seen_rsp_poison_records + 4) begin
+            fail($sformatf("RXRSP poison records %0d for %0d poisoned flits before a reset",
+                           seen_rsp_poison_records, count_rsp_poison_flits));
+          end
+          count_rsp_poison_flits = seen_rsp_poison_records;
           rst_n <= 1'b0;
           i_init_done <= 1'b0;
           reset_end   = cycle + $urandom_range(6, 1);
@@ -1815,7 +1847,7 @@ module rpf_fabric_port_tb;
             step_start = cycle;
           end else if (cycle >= step_start + SETTLE) begin
             check_rx_credits(RXSNP_CREDITS, "after drain");
-            enter(PHASE_WITHHOLD);
+            enter(PHASE_UNEXPECTED);
           end
         end else begin
           step = 0;
@@ -1839,6 +1871,13 @@ module rpf_fabric_port_tb;
           enter(PHASE_DONE);
         end
       end
+      PHASE_UNEXPECTED: begin
+        drive_tracker(1'b0);
+        drive_unexpected();
+        drive_snoop_engine();
+        drive_line_buffer();
+        drive_tx_credits(1'b1);
+      end
       PHASE_WITHHOLD: begin
         drive_line_buffer();
         drive_withhold();
@@ -1849,6 +1888,102 @@ module rpf_fabric_port_tb;
       default: ;
     endcase
   end
+
+  // UNEXPECTED AND POISONED HOME FLITS
+  // One directed flit every few cycles on a quiet link: a reserved snoop
+  // opcode, credit type 3 on PCrdGrant and RetryAck, reserved response
+  // opcodes, and a poisoned Comp beside a poisoned CompData beat.
+  localparam int unsigned UNEXPECTED_GAP = 4;
+  localparam int unsigned NUM_UNEXPECTED = 8;
+
+  function automatic void send_unexpected(int unsigned which);
+    rsp_item_t rsp;
+    rsp.time_due = cycle;
+    rsp.flit = '0;
+    rsp.kind = 2;
+    case (which)
+      0: begin
+        fsnp_t   flit;
+        snp_req_t req;
+        flit.op = fsnp_op_e'(3);
+        flit.txn = fab_txn_t'(next_snp_txn);
+        flit.granule = granule_t'(random64());
+        flit.parity = even_fsnp(flit);
+        next_snp_txn++;
+        req.op = FSNP_CLEAN_INVALID;
+        req.txn = flit.txn;
+        req.granule = flit.granule;
+        expect_snp.push_back(req);
+        expect_id_errors++;
+        id_syndromes.push_back(32'(flit.txn) | (3 << 8));
+        snp_credits--;
+        i_rxsnp_valid <= 1'b1;
+        i_rxsnp <= flit;
+        return;
+      end
+      1: begin
+        rsp.flit.op = FRXRSP_PCRD_GRANT;
+        rsp.flit.txn = fab_txn_t'($urandom_range(255, 0));
+      end
+      2: begin
+        rsp.flit.op = FRXRSP_RETRY_ACK;
+        rsp.flit.txn = fab_txn_t'($urandom_range(NUM_USED_ENTRIES - 1, 0));
+      end
+      3, 4, 5: begin
+        rsp.flit.op = frxrsp_op_e'(which + 2);
+        rsp.flit.txn = fab_txn_t'($urandom_range(255, 64));
+      end
+      6: begin
+        rsp.flit.op = frxrsp_op_e'(7);
+        rsp.flit.txn = fab_txn_t'($urandom_range(NUM_USED_ENTRIES - 1, 0));
+        rsp.kind = 0;
+      end
+      default: begin
+        dat_item_t dat;
+        dat.flit = '0;
+        dat.flit.op = FDAT_COMP_DATA;
+        dat.flit.txn = fab_txn_t'(UNKNOWN_ENTRY);
+        dat.flit.data = random_beat();
+        dat.flit.poison = beat_poison_t'(1 << $urandom_range(WORDS_PER_BEAT - 1, 0));
+        dat.kind = 2;
+        send_dat(dat);
+        rsp.flit.op = FRXRSP_COMP;
+        rsp.flit.txn = fab_txn_t'($urandom_range(255, 64));
+        rsp.flit.result = random64();
+        rsp.flit.result_poison = 1'b1;
+      end
+    endcase
+    if (which inside {1, 2}) rsp.flit.pcrd_type = pcrd_type_e'(3);
+    send_rsp(rsp);
+  endfunction
+
+  function automatic void drive_unexpected();
+    i_rxsnp_valid <= 1'b0;
+    i_rxrsp_valid <= 1'b0;
+    i_rxdat_valid <= 1'b0;
+    if (step < NUM_UNEXPECTED) begin
+      if (cycle == step_start + UNEXPECTED_GAP) begin
+        send_unexpected(step);
+        step++;
+        step_start = cycle;
+      end
+    end else if (step == NUM_UNEXPECTED && quiet() && cycle >= step_start + SETTLE) begin
+      check_rx_credits(RXSNP_CREDITS, "after the unexpected flits");
+      check_error_counts("after the unexpected flits");
+      if (seen_rsp_poison_records != count_rsp_poison_flits) begin
+        fail($sformatf("RXRSP poison records %0d for %0d poisoned flits",
+                       seen_rsp_poison_records, count_rsp_poison_flits));
+      end
+      if (poison_waiting != 0 || id_syndromes.size() != 0) begin
+        fail("an unexpected flit or poison event was not reported");
+      end
+      step++;
+      enter(PHASE_WITHHOLD);
+    end else if (cycle > step_start + 2000) begin
+      fail("the unexpected flits did not drain");
+      enter(PHASE_DONE);
+    end
+  endfunction
 
   // RXSNP CREDIT WITHHOLDING
   // Snoops arrive one per cycle while each condition is raised in turn: a
@@ -2003,14 +2138,16 @@ module rpf_fabric_port_tb;
              count_retry, count_reissue, count_grant_banked, count_banked_spent);
     $display("directory answers %0d, errors hdr %0d data %0d id %0d, poisoned flits %0d",
              count_dir_fast, seen_hdr_errors, seen_word_errors, seen_id_errors, count_poison_flits);
-    $display("poison records %0d", seen_poison_records);
+    $display("poison records %0d, RXRSP poisoned flits %0d and records %0d", seen_poison_records,
+             count_rsp_poison_flits, seen_rsp_poison_records);
     $display("flits: CompAck departures reported %0d", count_acked);
     $display("resets in traffic %0d, first accesses after reset %0d", resets_done,
              count_first_access);
     if (count_retry == 0 || count_reissue == 0 || count_grant_banked == 0 || count_banked_spent == 0
         || count_dir_fast == 0 || count_acked == 0 || seen_hdr_errors == 0 || seen_word_errors == 0
         || seen_id_errors == 0 || count_poison_flits == 0 || seen_poison_records == 0
-        || seen_poison_records > count_poison_flits || resets_done != NUM_RESETS
+        || seen_poison_records > count_poison_flits || count_rsp_poison_flits == 0
+        || seen_rsp_poison_records != count_rsp_poison_flits || resets_done != NUM_RESETS
         || count_first_access != NUM_RESETS + 1 || withhold_case != NUM_CASES) begin
       fail("a case the test must reach was never exercised");
     end

@@ -28,10 +28,13 @@ module rpf_fab_rx
     output logic       o_grant_valid,
     output pcrd_type_e o_grant_type,
     // ERRORS
-    output err_event_t o_snp_hdr_err,
-    output err_event_t o_rsp_hdr_err,
-    output err_event_t o_rsp_id_err
+    output err_event_t o_snp_err,
+    output err_event_t o_rsp_err,
+    output err_event_t o_rsp_id_err,
+    output logic       o_evt_poison
 );
+
+  localparam logic [1:0] POISON_FROM_RXRSP = 2'd1;  // poison syndrome source
 
   // RXSNP PARITY CHECK
   // The check runs on the pins so that a good snoop is in the buffer, and
@@ -39,14 +42,17 @@ module rpf_fab_rx
   logic     snp_hdr_ok;
   logic     snp_push;
   logic     snp_drop;
+  logic     snp_op_reserved;
   snp_req_t snp_entry;
 
   assign snp_hdr_ok = parity_fsnp(i_rxsnp) == i_rxsnp.parity;
-  assign snp_push   = i_rxsnp_valid && snp_hdr_ok;
-  assign snp_drop   = i_rxsnp_valid && !snp_hdr_ok;
+  assign snp_push = i_rxsnp_valid && snp_hdr_ok;
+  assign snp_drop = i_rxsnp_valid && !snp_hdr_ok;
+  assign snp_op_reserved = !(i_rxsnp.op inside {FSNP_SHARED, FSNP_UNIQUE, FSNP_CLEAN_INVALID});
 
+  // A snoop with the reserved opcode goes on as SnpCleanInvalid.
   always_comb begin
-    snp_entry.op = i_rxsnp.op;
+    snp_entry.op = snp_op_reserved ? FSNP_CLEAN_INVALID : i_rxsnp.op;
     snp_entry.txn = i_rxsnp.txn;
     snp_entry.granule = i_rxsnp.granule;
   end
@@ -142,15 +148,22 @@ module rpf_fab_rx
   );
 
   // RXRSP DECODE
+  // A PCrdGrant or RetryAck of credit type 3 is dropped here. Reserved
+  // opcodes with a tracker index go on, and the tracker reports them.
   logic rsp_is_grant;
   logic rsp_id_ok;
+  logic rsp_type_ok;
   logic rsp_to_tracker;
+  logic rsp_unexpected;
 
   assign rsp_is_grant = rsp_head.op == FRXRSP_PCRD_GRANT;
   assign rsp_id_ok = txn_is_entry(rsp_head.txn);
-  assign rsp_to_tracker = rsp_head_valid && !rsp_is_grant && rsp_id_ok;
+  assign rsp_type_ok = !(rsp_head.op inside {FRXRSP_RETRY_ACK, FRXRSP_PCRD_GRANT})
+      || 32'(rsp_head.pcrd_type) < NUM_PCRD_TYPES;
+  assign rsp_to_tracker = rsp_head_valid && !rsp_is_grant && rsp_id_ok && rsp_type_ok;
+  assign rsp_unexpected = rsp_head_valid && !(rsp_is_grant ? rsp_type_ok : rsp_to_tracker);
 
-  assign o_grant_valid = rsp_head_valid && rsp_is_grant;
+  assign o_grant_valid = rsp_head_valid && rsp_is_grant && rsp_type_ok;
   assign o_grant_type = rsp_head.pcrd_type;
   assign o_retry_valid = rsp_to_tracker && (rsp_head.op == FRXRSP_RETRY_ACK);
   assign o_retry_type = rsp_head.pcrd_type;
@@ -181,19 +194,42 @@ module rpf_fab_rx
   assign o_trk_rxrsp_valid = trk_rxrsp_valid_r;
   assign o_trk_rxrsp = trk_rxrsp_r;
 
+  // POISON EVENTS
+  logic evt_poison_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_poison_r <= 1'b0;
+    end else begin
+      evt_poison_r <= rsp_push && i_rxrsp.result_poison;
+    end
+  end
+
+  assign o_evt_poison = evt_poison_r;
+
   // ERRORS
+  // Each channel reports at most one record from its pins a cycle, because a
+  // flit with a header parity error is neither decoded nor checked for poison.
   always_comb begin
-    o_snp_hdr_err = '0;
-    o_rsp_hdr_err = '0;
-    o_rsp_id_err  = '0;
+    o_snp_err    = '0;
+    o_rsp_err    = '0;
+    o_rsp_id_err = '0;
     if (snp_drop) begin
       // The header is not trusted, so its granule is not reported.
-      o_snp_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+      o_snp_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+    end
+    if (snp_push && snp_op_reserved) begin
+      o_snp_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
+      o_snp_err.syndrome = unexpected_syndrome(i_rxsnp.txn, 3'(i_rxsnp.op), RX_CHAN_SNP);
     end
     if (rsp_drop) begin
-      o_rsp_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+      o_rsp_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
     end
-    if (rsp_head_valid && !rsp_is_grant && !rsp_id_ok) begin
+    if (rsp_push && i_rxrsp.result_poison) begin
+      // The port does not know the granule of a far atomic, so none is reported.
+      o_rsp_err = fab_error(ERR_POISON, '0, {2'd0, POISON_FROM_RXRSP, 4'b0001});
+    end
+    if (rsp_unexpected) begin
       o_rsp_id_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
       o_rsp_id_err.syndrome = unexpected_syndrome(rsp_head.txn, rsp_head.op, RX_CHAN_RSP);
     end
@@ -211,11 +247,14 @@ module rpf_fab_rx
 
   a_snp_op_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      snp_push |-> i_rxsnp.op inside {FSNP_SHARED, FSNP_UNIQUE, FSNP_CLEAN_INVALID});
+      snp_push |-> snp_entry.op inside {FSNP_SHARED, FSNP_UNIQUE, FSNP_CLEAN_INVALID});
 
-  a_rsp_op_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rsp_push |-> i_rxrsp.op <= FRXRSP_PCRD_GRANT);
+  // Every response leaves the buffer for exactly one of the retry bank, the
+  // tracker and the unexpected-response record. Reserved opcodes may arrive.
+  a_rsp_routed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_head_valid |-> $onehot(
+      {o_grant_valid, rsp_to_tracker, rsp_unexpected}
+  ));
 
   a_snp_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -119,6 +119,8 @@ module rpf_fabric_port
   logic                             grant_valid;
   pcrd_type_e                       grant_type;
   err_event_t [NUM_ERR_SOURCES-1:0] err_new;
+  logic                             rsp_evt_poison;
+  logic                             dat_evt_poison;
 
   rpf_fab_rx u_rx (
       .i_clk            (i_clk),
@@ -141,9 +143,10 @@ module rpf_fabric_port
       .o_retry_entry    (retry_entry),
       .o_grant_valid    (grant_valid),
       .o_grant_type     (grant_type),
-      .o_snp_hdr_err    (err_new[ESRC_SNP_HDR]),
-      .o_rsp_hdr_err    (err_new[ESRC_RSP_HDR]),
-      .o_rsp_id_err     (err_new[ESRC_RSP_ID])
+      .o_snp_err        (err_new[ESRC_SNP_HDR]),
+      .o_rsp_err        (err_new[ESRC_RSP_HDR]),
+      .o_rsp_id_err     (err_new[ESRC_RSP_ID]),
+      .o_evt_poison     (rsp_evt_poison)
   );
 
   rpf_fab_rxdat u_rxdat (
@@ -168,8 +171,29 @@ module rpf_fabric_port
       .o_word_err        (err_new[ESRC_DAT_WORD]),
       .o_id_err          (err_new[ESRC_DAT_ID]),
       .o_poison_err      (err_new[ESRC_DAT_POISON]),
-      .o_evt_poison      (o_evt_poison)
+      .o_evt_poison      (dat_evt_poison)
   );
+
+  // POISON EVENTS
+  // RXRSP and RXDAT can both bring poison in one cycle, but the event output
+  // counts one flit a cycle, so the second event waits in a count.
+  localparam int unsigned POISON_WAIT_W = 8;
+
+  logic [POISON_WAIT_W-1:0] poison_wait_r;
+  logic [              1:0] poison_arrive;
+  logic                     poison_lost;
+
+  assign poison_arrive = {1'b0, rsp_evt_poison} + {1'b0, dat_evt_poison};
+  assign o_evt_poison  = (poison_arrive != '0) || (poison_wait_r != '0);
+  assign poison_lost   = (poison_arrive == 2'd2) && (poison_wait_r == '1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poison_wait_r <= '0;
+    end else if (!poison_lost) begin
+      poison_wait_r <= poison_wait_r + POISON_WAIT_W'(poison_arrive) - POISON_WAIT_W'(o_evt_poison);
+    end
+  end
 
   // RETRY BANK
   logic       [NUM_PCRD_TYPES-1:0] banked;
@@ -280,6 +304,10 @@ module rpf_fabric_port
   );
 
   // ASSERTIONS
+  a_no_poison_event_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !poison_lost)
+  else $warning("rpf_fabric_port: a poison event was lost to overflow");
+
   a_no_rx_credit_withheld :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_withhold |=> !o_rxsnp_lcrd);
 
