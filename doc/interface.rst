@@ -1131,7 +1131,7 @@ The first-error registers capture the first event after reset or after ``ERR_INF
      - RO
      - 0 state, 1 tag copy 0, 2 tag copy 1 (directory errors only)
 
-``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes).
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes, and poison on RXRSP, whose flit carries no address).
 
 .. list-table:: ``ERR_SYNDROME`` (0x05C) by type
    :header-rows: 1
