@@ -84,15 +84,17 @@ void write_back(Bench& b, int slice, u64 granule, int stream) {
 // writeback is then checked and finds the data gone. The write is performed
 // only when the SnpRespData has been sent, so the release of stream 9 from
 // port 5, accepted after the writeback's handshake, must wait for the credits
-// given back some cycles after SRSP_WB_COMP.
+// given back some cycles after SRSP_WB_COMP. In the last round the credits
+// come back before the check, and the write is performed when its data left.
 TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.snoop_bound = 0;
-  const int snoop_delays[] = {0, 3, 10, 40, 120, 2, 6};
-  const int credit_delays[] = {0, 1, 2, 4, 8, 40, 200};
-  const int rounds = 7;
+  const int snoop_delays[] = {0, 3, 10, 40, 120, 2, 6, 4};
+  const int credit_delays[] = {0, 1, 2, 4, 8, 40, 200, -1};
+  const int rounds = 8;
   int windows = 0;
+  bool left_before_check = false;
 
   for (int index = 0; index < rounds; index++) {
     Round round;
@@ -123,8 +125,14 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
     b.run(snoop_delays[index]);
     b.home.cpu_request(CPU, Home::CPU_READ, round.granule, FSNP_UNIQUE);
 
-    b.run_until([&] { return round.wb_comp != 0; }, 4000, "SRSP_WB_COMP of the writeback");
-    b.run(credit_delays[index]);
+    // The last round lets the SnpRespData go before the writeback's check
+    if (credit_delays[index] < 0) {
+      b.run_until([&] { return round.answer_last != 0; }, 2000, "the writer's answer to the snoop");
+      b.run(20);
+    } else {
+      b.run_until([&] { return round.wb_comp != 0; }, 4000, "SRSP_WB_COMP of the writeback");
+      b.run(credit_delays[index]);
+    }
     round.credits_back = b.env.cycle;
     b.home.cfg.hold_credits[2] = false;
     settle(b, 20000);
@@ -135,6 +143,7 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
     bool window = round.answer_last && round.answer_last < round.wb_comp && data_last > round.wb_comp &&
                   round.fence_accepted > round.write_accepted && round.fence_accepted < round.wb_comp;
     windows += window;
+    if (credit_delays[index] < 0) left_before_check = data_last && data_last < round.wb_comp;
     printf("fence_snoop_before_check round %d: writeback beat 0 %" PRIu64 ", release accepted %" PRIu64 ", SnpUnique %" PRIu64
            ", message %" PRIu64 ", dirty answer %" PRIu64 ", SRSP_WB_COMP %" PRIu64 ", credits back %" PRIu64
            ", SnpRespData %" PRIu64 " and %" PRIu64 ", SRSP_FENCE %" PRIu64 "%s\n",
@@ -154,8 +163,9 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
                   index, round.fence_offered, data_last);
   }
 
-  printf("fence_snoop_before_check: %d of %d rounds reached the window\n", windows, rounds);
-  if (windows < rounds - 1) b.env.error("test: cover not reached: the snoop data queued at the writeback's check in %d rounds", windows);
+  printf("fence_snoop_before_check: %d of %d rounds reached the window\n", windows, rounds - 1);
+  if (windows < rounds - 2) b.env.error("test: cover not reached: the snoop data queued at the writeback's check in %d rounds", windows);
+  if (!left_before_check) b.env.error("test: cover not reached: the SnpRespData left before the writeback's check");
   b.flush_and_check();
 }, true, 400000);
 
