@@ -43,7 +43,7 @@ TOP_DIRECTED := \
 	fence_release fence_all_streams fence_retry_writes fence_snoop_taken fence_recall_victim fence_queued_write \
 	fence_recall_atomic \
 	fence_no_writes fence_epoch_window fence_write_counter fence_order fence_later_write fence_reset fence_write_timeout \
-	fence_snoop_credits fence_snoop_before_check \
+	fence_snoop_credits fence_snoop_before_check fence_snoop_near_check \
 	model_cex_9 review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall \
 	recall_meets_evictions reset_held_state ras_ue_queue_full review_timeout_first_beat \
 	ras_recall_timeout ras_repeat_request atomic_far_retry_storm atomic_timeout_far atomic_timeout_acquisition \
@@ -108,7 +108,7 @@ TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model
 	18:atomic_line_then_read 18:atomic_line_then_read_unique 18:atomic_read_behind_acquisition \
 	19:atomic_port_order 20:atomic_upgrade_lost 21:atomic_acquire_snoop 21:atomic_acquire_retry_snoop \
 	21:atomic_random_retry_snoop 22:perf_atomic_rate 23:fence_snoop_credits \
-	23:fence_snoop_before_check
+	23:fence_snoop_before_check 23:fence_snoop_near_check
 
 # One object per harness file, so that make compiles them side by side
 TOP_MODEL_OBJS := $(patsubst $(TOP_DV)/%.cpp,$(TOP_BUILD)/models/%.o,$(TOP_CPP) $(TOP_DV)/loop_agent.cpp)

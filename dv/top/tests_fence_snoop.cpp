@@ -25,8 +25,10 @@ struct Round {
   u64 credits_back = 0;
   std::vector<u64> snoop_data;  // SnpRespData beats on TXDAT
   bool answer_dirty = false;
+  u64 first_read_sent = 0;  // first of the 60 slow reads on TXREQ
+  u64 first_fill = 0;       // first CompData after them
+  u64 write_sent = 0;      // WriteBackFull of the granule on TXREQ
   int reads_sent = 0;
-  bool wrote_to_home = false;
 };
 
 void watch(Bench& b, Round& round) {
@@ -57,9 +59,10 @@ void watch(Bench& b, Round& round) {
         round.fence_accepted && !round.fence_offered)
       round.fence_offered = now;
     if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && round.snoop_in) round.snoop_data.push_back(now);
-    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) round.reads_sent++;
-    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == round.granule)
-      round.wrote_to_home = true;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED && !round.reads_sent++) round.first_read_sent = now;
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == round.granule && !round.write_sent)
+      round.write_sent = now;
+    if (in.rxdat_valid && in.rxdat.op == FDAT_COMP_DATA && round.reads_sent >= 60 && !round.first_fill) round.first_fill = now;
   };
 }
 
@@ -74,18 +77,114 @@ void write_back(Bench& b, int slice, u64 granule, int stream) {
   issue(b, slice, SREQ_WRITEBACK, granule);
 }
 
+// ONE ROUND
+// Slice 2's WriteBackFull of G waits at its port behind two reads, which wait
+// for the 60 read-class entries that slow reads of six other ports hold, and
+// fillers have spent the agent's TXDAT credits. A release of stream 9 from
+// port 5 follows the writeback's handshake, and a CPU read snoops G. The
+// credits come back a chosen number of cycles after SRSP_WB_COMP, or 20
+// cycles after the slice's answer when that number is negative.
+struct Plan {
+  int region = 0;          // first region of the round, 200 apart between rounds
+  bool from_first_read = false;  // snoop timed from the first slow read on TXREQ instead of the handshake
+  int snoop_delay = 0;
+  int credit_delay = 0;
+};
+
+void play_round(Bench& b, Round& round, const Plan& plan) {
+  round.granule = granule_on(WRITER, plan.region);
+  u64 first_read = granule_on(WRITER, plan.region + 1, 0), second_read = granule_on(WRITER, plan.region + 1, 1);
+  make_dirty(b, WRITER, round.granule);
+  for (int slice = 0; slice < NUM_SLICES; slice++) make_dirty(b, slice, granule_on(slice, plan.region + 2));
+
+  // Fillers spend the agent's TXDAT credits
+  b.home.cfg.hold_credits[2] = true;
+  for (int slice = 0; slice < NUM_SLICES; slice++) write_back(b, slice, granule_on(slice, plan.region + 2), FILLER_STREAM);
+  b.run_until([&] { return b.home.tx_credits(2) == 0; }, 3000, "TXDAT credits used up");
+
+  auto previous = b.monitor;
+  watch(b, round);
+  b.home.cfg.latency = 500;
+  for (int slice : READERS)
+    for (int read = 0; read < 10; read++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, plan.region + 3 + read / 4, read % 4));
+  b.run_until([&] { return round.reads_sent >= 60; }, 3000, "60 reads at the home");
+
+  issue(b, WRITER, SREQ_READ_SHARED, first_read);
+  issue(b, WRITER, SREQ_READ_SHARED, second_read);
+  write_back(b, WRITER, round.granule, STREAM);
+  b.run_until([&] { return round.write_accepted != 0; }, 2000, "writeback handshake");
+  b.run(1);
+  if (!b.slices[RELEASER]->fence(STREAM, RELEASE, SYSTEM)) b.env.error("test: slice %d could not queue a fence", RELEASER);
+  if (plan.from_first_read) {
+    u64 at = round.first_read_sent + u64(plan.snoop_delay);
+    b.run_until([&] { return b.env.cycle >= at; }, 2000, "the snoop's cycle");
+  } else {
+    b.run(plan.snoop_delay);
+  }
+  b.home.cpu_request(CPU, Home::CPU_READ, round.granule, FSNP_UNIQUE);
+
+  if (plan.credit_delay < 0) {
+    b.run_until([&] { return round.answer_last != 0; }, 2000, "the writer's answer to the snoop");
+    b.run(20);
+  } else {
+    b.run_until([&] { return round.wb_comp != 0; }, 4000, "SRSP_WB_COMP of the writeback");
+    b.run(plan.credit_delay);
+  }
+  round.credits_back = b.env.cycle;
+  b.home.cfg.hold_credits[2] = false;
+  settle(b, 20000);
+  b.monitor = previous;
+  b.home.cfg.latency = 96;
+
+  // Drop the round's reads
+  for (int slice : READERS)
+    for (int read = 0; read < 10; read++) issue(b, slice, SREQ_EVICT, granule_on(slice, plan.region + 3 + read / 4, read % 4));
+  issue(b, WRITER, SREQ_EVICT, first_read);
+  issue(b, WRITER, SREQ_EVICT, second_read);
+  settle(b);
+}
+
+u64 data_last(const Round& round) { return round.snoop_data.size() >= 2 ? round.snoop_data.back() : 0; }
+
+// The writer's dirty answer came before the check, and the SnpRespData left after it
+bool in_window(const Round& round) {
+  return round.answer_last && round.answer_last < round.wb_comp && data_last(round) > round.wb_comp &&
+         round.fence_accepted > round.write_accepted && round.fence_accepted < round.wb_comp;
+}
+
+void report(const char* test, int index, const Round& round) {
+  printf("%s round %d: first slow read %" PRIu64 ", writeback beat 0 %" PRIu64 ", release accepted %" PRIu64 ", first slow CompData %" PRIu64
+         ", SnpUnique %" PRIu64 ", message %" PRIu64 ", dirty answer %" PRIu64 ", SRSP_WB_COMP %" PRIu64
+         ", WriteBackFull sent %" PRIu64 ", credits back %" PRIu64 ", SnpRespData %" PRIu64 " and %" PRIu64
+         ", SRSP_FENCE %" PRIu64 "%s\n",
+         test, index, round.first_read_sent, round.write_accepted, round.fence_accepted, round.first_fill, round.snoop_in, round.message,
+         round.answer_last, round.wb_comp, round.write_sent, round.credits_back,
+         round.snoop_data.empty() ? 0 : round.snoop_data.front(), data_last(round), round.fence_offered,
+         in_window(round) ? ", window reached" : "");
+}
+
+// Checks of the test's own, from the port trace
+void check_round(Bench& b, int index, const Round& round) {
+  if (round.message && !round.answer_dirty)
+    b.env.error("test: round %d, the writer answered the snoop without its dirty data", index);
+  if (round.write_sent && round.answer_last && round.answer_last < round.wb_comp)
+    b.env.error("test: round %d, WriteBackFull of granule %" PRIx64 " sent after the snoop took its data before the check",
+                index, round.granule);
+  if (!round.fence_offered) b.env.error("test: round %d, the release never completed", index);
+  else if (round.snoop_data.size() >= 2 && round.fence_offered <= data_last(round))
+    b.env.error("test: round %d, SRSP_FENCE valid in cycle %" PRIu64 ", not after the SnpRespData's last beat in %" PRIu64,
+                index, round.fence_offered, data_last(round));
+}
+
 }  // namespace
 
 // SNOOP DATA QUEUED WHEN THE WRITEBACK IS CHECKED
-// Slice 2's WriteBackFull of G waits at its port behind two reads, which wait
-// for the 60 read-class entries that slow reads of six other ports hold. A CPU
-// read snoops G in that time, the slice answers with the dirty data, and the
-// SnpRespData cannot leave because the agent has no TXDAT credit. The
-// writeback is then checked and finds the data gone. The write is performed
-// only when the SnpRespData has been sent, so the release of stream 9 from
-// port 5, accepted after the writeback's handshake, must wait for the credits
-// given back some cycles after SRSP_WB_COMP. In the last round the credits
-// come back before the check, and the write is performed when its data left.
+// The snoop comes 0 to 120 cycles after the writeback's handshake, long before
+// the check, and its SnpRespData waits for TXDAT credits given back 0 to 200
+// cycles after SRSP_WB_COMP. The write is performed only when the SnpRespData
+// has been sent, so the release must complete after its last beat. In the last
+// round the credits come back before the check, and the write is performed
+// when its data left.
 TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
@@ -98,69 +197,18 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
 
   for (int index = 0; index < rounds; index++) {
     Round round;
-    round.granule = granule_on(WRITER, 160 + index);
-    u64 first_read = granule_on(WRITER, 170 + index, 0), second_read = granule_on(WRITER, 170 + index, 1);
-    make_dirty(b, WRITER, round.granule);
-    for (int slice = 0; slice < NUM_SLICES; slice++) make_dirty(b, slice, granule_on(slice, 180 + index));
-
-    // Fillers spend the agent's TXDAT credits
-    b.home.cfg.hold_credits[2] = true;
-    for (int slice = 0; slice < NUM_SLICES; slice++) write_back(b, slice, granule_on(slice, 180 + index), FILLER_STREAM);
-    b.run_until([&] { return b.home.tx_credits(2) == 0; }, 3000, "TXDAT credits used up");
-
-    auto previous = b.monitor;
-    watch(b, round);
-    b.home.cfg.latency = 500;
-    for (int slice : READERS)
-      for (int read = 0; read < 10; read++)
-        issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 190 + index * 3 + read / 4, read % 4));
-    b.run_until([&] { return round.reads_sent >= 60; }, 3000, "60 reads at the home");
-
-    issue(b, WRITER, SREQ_READ_SHARED, first_read);
-    issue(b, WRITER, SREQ_READ_SHARED, second_read);
-    write_back(b, WRITER, round.granule, STREAM);
-    b.run_until([&] { return round.write_accepted != 0; }, 2000, "writeback handshake");
-    b.run(1);
-    if (!b.slices[RELEASER]->fence(STREAM, RELEASE, SYSTEM)) b.env.error("test: slice %d could not queue a fence", RELEASER);
-    b.run(snoop_delays[index]);
-    b.home.cpu_request(CPU, Home::CPU_READ, round.granule, FSNP_UNIQUE);
-
-    // The last round lets the SnpRespData go before the writeback's check
-    if (credit_delays[index] < 0) {
-      b.run_until([&] { return round.answer_last != 0; }, 2000, "the writer's answer to the snoop");
-      b.run(20);
-    } else {
-      b.run_until([&] { return round.wb_comp != 0; }, 4000, "SRSP_WB_COMP of the writeback");
-      b.run(credit_delays[index]);
-    }
-    round.credits_back = b.env.cycle;
-    b.home.cfg.hold_credits[2] = false;
-    settle(b, 20000);
-    b.monitor = previous;
-    b.home.cfg.latency = 96;
-
-    u64 data_last = round.snoop_data.size() >= 2 ? round.snoop_data.back() : 0;
-    bool window = round.answer_last && round.answer_last < round.wb_comp && data_last > round.wb_comp &&
-                  round.fence_accepted > round.write_accepted && round.fence_accepted < round.wb_comp;
-    windows += window;
-    if (credit_delays[index] < 0) left_before_check = data_last && data_last < round.wb_comp;
-    printf("fence_snoop_before_check round %d: writeback beat 0 %" PRIu64 ", release accepted %" PRIu64 ", SnpUnique %" PRIu64
-           ", message %" PRIu64 ", dirty answer %" PRIu64 ", SRSP_WB_COMP %" PRIu64 ", credits back %" PRIu64
-           ", SnpRespData %" PRIu64 " and %" PRIu64 ", SRSP_FENCE %" PRIu64 "%s\n",
-           index, round.write_accepted, round.fence_accepted, round.snoop_in, round.message, round.answer_last, round.wb_comp,
-           round.credits_back, round.snoop_data.empty() ? 0 : round.snoop_data.front(), data_last, round.fence_offered,
-           window ? ", window reached" : "");
-
-    if (!round.answer_dirty) b.env.error("test: round %d, the writer answered the snoop without its dirty data", index);
+    Plan plan;
+    plan.region = 200 + 20 * index;
+    plan.snoop_delay = snoop_delays[index];
+    plan.credit_delay = credit_delays[index];
+    play_round(b, round, plan);
+    report("fence_snoop_before_check", index, round);
+    windows += in_window(round);
+    if (plan.credit_delay < 0) left_before_check = data_last(round) && data_last(round) < round.wb_comp;
     if (round.snoop_data.size() != 2)
       b.env.error("test: round %d, %zu SnpRespData beats for granule %" PRIx64, index, round.snoop_data.size(), round.granule);
-    if (round.wrote_to_home && round.answer_last < round.wb_comp)
-      b.env.error("test: round %d, WriteBackFull of granule %" PRIx64 " sent after the snoop took its data before the check",
-                  index, round.granule);
-    if (!round.fence_offered) b.env.error("test: round %d, the release never completed", index);
-    else if (round.fence_offered <= data_last)
-      b.env.error("test: round %d, SRSP_FENCE valid in cycle %" PRIu64 ", not after the SnpRespData's last beat in %" PRIu64,
-                  index, round.fence_offered, data_last);
+    if (!round.message) b.env.error("test: round %d, the snoop was not forwarded to the writer", index);
+    check_round(b, index, round);
   }
 
   printf("fence_snoop_before_check: %d of %d rounds reached the window\n", windows, rounds - 1);
@@ -168,5 +216,40 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
   if (!left_before_check) b.env.error("test: cover not reached: the SnpRespData left before the writeback's check");
   b.flush_and_check();
 }, true, 400000);
+
+// SNOOP SWEPT ACROSS THE CHECK
+// The snoop is timed from the first of the slow reads, whose CompData 500
+// cycles later frees the entries that let the writer's reads and then its
+// writeback in, so its outcome lands shortly before or after the writeback's
+// check. Credits come
+// back 30 cycles after SRSP_WB_COMP. Before the check the slice answers the
+// forwarded snoop. After it the snoop takes the claimed data, or the home
+// orders the writeback first and the write is performed by its Comp.
+TestRegistration fence_snoop_near_check("fence_snoop_near_check", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;
+  const int rounds = 28;
+  int windows = 0, late = 0;
+
+  for (int index = 0; index < rounds; index++) {
+    Round round;
+    Plan plan;
+    plan.region = 200 + 20 * index;
+    plan.from_first_read = true;
+    plan.snoop_delay = 476 + 2 * index;
+    plan.credit_delay = 30;
+    play_round(b, round, plan);
+    report("fence_snoop_near_check", index, round);
+    windows += in_window(round);
+    late += round.snoop_in && (!round.message || round.message > round.wb_comp);
+    check_round(b, index, round);
+  }
+
+  printf("fence_snoop_near_check: %d rounds reached the window, %d snoops came after the check\n", windows, late);
+  if (windows < 1) b.env.error("test: cover not reached: the snoop data queued at the writeback's check");
+  if (late < 1) b.env.error("test: cover not reached: a snoop after the writeback's check");
+  b.flush_and_check();
+}, true, 600000);
 
 }  // namespace tb
