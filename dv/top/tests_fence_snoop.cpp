@@ -16,18 +16,18 @@ struct Round {
   u64 granule = 0;
   int write_txn = -1, fence_txn = -1;
   u64 write_accepted = 0;
-  u64 snoop_in = 0;        // SnpUnique on RXSNP
-  u64 message = 0;         // SSNP_UNIQUE to the writer
-  u64 answer_last = 0;     // last beat of the writer's dirty answer
-  u64 wb_comp = 0;         // first cycle SRSP_WB_COMP is valid
+  u64 snoop_in = 0;         // SnpUnique on RXSNP
+  u64 message = 0;          // SSNP_UNIQUE to the writer
+  u64 answer_last = 0;      // last beat of the writer's dirty answer
+  u64 wb_comp = 0;          // first cycle SRSP_WB_COMP is valid
   u64 fence_accepted = 0;
-  u64 fence_offered = 0;   // first cycle SRSP_FENCE is valid
+  u64 fence_offered = 0;    // first cycle SRSP_FENCE is valid
   u64 credits_back = 0;
   std::vector<u64> snoop_data;  // SnpRespData beats on TXDAT
   bool answer_dirty = false;
   u64 first_read_sent = 0;  // first of the 60 slow reads on TXREQ
   u64 first_fill = 0;       // first CompData after them
-  u64 write_sent = 0;      // WriteBackFull of the granule on TXREQ
+  u64 write_sent = 0;       // WriteBackFull of the granule on TXREQ
   int reads_sent = 0;
 };
 
