@@ -651,6 +651,8 @@ void LoopAgent::check(u64 granule) {
     rsp.txn = req->txn;
     rsp.last = 1;
     if (req->op == SREQ_EVICT || (req->op == SREQ_WRITEBACK && state != GS_U)) {
+      // A writeback whose data a snoop took is checked once that SnpRespData has left
+      if (req->op == SREQ_WRITEBACK && snoop_data_out_[granule] > 0 && loop_fault != 23) return;
       if (req->op == SREQ_EVICT || !lost_write(req)) req->performed = true;
       dir_[granule] = GS_I;
       rsp.op = req->op == SREQ_EVICT ? SRSP_COMP : SRSP_WB_COMP;

@@ -81,11 +81,13 @@ void write_back(Bench& b, int slice, u64 granule, int stream) {
 // Slice 2's WriteBackFull of G waits at its port behind two reads, which wait
 // for the 60 read-class entries that slow reads of six other ports hold, and
 // fillers have spent the agent's TXDAT credits. A release of stream 9 from
-// port 5 follows the writeback's handshake, and a CPU read snoops G. The
-// credits come back a chosen number of cycles after SRSP_WB_COMP, or 20
-// cycles after the slice's answer when that number is negative.
+// port 5 follows the writeback's handshake, and a CPU read snoops G. No
+// entry is free before the first CompData of the slow reads, so the
+// writeback cannot be checked before it. The credits come back a chosen
+// number of cycles after that CompData, or 20 cycles after the slice's answer
+// when that number is negative.
 struct Plan {
-  int region = 0;          // first region of the round, 200 apart between rounds
+  int region = 0;                // first region of the round, 20 apart between rounds
   bool from_first_read = false;  // snoop timed from the first slow read on TXREQ instead of the handshake
   int snoop_delay = 0;
   int credit_delay = 0;
@@ -127,8 +129,9 @@ void play_round(Bench& b, Round& round, const Plan& plan) {
     b.run_until([&] { return round.answer_last != 0; }, 2000, "the writer's answer to the snoop");
     b.run(20);
   } else {
-    b.run_until([&] { return round.wb_comp != 0; }, 4000, "SRSP_WB_COMP of the writeback");
-    b.run(plan.credit_delay);
+    b.run_until([&] { return round.first_fill != 0; }, 4000, "the first slow CompData");
+    u64 at = round.first_fill + u64(plan.credit_delay);
+    b.run_until([&] { return b.env.cycle >= at; }, 4000, "the cycle for the credits");
   }
   round.credits_back = b.env.cycle;
   b.home.cfg.hold_credits[2] = false;
@@ -146,10 +149,15 @@ void play_round(Bench& b, Round& round, const Plan& plan) {
 
 u64 data_last(const Round& round) { return round.snoop_data.size() >= 2 ? round.snoop_data.back() : 0; }
 
-// The writer's dirty answer came before the check, and the SnpRespData left after it
+// A forwarded snoop found the writeback not yet checked, so the check finds
+// its data gone and waits for the SnpRespData
+bool forwarded(const Round& round) { return round.message && round.answer_last; }
+
+// The writer's dirty answer was in before the writeback could be checked, and
+// the SnpRespData was still queued when it could
 bool in_window(const Round& round) {
-  return round.answer_last && round.answer_last < round.wb_comp && data_last(round) > round.wb_comp &&
-         round.fence_accepted > round.write_accepted && round.fence_accepted < round.wb_comp;
+  return round.answer_last && round.first_fill && round.answer_last < round.first_fill && data_last(round) > round.first_fill &&
+         round.fence_accepted > round.write_accepted && round.fence_accepted < data_last(round);
 }
 
 void report(const char* test, int index, const Round& round) {
@@ -170,6 +178,10 @@ void check_round(Bench& b, int index, const Round& round) {
   if (round.write_sent && round.answer_last && round.answer_last < round.wb_comp)
     b.env.error("test: round %d, WriteBackFull of granule %" PRIx64 " sent after the snoop took its data before the check",
                 index, round.granule);
+  if (forwarded(round) && round.wb_comp <= data_last(round))
+    b.env.error("test: round %d, SRSP_WB_COMP valid in cycle %" PRIu64 ", not after the last beat in %" PRIu64
+                " of the SnpRespData that took its data",
+                index, round.wb_comp, data_last(round));
   if (!round.fence_offered) b.env.error("test: round %d, the release never completed", index);
   else if (round.snoop_data.size() >= 2 && round.fence_offered <= data_last(round))
     b.env.error("test: round %d, SRSP_FENCE valid in cycle %" PRIu64 ", not after the SnpRespData's last beat in %" PRIu64,
@@ -180,17 +192,17 @@ void check_round(Bench& b, int index, const Round& round) {
 
 // SNOOP DATA QUEUED WHEN THE WRITEBACK IS CHECKED
 // The snoop comes 0 to 120 cycles after the writeback's handshake, long before
-// the check, and its SnpRespData waits for TXDAT credits given back 0 to 200
-// cycles after SRSP_WB_COMP. The write is performed only when the SnpRespData
-// has been sent, so the release must complete after its last beat. In the last
-// round the credits come back before the check, and the write is performed
-// when its data left.
+// the check, and its SnpRespData waits for TXDAT credits given back 0 to 220
+// cycles after the first slow CompData. The write is performed at the check,
+// which waits for the SnpRespData's last beat, so SRSP_WB_COMP and the release
+// must both follow that beat. In the last round the credits come back before
+// the check can take place.
 TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.snoop_bound = 0;
   const int snoop_delays[] = {0, 3, 10, 40, 120, 2, 6, 4};
-  const int credit_delays[] = {0, 1, 2, 4, 8, 40, 200, -1};
+  const int credit_delays[] = {0, 10, 26, 28, 32, 60, 220, -1};
   const int rounds = 8;
   int windows = 0;
   bool left_before_check = false;
@@ -204,7 +216,7 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
     play_round(b, round, plan);
     report("fence_snoop_before_check", index, round);
     windows += in_window(round);
-    if (plan.credit_delay < 0) left_before_check = data_last(round) && data_last(round) < round.wb_comp;
+    if (plan.credit_delay < 0) left_before_check = data_last(round) && data_last(round) < round.first_fill;
     if (round.snoop_data.size() != 2)
       b.env.error("test: round %d, %zu SnpRespData beats for granule %" PRIx64, index, round.snoop_data.size(), round.granule);
     if (!round.message) b.env.error("test: round %d, the snoop was not forwarded to the writer", index);
@@ -221,16 +233,16 @@ TestRegistration fence_snoop_before_check("fence_snoop_before_check", [](Bench& 
 // The snoop is timed from the first of the slow reads, whose CompData 500
 // cycles later frees the entries that let the writer's reads and then its
 // writeback in, so its outcome lands shortly before or after the writeback's
-// check. Credits come
-// back 30 cycles after SRSP_WB_COMP. Before the check the slice answers the
-// forwarded snoop. After it the snoop takes the claimed data, or the home
-// orders the writeback first and the write is performed by its Comp.
+// check. Credits come back 80 cycles after that CompData. Before the check the
+// slice answers the forwarded snoop. After it the snoop takes the claimed data,
+// or the home orders the writeback first and the write is performed by its
+// Comp.
 TestRegistration fence_snoop_near_check("fence_snoop_near_check", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.snoop_bound = 0;
   const int rounds = 28;
-  int windows = 0, late = 0;
+  int windows = 0, near = 0, late = 0;
 
   for (int index = 0; index < rounds; index++) {
     Round round;
@@ -238,16 +250,19 @@ TestRegistration fence_snoop_near_check("fence_snoop_near_check", [](Bench& b) {
     plan.region = 200 + 20 * index;
     plan.from_first_read = true;
     plan.snoop_delay = 476 + 2 * index;
-    plan.credit_delay = 30;
+    plan.credit_delay = 80;
     play_round(b, round, plan);
     report("fence_snoop_near_check", index, round);
     windows += in_window(round);
-    late += round.snoop_in && (!round.message || round.message > round.wb_comp);
+    near += forwarded(round) && round.answer_last > round.first_fill && data_last(round) > round.answer_last;
+    late += round.snoop_in && !round.message;
     check_round(b, index, round);
   }
 
-  printf("fence_snoop_near_check: %d rounds reached the window, %d snoops came after the check\n", windows, late);
+  printf("fence_snoop_near_check: %d rounds reached the window, %d answers came after the first slow CompData, %d snoops came after the check\n",
+         windows, near, late);
   if (windows < 1) b.env.error("test: cover not reached: the snoop data queued at the writeback's check");
+  if (near < 1) b.env.error("test: cover not reached: a forwarded snoop answered after the first slow CompData");
   if (late < 1) b.env.error("test: cover not reached: a snoop after the writeback's check");
   b.flush_and_check();
 }, true, 600000);
