@@ -463,7 +463,7 @@ module rpf_trk_entry
   always_comb begin
     o_want.check = entry_r.busy && (entry_r.phase == PH_CHAIN) && head;
     o_want.update = entry_r.busy && (entry_r.phase == PH_UPDATE);
-    o_want.tx = entry_r.busy && (entry_r.phase == PH_SEND) && head && !i_tx_block
+    o_want.tx = entry_r.busy && (entry_r.phase == PH_SEND) && head
         && !(would_upgrade && i_upgrade_block);
     o_want.rsp = entry_r.busy && (entry_r.rsp == RSP_WANT);
     o_want.ack = entry_r.busy && (entry_r.phase == PH_ACK)
@@ -629,6 +629,10 @@ module rpf_trk_entry
 
   a_send_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_load |-> head);
+
+  // The block of a claimed writeback's arrival is applied by the TXREQ choice after it chooses.
+  a_send_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_block |-> !i_tx_load);
 
   a_claim_ahead_of_unsent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -14,6 +14,7 @@ module rpf_trk_txreq
     input  trk_entry_t         i_entry       [N],
     input  logic       [N-1:0] i_want,
     input  logic       [N-1:0] i_upgrade_seen,     // vetoes the load of an unsent upgrade
+    input  logic       [N-1:0] i_rcl_block,        // granule of a claimed writeback arriving
     input  trk_txreq_t         i_payload     [N],
     input  logic       [N-1:0] i_insert_ahead,
     output logic       [N-1:0] o_load,
@@ -75,8 +76,7 @@ module rpf_trk_txreq
           && (i_dir_res[slice].tag == tag_of_entry(send_idx[slice])) &&
           (entry[send_idx[slice]].phase == PH_CHECK) &&
           (entry[send_idx[slice]].kind inside {KIND_READ_SHARED, KIND_READ_UNIQUE}) &&
-          !entry[send_idx[slice]].has_prev && !entry[send_idx[slice]].bumped &&
-          !i_insert_ahead[send_idx[slice]] && !i_rcl_wb_valid;
+          !entry[send_idx[slice]].has_prev && !entry[send_idx[slice]].bumped && !i_rcl_wb_valid;
       if (send_ok[slice]) begin
         send_offer = 1'b1;
         send_entry = send_idx[slice];
@@ -103,6 +103,7 @@ module rpf_trk_txreq
       .i_rst_n         (i_rst_n),
       .i_want          (i_want),
       .i_veto          (i_upgrade_seen),
+      .i_drop          (i_rcl_block),
       .i_payload       (i_payload),
       .i_bypass_valid  (send_offer),
       .i_bypass_idx    (send_entry),
@@ -203,6 +204,12 @@ module rpf_trk_txreq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_txreq_valid && (txreq_out.op == FREQ_ATOMIC)
     |-> i_atm_far_lookup.line == entry[txreq_out.entry].txn[ATM_LINE_W-1:0]);
+
+  // Any claimed writeback arriving stops the direct send, so the send never names an entry that
+  // the writeback goes ahead of.
+  a_direct_not_bumped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    send_direct_taken |-> !i_insert_ahead[send_entry]);
 
   a_far_comp_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
