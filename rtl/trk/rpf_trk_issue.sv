@@ -26,86 +26,116 @@ module rpf_trk_issue #(
   logic     [IDX_W-1:0] idx_r;
 
   // CHOICE
-  // The round-robin choice is made twice from the requests, the second time without the first
-  // winner. A late drop of the first winner then only picks the second one, which keeps the drop
-  // off both choices and the payload. The result is the choice among the requests left after the
-  // drop, because at most one requester is dropped in a cycle.
-  logic     [    N-1:0] above_r;  // requesters after the last one served
-  logic     [    N-1:0] above_nxt;
-  logic     [    N-1:0] want_rest;
-  logic     [    N-1:0] first_grant;
-  logic     [    N-1:0] second_grant;
-  logic     [    N-1:0] grant;
-  logic     [IDX_W-1:0] first_idx;
-  logic     [IDX_W-1:0] second_idx;
-  logic     [IDX_W-1:0] grant_idx;
-  logic                 first_valid;
-  logic                 second_valid;
-  logic                 grant_valid;
-  logic                 dropped;
-  logic                 open;
-  logic                 vetoed;
-  logic     [    N-1:0] first_masked;
-  logic     [    N-1:0] second_masked;
-  logic     [IDX_W-1:0] first_masked_idx;
-  logic     [IDX_W-1:0] first_any_idx;
-  logic     [IDX_W-1:0] second_masked_idx;
-  logic     [IDX_W-1:0] second_any_idx;
-  logic                 first_masked_valid;
-  logic                 second_masked_valid;
+  // The round-robin choice is made twice from the requests, the second time as if the first
+  // winner had not asked. A late drop of the first winner then only picks the second one, which
+  // keeps the drop off both choices and the payload. The result is the choice among the requests
+  // left after the drop, because at most one requester is dropped in a cycle. Both winners come
+  // from prefix counts of the requests, so the second choice does not wait for the first.
+  localparam int unsigned LEVELS = (N > 1) ? $clog2(N) : 1;
+
+  typedef struct packed {
+    logic [N-1:0] one;  // at least one request below the bit
+    logic [N-1:0] two;  // at least two requests below the bit
+  } below_t;
+
+  function automatic below_t count_below(logic [N-1:0] vec);
+    logic   [N-1:0] one;
+    logic   [N-1:0] two;
+    logic   [N-1:0] one_nxt;
+    logic   [N-1:0] two_nxt;
+    below_t         result;
+    one = vec;
+    two = '0;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      one_nxt = one;
+      two_nxt = two;
+      for (int unsigned index = 0; index < N; index++) begin
+        if (index >= (1 << level)) begin
+          one_nxt[index] = one[index] | one[index-(1<<level)];
+          two_nxt[index] = two[index] | two[index-(1<<level)]
+              | (one[index] & one[index-(1<<level)]);
+        end
+      end
+      one = one_nxt;
+      two = two_nxt;
+    end
+    for (int unsigned index = 0; index < N; index++) begin
+      result.one[index] = (index == 0) ? 1'b0 : one[index-1];
+      result.two[index] = (index == 0) ? 1'b0 : two[index-1];
+    end
+    return result;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] index_of(logic [N-1:0] onehot);
+    logic [IDX_W-1:0] index_found;
+    index_found = '0;
+    for (int unsigned index = 0; index < N; index++) begin
+      if (onehot[index]) begin
+        index_found = index_found | IDX_W'(index);
+      end
+    end
+    return index_found;
+  endfunction
+
+  logic   [    N-1:0] above_r;  // requesters after the last one served
+  logic   [    N-1:0] above_nxt;
+  logic   [    N-1:0] masked;
+  logic   [    N-1:0] unmasked;
+  below_t             masked_below;
+  // Only the first of the others is needed.
+  /* verilator lint_off UNUSEDSIGNAL */
+  below_t             unmasked_below;
+  /* verilator lint_on UNUSEDSIGNAL */
+  below_t             want_below;
+  logic   [    N-1:0] masked_first;
+  logic   [    N-1:0] masked_second;
+  logic   [    N-1:0] unmasked_first;
+  logic   [    N-1:0] want_first;
+  logic   [    N-1:0] want_second;
+  logic               masked_any;
+  logic               masked_two;
+  logic   [    N-1:0] first_grant;
+  logic   [    N-1:0] second_grant;
+  logic   [    N-1:0] grant;
+  logic   [IDX_W-1:0] first_idx;
+  logic   [IDX_W-1:0] second_idx;
+  logic   [IDX_W-1:0] grant_idx;
+  logic               first_valid;
+  logic               second_valid;
+  logic               grant_valid;
+  logic               dropped;
+  logic               open;
+  logic               vetoed;
 
   assign open = !valid_r || i_ready;
 
-  // FIRST CHOICE
-  assign first_masked = i_want & above_r;
+  // Requesters above the last one served go first, then the others, each group from bit 0 up.
+  assign masked = i_want & above_r;
+  assign unmasked = i_want & ~above_r;
+  assign masked_below = count_below(masked);
+  assign unmasked_below = count_below(unmasked);
+  assign want_below = count_below(i_want);
 
-  rpf_pick_first #(
-      .N(N)
-  ) u_first_masked (
-      .i_vec  (first_masked),
-      .o_idx  (first_masked_idx),
-      .o_valid(first_masked_valid)
-  );
-
-  rpf_pick_first #(
-      .N(N)
-  ) u_first_any (
-      .i_vec  (i_want),
-      .o_idx  (first_any_idx),
-      .o_valid(first_valid)
-  );
-
-  assign first_idx = first_masked_valid ? first_masked_idx : first_any_idx;
-
-  for (genvar index = 0; index < N; index++) begin : g_first
-    assign first_grant[index] = first_valid && (first_idx == IDX_W'(index));
+  always_comb begin
+    for (int unsigned index = 0; index < N; index++) begin
+      masked_first[index] = masked[index] && !masked_below.one[index];
+      masked_second[index] = masked[index] && masked_below.one[index] && !masked_below.two[index];
+      unmasked_first[index] = unmasked[index] && !unmasked_below.one[index];
+      want_first[index] = i_want[index] && !want_below.one[index];
+      want_second[index] = i_want[index] && want_below.one[index] && !want_below.two[index];
+    end
   end
 
-  // SECOND CHOICE
-  assign want_rest = i_want & ~first_grant;
-  assign second_masked = want_rest & above_r;
+  assign masked_any = |masked;
+  assign masked_two = |masked_second;
 
-  rpf_pick_first #(
-      .N(N)
-  ) u_second_masked (
-      .i_vec  (second_masked),
-      .o_idx  (second_masked_idx),
-      .o_valid(second_masked_valid)
-  );
-
-  rpf_pick_first #(
-      .N(N)
-  ) u_second_any (
-      .i_vec  (want_rest),
-      .o_idx  (second_any_idx),
-      .o_valid(second_valid)
-  );
-
-  assign second_idx = second_masked_valid ? second_masked_idx : second_any_idx;
-
-  for (genvar index = 0; index < N; index++) begin : g_second
-    assign second_grant[index] = second_valid && (second_idx == IDX_W'(index));
-  end
+  // FIRST AND SECOND WINNERS
+  assign first_grant = masked_any ? masked_first : want_first;
+  assign second_grant = masked_two ? masked_second : masked_any ? unmasked_first : want_second;
+  assign first_idx = index_of(first_grant);
+  assign second_idx = index_of(second_grant);
+  assign first_valid = |i_want;
+  assign second_valid = |second_grant;
 
   // LATE DROP
   assign dropped = |(first_grant & i_drop);
