@@ -29,8 +29,9 @@ module rpf_rcl_cam
   localparam int unsigned D = NUM_DIR_SLICES;
 
   // A region has at most one region entry, and each of its granules at most one granule entry.
-  // Each match is one-hot, so every field is an AND-OR of the matching entry's row, and each row
-  // is first narrowed to the granule asked for.
+  // Each match is one-hot, so every field is an AND-OR of the matching entry's row. A region
+  // entry's row is narrowed to the granule asked for. A granule entry hits only on its own
+  // granule, so its row is read from the entry table ahead of the query.
   //
   // A claim outlives the release of its entry, so a claimed granule hits on its own and shows
   // as claimed, state I. A claim on its way to the tracker can no longer be taken, so it shows
@@ -38,11 +39,22 @@ module rpf_rcl_cam
   // taken, and no rule makes the directory name the released entry. Held U would make a
   // writeback's check claim for that entry. Where a new entry holds the region, its own state
   // is shown, and the orphan flag tells the directory that the claim is not that entry's.
-  logic    [E-1:0] region_vec[D];
-  logic    [E-1:0] single_vec[D];
-  logic    [G-1:0] cam_cells [D];
-  logic    [E-1:0] row_sent  [D];
-  gstate_e         row_held  [D] [E];
+  logic    [E-1:0] region_vec  [D];
+  logic    [E-1:0] single_vec  [D];
+  logic    [G-1:0] cam_cells   [D];
+  logic    [E-1:0] row_sent    [D];
+  gstate_e         row_held    [D] [E];
+
+  // GRANULE ENTRY ROWS
+  gstate_e         single_held [E];
+  logic    [E-1:0] single_sent;
+
+  always_comb begin
+    for (int unsigned e = 0; e < E; e++) begin
+      single_held[e] = i_held[e][i_single_gidx[e]];
+      single_sent[e] = i_sent[e][i_single_gidx[e]];
+    end
+  end
 
   for (genvar d = 0; d < D; d++) begin : g_cam
     always_comb begin
@@ -50,13 +62,16 @@ module rpf_rcl_cam
       rcl_hit_t region_hit;
       rcl_hit_t single_hit;
       logic     same_region;
+      logic     live;
       cam_cells[d] = G'(1) << i_cam_gidx[d];
       region_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
       single_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
+      live         = 1'b0;
       for (int unsigned e = 0; e < E; e++) begin
         same_region = i_valid[e] && (i_region[e] == i_cam_region[d]);
         region_vec[d][e] = same_region && !i_single[e];
         single_vec[d][e] = same_region && i_single[e] && (i_single_gidx[e] == i_cam_gidx[d]);
+        live = live || (same_region && (!i_single[e] || (i_single_gidx[e] == i_cam_gidx[d])));
         row_sent[d][e] = |(i_sent[e] & cam_cells[d]);
         row_held[d][e] = GS_I;
         for (int unsigned g = 0; g < G; g++) begin
@@ -74,19 +89,32 @@ module rpf_rcl_cam
         if (single_vec[d][e]) begin
           single_hit.hit = 1'b1;
           single_hit.entry = single_hit.entry | RCL_ID_W'(e);
-          single_hit.gstate = gstate_e'(single_hit.gstate | row_held[d][e]);
-          single_hit.msg_sent = single_hit.msg_sent | row_sent[d][e];
+          single_hit.gstate = gstate_e'(single_hit.gstate | single_held[e]);
+          single_hit.msg_sent = single_hit.msg_sent | single_sent[e];
         end
       end
 
+      // Combined fields
+      // These equal rcl_cam_combine of the two hits and the claim, written flat because the
+      // lookup is timed from port to port. A hit's fields are zero unless it hits, so the granule
+      // entry's are ORed in and only the region entry's wait for the granule hit. The live flag
+      // comes from the entries directly rather than from the two hits.
       cam = '0;
+      cam.hit = live || i_claimed[d] || i_leaving[d];
+      cam.live = live;
+      cam.entry = single_hit.entry | (single_hit.hit ? '0 : region_hit.entry);
+      cam.gstate = gstate_e'(single_hit.gstate | (single_hit.hit ? GS_I : region_hit.gstate) |
+          ((!live && i_leaving[d]) ? GS_S : GS_I));
+      cam.msg_sent = single_hit.msg_sent || (!single_hit.hit && region_hit.msg_sent) ||
+          (!live && i_leaving[d]);
+      cam.ue = !single_hit.hit && region_hit.ue;
       cam.claimed = i_claimed[d];
       cam.claim_line = i_claim_line[d];
       cam.orphan = i_orphan[d];
       cam.leaving = i_leaving[d];
       cam.region = region_hit;
       cam.single = single_hit;
-      o_cam[d] = rcl_cam_combine(cam);
+      o_cam[d] = cam;
     end
   end
 
