@@ -60,14 +60,11 @@ module rpf_rcl_issue
   // Entries take turns, and each entry walks its own granules from where it last stopped.
   logic     [E-1:0][G-1:0] candidate;
   logic     [E-1:0]        entry_req;
+  logic     [E-1:0]        entry_grant;
   rcl_id_t                 pick_entry;
   logic                    pick_any;
   gidx_t                   next_gidx_r          [E];
-  logic     [G-1:0]        pick_vec;
-  logic     [G-1:0]        pick_upper;
-  gidx_t                   upper_gidx;
-  logic                    upper_any;
-  gidx_t                   lower_gidx;
+  gidx_t    [E-1:0]        walk_gidx;
   gidx_t                   pick_gidx;
   logic                    choose;
 
@@ -91,37 +88,44 @@ module rpf_rcl_issue
       .i_rst_n      (i_rst_n),
       .i_req        (entry_req),
       .i_advance    (choose),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The index is enough.
-      .o_grant      (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_grant      (entry_grant),
       .o_grant_idx  (pick_entry),
       .o_grant_valid(pick_any)
   );
 
-  assign pick_vec   = candidate[pick_entry];
-  assign pick_upper = pick_vec & ({G{1'b1}} << next_gidx_r[pick_entry]);
+  // Every entry finds its next granule before the arbiter's choice is known, so the choice
+  // only selects a result and the walk registers load from their own entry.
+  for (genvar e = 0; e < E; e++) begin : g_walk
+    logic  [G-1:0] upper_vec;
+    gidx_t         upper_gidx;
+    logic          upper_any;
+    gidx_t         lower_gidx;
 
-  rpf_pick_first #(
-      .N(G)
-  ) u_pick_upper (
-      .i_vec  (pick_upper),
-      .o_idx  (upper_gidx),
-      .o_valid(upper_any)
-  );
+    assign upper_vec = candidate[e] & ({G{1'b1}} << next_gidx_r[e]);
 
-  rpf_pick_first #(
-      .N(G)
-  ) u_pick_lower (
-      .i_vec  (pick_vec),
-      .o_idx  (lower_gidx),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // The chosen entry has a candidate, so one of the two picks finds it.
-      .o_valid()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+    rpf_pick_first #(
+        .N(G)
+    ) u_pick_upper (
+        .i_vec  (upper_vec),
+        .o_idx  (upper_gidx),
+        .o_valid(upper_any)
+    );
 
-  assign pick_gidx = upper_any ? upper_gidx : lower_gidx;
+    rpf_pick_first #(
+        .N(G)
+    ) u_pick_lower (
+        .i_vec  (candidate[e]),
+        .o_idx  (lower_gidx),
+        /* verilator lint_off PINCONNECTEMPTY */
+        // An entry that is chosen has a candidate, so one of the two picks finds it.
+        .o_valid()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    assign walk_gidx[e] = upper_any ? upper_gidx : lower_gidx;
+  end
+
+  assign pick_gidx = walk_gidx[pick_entry];
   assign choose = advance && pick_any;
 
   always_ff @(posedge i_clk) begin
@@ -129,13 +133,17 @@ module rpf_rcl_issue
       for (int unsigned e = 0; e < E; e++) begin
         next_gidx_r[e] <= '0;
       end
-    end else if (choose) begin
-      next_gidx_r[pick_entry] <= pick_gidx + 1'b1;
+    end else begin
+      for (int unsigned e = 0; e < E; e++) begin
+        if (choose && entry_grant[e]) begin
+          next_gidx_r[e] <= walk_gidx[e] + 1'b1;
+        end
+      end
     end
   end
 
   // S1
-  assign o_trk_cam_valid = s1_valid_r;
+  assign o_trk_cam_valid   = s1_valid_r;
   assign o_trk_cam_granule = s1_granule_r;
   assign o_snp_cam_granule = s2_granule_r;
 
