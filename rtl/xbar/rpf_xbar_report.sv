@@ -82,26 +82,96 @@ module rpf_xbar_report
   assign o_trk_rsp_done_entry = done_entry_r;
 
   // PROTOCOL AND POISON EVENTS
-  logic                          err_any;
-  logic       [       SLICE_W:0] err_idx;
-  logic       [2*NUM_SLICES-1:0] err_all_grant;
-  err_event_t [2*NUM_SLICES-1:0] err_all_event;
-  err_event_t                    err_r;
+  // The first-error registers take the first event that reaches them, so the events go out
+  // oldest first, and events that arrived in one cycle go by type, then slice port. The
+  // ingress port and the snoop port of one slice tie, and the ingress port goes first.
+  localparam int unsigned NUM_ERR_PORTS = 2 * NUM_SLICES;
+  localparam int unsigned ERR_IDX_W = $clog2(NUM_ERR_PORTS);
+  localparam int unsigned ERR_RANK_W = 1 + $bits(way_t);
 
+  logic       [NUM_ERR_PORTS-1:0]                    err_req;
+  err_event_t [NUM_ERR_PORTS-1:0]                    err_all_event;
+  logic       [NUM_ERR_PORTS-1:0][   ERR_RANK_W-1:0] err_rank;
+  logic       [NUM_ERR_PORTS-1:0]                    err_held_r;  // waited since an earlier cycle
+  logic       [NUM_ERR_PORTS-1:0]                    err_new;
+  logic       [NUM_ERR_PORTS-1:0][NUM_ERR_PORTS-1:0] err_older_r;  // row older than column
+  logic       [NUM_ERR_PORTS-1:0][NUM_ERR_PORTS-1:0] err_before;
+  logic       [NUM_ERR_PORTS-1:0]                    err_all_grant;
+  logic                                              err_any;
+  logic       [    ERR_IDX_W-1:0]                    err_idx;
+  err_event_t                                        err_pick;
+  err_event_t                                        err_r;
+
+  assign err_req = {i_snp_err_req, i_err_req};
   assign err_all_event = {i_snp_err_event, i_err_event};
 
-  rpf_rr_arb #(
-      .N(2 * NUM_SLICES)
-  ) u_err_arb (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        ({i_snp_err_req, i_err_req}),
-      .i_advance    (err_any),
-      .o_grant      (err_all_grant),
-      .o_grant_idx  (err_idx),
-      .o_grant_valid(err_any)
-  );
+  // Slice protocol errors (type 8) rank ahead of poison (type 10), and the ports report no
+  // other type.
+  always_comb begin
+    for (int unsigned source = 0; source < NUM_ERR_PORTS; source++) begin
+      err_rank[source] = {err_all_event[source].err == ERR_POISON, err_all_event[source].way};
+      err_new[source]  = err_req[source] && !err_held_r[source];
+    end
+  end
 
+  // AGE ORDER
+  always_comb begin
+    for (int unsigned row = 0; row < NUM_ERR_PORTS; row++) begin
+      for (int unsigned column = 0; column < NUM_ERR_PORTS; column++) begin
+        if (row == column) begin
+          err_before[row][column] = 1'b0;
+        end else if (err_new[row] && err_new[column]) begin
+          err_before[row][column] = err_rank[row] < err_rank[column] ||
+              (err_rank[row] == err_rank[column] && row < column);
+        end else if (err_new[row] || err_new[column]) begin
+          err_before[row][column] = err_new[column];
+        end else if (row < column) begin
+          err_before[row][column] = err_older_r[row][column];
+        end else begin
+          err_before[row][column] = !err_older_r[column][row];
+        end
+      end
+    end
+  end
+
+  // Only the upper triangle is kept, and the lower one is its complement.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_held_r <= '0;
+      for (int unsigned row = 0; row < NUM_ERR_PORTS; row++) begin
+        for (int unsigned column = 0; column < NUM_ERR_PORTS; column++) begin
+          err_older_r[row][column] <= row < column;
+        end
+      end
+    end else begin
+      err_held_r <= err_req & ~err_all_grant;
+      for (int unsigned row = 0; row < NUM_ERR_PORTS; row++) begin
+        for (int unsigned column = 0; column < NUM_ERR_PORTS; column++) begin
+          err_older_r[row][column] <= row < column && err_before[row][column];
+        end
+      end
+    end
+  end
+
+  // GRANT
+  always_comb begin
+    err_idx  = '0;
+    err_pick = '0;
+    for (int unsigned source = 0; source < NUM_ERR_PORTS; source++) begin
+      err_all_grant[source] = err_req[source];
+      for (int unsigned other = 0; other < NUM_ERR_PORTS; other++) begin
+        if (err_req[other] && err_before[other][source]) begin
+          err_all_grant[source] = 1'b0;
+        end
+      end
+      if (err_all_grant[source]) begin
+        err_idx  = err_idx | ERR_IDX_W'(source);
+        err_pick = err_pick | err_all_event[source];
+      end
+    end
+  end
+
+  assign err_any = |err_req;
   assign {o_snp_err_grant, o_err_grant} = err_all_grant;
 
   always_ff @(posedge i_clk) begin
@@ -114,12 +184,12 @@ module rpf_xbar_report
 
   always_ff @(posedge i_clk) begin
     if (err_any) begin
-      err_r.err      <= err_all_event[err_idx].err;
-      err_r.unit     <= err_all_event[err_idx].unit;
-      err_r.addr     <= err_all_event[err_idx].addr;
-      err_r.syndrome <= err_all_event[err_idx].syndrome;
-      err_r.set      <= err_all_event[err_idx].set;
-      err_r.way      <= err_all_event[err_idx].way;
+      err_r.err      <= err_pick.err;
+      err_r.unit     <= err_pick.unit;
+      err_r.addr     <= err_pick.addr;
+      err_r.syndrome <= err_pick.syndrome;
+      err_r.set      <= err_pick.set;
+      err_r.way      <= err_pick.way;
     end
   end
 
@@ -298,5 +368,25 @@ module rpf_xbar_report
   assign o_snp_msg_rsp = snp_rpt_r;
   assign o_rcl_msg_rsp_valid = rcl_rpt_valid_r;
   assign o_rcl_msg_rsp = rcl_rpt_r;
+
+  // ASSERTIONS
+  a_err_grant_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(err_all_grant));
+
+  a_err_grant_any :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_any == (|err_all_grant));
+
+  a_err_held_until_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_held_r & ~err_req) == '0);
+
+  a_err_oldest_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |(err_held_r & err_req) |-> |(err_held_r & err_all_grant));
+
+  for (genvar source = 0; source < NUM_ERR_PORTS; source++) begin : g_err_type
+    a_err_type_ranked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        err_req[source] |-> err_all_event[source].err inside {ERR_PROTOCOL, ERR_POISON});
+  end
 
 endmodule
