@@ -403,6 +403,8 @@ module tb_slice_xbar;
   int unsigned bad_sent = 0;
   int unsigned atm_gen_out[NUM_SLICES];  // atomics generated and not yet answered
   bit force_fifth = 1'b0;
+  int bad_roll = -1;  // directed: fixes the kind of a bad request
+  bit all_poison = 1'b0;  // directed: every poison bit of the first beat set
   int unsigned broken_wb = 0;  // writebacks whose line the crossbar must give back
   int unsigned wb_line_frees = 0;
   int unsigned events_seen[int];  // by type and code, for the summary
@@ -455,6 +457,9 @@ module tb_slice_xbar;
     flit.fence_kind = fence_kind_e'(rnd(2));
     flit.fence_scope = fence_scope_e'(rnd(2));
     flit.poison = chance(10) ? beat_poison_t'(rnd(16)) : '0;
+    if (all_poison) begin
+      flit.poison = '1;
+    end
     flit.data = rnd_beat();
     is_bad = 1'b0;
     if (kind_roll < mix_read) begin
@@ -472,6 +477,9 @@ module tb_slice_xbar;
       flit.addr = rnd_addr();
     end else begin
       int unsigned roll = rnd(100);
+      if (bad_roll >= 0) begin
+        roll = bad_roll;
+      end
       is_bad = 1'b1;
       if (roll < 10) begin
         flit.op = sreq_op_e'(3'd7);
@@ -882,6 +890,101 @@ module tb_slice_xbar;
     end
   endfunction
 
+  // ERROR EVENT ORDER
+  // Events waiting at the ports reach o_err oldest first, and those that arrived in one cycle
+  // by type code, then slice port, then ingress before snoop port.
+  localparam int unsigned NUM_EVT_SOURCES = 2 * NUM_SLICES;
+
+  bit          evt_waiting     [NUM_EVT_SOURCES];
+  longint      evt_arrival     [NUM_EVT_SOURCES];
+  bit          order_due = 1'b0;
+  err_event_t  order_exp;
+  int unsigned order_checked = 0;
+  int unsigned order_contests = 0;  // picks made among two or more waiting events
+  bit          evt_log_on = 1'b0;
+  int unsigned evt_log_port[$];
+  err_type_e   evt_log_type[$];
+  int unsigned arrival_log_source[$];
+  longint      arrival_log_cycle[$];
+
+  function automatic err_event_t source_event(int unsigned source);
+    return source < NUM_SLICES ? u_dut.u_report.i_err_event[source] :
+        u_dut.u_report.i_snp_err_event[source-NUM_SLICES];
+  endfunction
+
+  function automatic int unsigned event_type_code(err_type_e kind);
+    return kind == ERR_PROTOCOL ? 8 : kind == ERR_POISON ? 10 : 16;
+  endfunction
+
+  function automatic bit event_goes_first(int unsigned source, int unsigned other);
+    err_event_t mine = source_event(source);
+    err_event_t theirs = source_event(other);
+    if (evt_arrival[source] != evt_arrival[other]) begin
+      return evt_arrival[source] < evt_arrival[other];
+    end
+    if (event_type_code(mine.err) != event_type_code(theirs.err)) begin
+      return event_type_code(mine.err) < event_type_code(theirs.err);
+    end
+    if (mine.way != theirs.way) begin
+      return mine.way < theirs.way;
+    end
+    return source < other;
+  endfunction
+
+  function automatic void check_event_order();
+    int best = -1;
+    int unsigned waiting = 0;
+    if (order_due) begin
+      check(err.valid && err.err == order_exp.err && err.way == order_exp.way &&
+                err.syndrome == order_exp.syndrome && err.addr == order_exp.addr, $sformatf(
+            "event order: got %s port %0d syndrome %h, expected %s port %0d syndrome %h",
+            err.valid ? err.err.name() : "none",
+            err.way,
+            err.syndrome,
+            order_exp.err.name(),
+            order_exp.way,
+            order_exp.syndrome
+            ));
+      order_checked++;
+    end else begin
+      check(!err.valid, "event order: event with none waiting");
+    end
+    order_due = 1'b0;
+    for (int unsigned source = 0; source < NUM_EVT_SOURCES; source++) begin
+      bit req = source < NUM_SLICES ? u_dut.u_report.i_err_req[source] :
+          u_dut.u_report.i_snp_err_req[source-NUM_SLICES];
+      if (req && !evt_waiting[source]) begin
+        evt_waiting[source] = 1'b1;
+        evt_arrival[source] = longint'(cycle);
+        if (evt_log_on) begin
+          arrival_log_source.push_back(source);
+          arrival_log_cycle.push_back(longint'(cycle));
+        end
+      end
+    end
+    for (int unsigned source = 0; source < NUM_EVT_SOURCES; source++) begin
+      if (evt_waiting[source]) begin
+        waiting++;
+        if (best < 0 || event_goes_first(source, best)) begin
+          best = int'(source);
+        end
+      end
+    end
+    if (best >= 0) begin
+      order_exp = source_event(best);
+      order_due = 1'b1;
+      evt_waiting[best] = 1'b0;
+      order_contests += waiting > 1 ? 1 : 0;
+    end
+  endfunction
+
+  function automatic void clear_event_order();
+    for (int unsigned source = 0; source < NUM_EVT_SOURCES; source++) begin
+      evt_waiting[source] = 1'b0;
+    end
+    order_due = 1'b0;
+  endfunction
+
   // ONE CYCLE OF THE MODELS
   // Outputs are sampled before the edge and inputs driven after it.
   task automatic tick();
@@ -982,6 +1085,11 @@ module tb_slice_xbar;
     end
 
     // Errors and events
+    check_event_order();
+    if (evt_log_on && err.valid) begin
+      evt_log_port.push_back(int'(err.way));
+      evt_log_type.push_back(err.err);
+    end
     check(evt_protocol == (err.valid && err.err == ERR_PROTOCOL),
           "o_evt_protocol differs from the protocol events on o_err");
     if (!err.valid) begin
@@ -1720,6 +1828,7 @@ module tb_slice_xbar;
         txn_busy[port][txn] = 1'b0;
       end
     end
+    clear_event_order();
     trk_pending.delete();
     atm_pending.delete();
     fence_pending.delete();
@@ -2208,6 +2317,99 @@ module tb_slice_xbar;
     drain("message order, response first");
   endtask
 
+  // DIRECTED: ORDER OF ERROR EVENTS
+  // Each round first reports a lone event from one port, which would move a round-robin pointer
+  // past the lower port of the round. A reserved op is a protocol error (type 8), and a
+  // poisoned atomic operand is poison (type 10).
+  task automatic send_bad_event(int unsigned port, bit poison);
+    mix_atomic = poison ? 1 : 0;
+    mix_bad = poison ? 0 : 1;
+    all_poison = poison;
+    gen_request(port, 0);
+    all_poison = 1'b0;
+  endtask
+
+  task automatic lone_event(int unsigned port);
+    send_bad_event(port, 1'b0);
+    run(20);
+    evt_log_port.delete();
+    evt_log_type.delete();
+    arrival_log_source.delete();
+    arrival_log_cycle.delete();
+  endtask
+
+  task automatic check_event_log(string round, int unsigned ports[$], err_type_e types[$]);
+    check(evt_log_port.size() == ports.size(), $sformatf(
+          "event order, %s: %0d events, expected %0d", round, evt_log_port.size(), ports.size()));
+    for (int index = 0; index < ports.size() && index < evt_log_port.size(); index++) begin
+      check(evt_log_port[index] == ports[index] && evt_log_type[index] == types[index],
+            $sformatf(
+            "event order, %s: event %0d from port %0d %s, expected port %0d %s",
+            round,
+            index,
+            evt_log_port[index],
+            evt_log_type[index].name(),
+            ports[index],
+            types[index].name()
+            ));
+    end
+  endtask
+
+  function automatic void check_same_arrival(string round, int unsigned count);
+    check(arrival_log_cycle.size() >= count, $sformatf(
+          "event order, %s: %0d events arrived", round, arrival_log_cycle.size()));
+    for (int index = 1; index < count && index < arrival_log_cycle.size(); index++) begin
+      check(arrival_log_cycle[index] == arrival_log_cycle[0], $sformatf(
+            "event order, %s: events did not arrive in one cycle", round));
+    end
+  endfunction
+
+  task automatic test_event_order();
+    set_quiet();
+    mix_read = 0;
+    mix_wb = 0;
+    mix_evict = 0;
+    mix_atomic = 0;
+    mix_fence = 0;
+    mix_bad = 0;
+    bad_roll = 0;
+    evt_log_on = 1'b1;
+
+    // equal types
+    lone_event(3);
+    send_bad_event(5, 1'b0);
+    send_bad_event(2, 1'b0);
+    run(20);
+    check_same_arrival("equal types", 2);
+    check_event_log("equal types", '{2, 5}, '{ERR_PROTOCOL, ERR_PROTOCOL});
+
+    // type ahead of port
+    lone_event(6);
+    send_bad_event(2, 1'b1);
+    send_bad_event(5, 1'b0);
+    run(20);
+    check_same_arrival("type ahead of port", 2);
+    check_event_log("type ahead of port", '{5, 2}, '{ERR_PROTOCOL, ERR_POISON});
+
+    // age ahead of type and port
+    lone_event(4);
+    send_bad_event(3, 1'b0);
+    send_bad_event(4, 1'b0);
+    send_bad_event(5, 1'b0);
+    run(1);
+    send_bad_event(0, 1'b0);
+    run(20);
+    check_same_arrival("age", 3);
+    check(arrival_log_cycle.size() == 4 && arrival_log_cycle[3] == arrival_log_cycle[0] + 1,
+          "event order, age: port 0 did not arrive one cycle after the others");
+    check_event_log("age", '{3, 4, 5, 0}, '{ERR_PROTOCOL, ERR_PROTOCOL, ERR_PROTOCOL,
+                                              ERR_PROTOCOL});
+
+    evt_log_on = 1'b0;
+    bad_roll = -1;
+    drain("event order");
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -2261,6 +2463,7 @@ module tb_slice_xbar;
     test_short_rate();
     test_fifth_atomic();
     test_message_order();
+    test_event_order();
 
     set_random_traffic();
     run(RANDOM_CYCLES);
@@ -2295,7 +2498,10 @@ module tb_slice_xbar;
     foreach (events_seen[key]) begin
       $display("  event type %0d code %0d: %0d", key / 16, key % 16, events_seen[key]);
     end
+    check(order_contests > 0, "no event was picked among two or more waiting");
     $display("  messages taken while a response for their granule waited: %0d", order_meetings);
+    $display("  events checked for order: %0d, %0d picked among others", order_checked,
+             order_contests);
     $display("tb_slice_xbar seed %0d: %0d cycles, %0d checks, %0d errors, %0d bad requests", seed,
              cycle, checks, errors, bad_sent);
     if (errors != 0) begin
