@@ -185,6 +185,7 @@ module rpf_top
   logic snp_txrsp_ready;
   snp_txrsp_t snp_txrsp;
   logic snp_txdat_valid;
+  logic snp_txdat_sent;  // last beat of a SnpRespData on the link
   logic snp_txdat_ready;
   snp_txdat_t snp_txdat;
   logic snp_msg_valid;
@@ -647,6 +648,8 @@ module rpf_top
   );
 
   // SNOOP ENGINE
+  assign snp_txdat_sent = o_txdat_valid && (o_txdat.op == FDAT_SNP_RESP_DATA) && o_txdat.beat;
+
   rpf_snoop_engine u_snoop_engine (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -660,6 +663,7 @@ module rpf_top
       .o_txdat_valid     (snp_txdat_valid),
       .i_txdat_ready     (snp_txdat_ready),
       .o_txdat           (snp_txdat),
+      .i_txdat_sent      (snp_txdat_sent),
       .o_dir_lookup_valid(snp_lookup_valid),
       .i_dir_lookup_ready(snp_lookup_ready),
       .o_dir_lookup      (snp_lookup),
@@ -1058,6 +1062,18 @@ module rpf_top
   c_error_11_dir_ce :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     error_seen[11]);
+
+  // PARKED FENCE STAMPS
+  // A stamp parked under a recall claim's line leaves only when a snoop takes the claim or the
+  // claim is allocated in the tracker, so the line must hold the claim while the stamp waits.
+  // Neither unit has a port for its half, so both are read by name here, in simulation only.
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_parked_assert
+    a_parked_stamp_claimed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_req_tracker.u_fence.parked_valid_r[line] |->
+          u_recall_engine.u_lines.state_r[line] inside
+          {rpf_rcl_pkg::LN_CLAIM, rpf_rcl_pkg::LN_ARM, rpf_rcl_pkg::LN_OFFER});
+  end
 `endif
 
 endmodule
