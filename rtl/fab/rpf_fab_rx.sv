@@ -216,14 +216,14 @@ module rpf_fab_rx
     o_rsp_id_err = '0;
     if (snp_drop) begin
       // The header is not trusted, so its granule is not reported.
-      o_snp_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+      o_snp_err = fab_error(ERR_HDR_PARITY, '0, 8'(RX_CHAN_SNP));
     end
     if (snp_push && snp_op_reserved) begin
       o_snp_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
       o_snp_err.syndrome = unexpected_syndrome(i_rxsnp.txn, 3'(i_rxsnp.op), RX_CHAN_SNP);
     end
     if (rsp_drop) begin
-      o_rsp_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+      o_rsp_err = fab_error(ERR_HDR_PARITY, '0, 8'(RX_CHAN_RSP));
     end
     if (rsp_push && i_rxrsp.result_poison) begin
       // The port does not know the granule of a far atomic, so none is reported.

@@ -243,7 +243,7 @@ module rpf_fab_rxdat
     o_id_err     = '0;
     o_poison_err = '0;
     if (drop) begin
-      o_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(0));
+      o_hdr_err = fab_error(ERR_HDR_PARITY, '0, 8'(RX_CHAN_DAT));
     end
     if (pop && (head.hdr.parity_bad != '0)) begin
       o_word_err = fab_error(ERR_DATA_PARITY, head_addr, 8'(head.hdr.parity_bad));
