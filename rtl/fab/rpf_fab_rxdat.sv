@@ -56,15 +56,20 @@ module rpf_fab_rxdat
 
   // RX BUFFER
   // Data and headers sit in two FIFOs that push and pop together, because synthesis builds no flop
-  // array over 4,096 bits. The data FIFO is exactly that size.
-  logic                             push_ready;
-  logic                             head_valid;
-  logic                             hdr_push_ready;
-  logic                             hdr_head_valid;
-  logic                             pop;
-  rxdat_entry_t                     head;
-  logic         [RXDAT_COUNT_W-1:0] count;
-  logic         [RXDAT_COUNT_W-1:0] hdr_count;
+  // array over 4,096 bits. The data FIFO is exactly that size. The opcode has a third FIFO, since
+  // the header entry has no field for it.
+  logic                                push_ready;
+  logic                                head_valid;
+  logic                                hdr_push_ready;
+  logic                                hdr_head_valid;
+  logic                                op_push_ready;
+  logic                                op_head_valid;
+  logic                                pop;
+  rxdat_entry_t                        head;
+  logic         [$bits(fdat_op_e)-1:0] head_op;
+  logic         [   RXDAT_COUNT_W-1:0] count;
+  logic         [   RXDAT_COUNT_W-1:0] hdr_count;
+  logic         [   RXDAT_COUNT_W-1:0] op_count;
 
   rpf_fifo #(
       .WIDTH(DATA_W),
@@ -96,6 +101,21 @@ module rpf_fab_rxdat
       .o_count     (hdr_count)
   );
 
+  rpf_fifo #(
+      .WIDTH($bits(fdat_op_e)),
+      .DEPTH(RXDAT_CREDITS)
+  ) u_op_buffer (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push),
+      .o_push_ready(op_push_ready),
+      .i_push_data (i_rxdat.op),
+      .o_pop_valid (op_head_valid),
+      .i_pop_ready (pop),
+      .o_pop_data  (head_op),
+      .o_count     (op_count)
+  );
+
   rpf_fab_rx_credit #(
       .CREDITS(RXDAT_CREDITS),
       .COUNT_W(RXDAT_COUNT_W)
@@ -111,7 +131,8 @@ module rpf_fab_rxdat
 
   // LOOKUP AND WRITE STAGE
   // The fill line is looked up from the buffer head, which is a register, and the answer is
-  // registered with the beat for the line buffer write.
+  // registered with the beat for the line buffer write. A beat with another opcode than CompData
+  // is dropped like one that names no waiting entry.
   logic         look_ok;
   logic         write_valid_r;
   logic         write_done;
@@ -121,7 +142,7 @@ module rpf_fab_rxdat
   assign write_done = write_valid_r && i_lb_wr_ready;
   assign pop = head_valid && (!write_valid_r || write_done);
   assign o_trk_lookup_entry = entry_of_txn(head.hdr.txn);
-  assign look_ok = i_trk_lookup_ok && txn_is_entry(head.hdr.txn);
+  assign look_ok = i_trk_lookup_ok && txn_is_entry(head.hdr.txn) && head_op == FDAT_COMP_DATA;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -253,7 +274,7 @@ module rpf_fab_rxdat
     end
     if (pop && !look_ok) begin
       o_id_err = fab_error(ERR_UNKNOWN_ID, '0, '0);
-      o_id_err.syndrome = unexpected_syndrome(head.hdr.txn, 3'(FDAT_COMP_DATA), RX_CHAN_DAT);
+      o_id_err.syndrome = unexpected_syndrome(head.hdr.txn, 3'(head_op), RX_CHAN_DAT);
     end
   end
 
@@ -261,12 +282,13 @@ module rpf_fab_rxdat
   a_buffer_space :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> push_ready);
 
-  a_comp_data_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> i_rxdat.op == FDAT_COMP_DATA);
-
   a_buffers_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       hdr_count == count && hdr_head_valid == head_valid && hdr_push_ready == push_ready);
+
+  a_op_buffer_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      op_count == count && op_head_valid == head_valid && op_push_ready == push_ready);
 
   a_count_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count) <= RXDAT_CREDITS);
