@@ -376,6 +376,7 @@ module rpf_fabric_port_tb;
   int unsigned seen_word_errors;
   int unsigned seen_id_errors;
   int unsigned id_syndromes[$];  // txn, opcode and channel of each unknown-id flit sent
+  int unsigned hdr_syndromes[$];  // channel of each flit sent with a bad header
   int unsigned seen_parity_events;
 
   // Coverage of the interesting cases, printed at the end
@@ -881,7 +882,17 @@ module rpf_fabric_port_tb;
     if (o_err.valid) begin
       if (o_err.unit != UNIT_FABRIC) fail("error record names another unit");
       case (o_err.err)
-        ERR_HDR_PARITY: seen_hdr_errors++;
+        ERR_HDR_PARITY: begin
+          int where[$];
+          seen_hdr_errors++;
+          where = hdr_syndromes.find_first_index(item) with (item == 32'(o_err.syndrome));
+          if (where.size() == 0) begin
+            fail($sformatf("header parity record syndrome %h matches no flit sent", o_err.syndrome));
+          end else begin
+            hdr_syndromes.delete(where[0]);
+          end
+          if (o_err.addr != '0) fail($sformatf("header parity record address %h", o_err.addr));
+        end
         ERR_DATA_PARITY: seen_word_errors++;
         ERR_UNKNOWN_ID: begin
           int where[$];
@@ -1220,6 +1231,7 @@ module rpf_fabric_port_tb;
       if (allow_junk && chance(3)) begin
         flit.parity = !flit.parity;
         expect_hdr_errors++;
+        hdr_syndromes.push_back(32'(RX_CHAN_SNP));
       end else begin
         snp_req_t req;
         req.op = flit.op;
@@ -1322,6 +1334,7 @@ module rpf_fabric_port_tb;
       1: begin
         flit.parity = !flit.parity;
         expect_hdr_errors++;
+        hdr_syndromes.push_back(32'(RX_CHAN_RSP));
       end
       2: begin
         expect_id_errors++;
@@ -1374,6 +1387,7 @@ module rpf_fabric_port_tb;
       1: begin
         flit.hdr_parity = !flit.hdr_parity;
         expect_hdr_errors++;
+        hdr_syndromes.push_back(32'(RX_CHAN_DAT));
       end
       2: begin
         expect_id_errors++;
@@ -1892,9 +1906,14 @@ module rpf_fabric_port_tb;
   // UNEXPECTED AND POISONED HOME FLITS
   // One directed flit every few cycles on a quiet link: a reserved snoop
   // opcode, credit type 3 on PCrdGrant and RetryAck, reserved response
-  // opcodes, and a poisoned Comp beside a poisoned CompData beat.
+  // opcodes, a poisoned Comp beside a poisoned CompData beat, RXDAT beats
+  // with other opcodes than CompData for a read that waits, and a bad header
+  // on each channel.
   localparam int unsigned UNEXPECTED_GAP = 4;
-  localparam int unsigned NUM_UNEXPECTED = 8;
+  localparam int unsigned NUM_UNEXPECTED = 13;
+  localparam int unsigned WAITING_READ = 5;  // entry made to wait for data for the RXDAT opcodes
+
+  bit waiting_read_made;
 
   function automatic void send_unexpected(int unsigned which);
     rsp_item_t rsp;
@@ -1938,7 +1957,7 @@ module rpf_fabric_port_tb;
         rsp.flit.txn = fab_txn_t'($urandom_range(NUM_USED_ENTRIES - 1, 0));
         rsp.kind = 0;
       end
-      default: begin
+      7: begin
         dat_item_t dat;
         dat.flit = '0;
         dat.flit.op = FDAT_COMP_DATA;
@@ -1952,6 +1971,54 @@ module rpf_fabric_port_tb;
         rsp.flit.result = random64();
         rsp.flit.result_poison = 1'b1;
       end
+      8, 9: begin
+        dat_item_t dat;
+        if (which == 8) begin
+          entry_state[WAITING_READ] = ENTRY_SENT;
+          entry_req[WAITING_READ].op = FREQ_READ_SHARED;
+          entry_req[WAITING_READ].addr = addr_t'(random64());
+          fill[WAITING_READ].beats_sent = 0;
+          first_seen[WAITING_READ] = 1'b0;
+          waiting_read_made = 1'b1;
+        end
+        dat.flit = '0;
+        dat.flit.op = which == 8 ? FDAT_SNP_RESP_DATA : fdat_op_e'(3);
+        dat.flit.txn = fab_txn_t'(WAITING_READ);
+        dat.flit.beat = which == 9;
+        dat.flit.data = random_beat();
+        dat.kind = 2;
+        send_dat(dat);
+        return;
+      end
+      10: begin
+        rsp.flit.op = FRXRSP_COMP;
+        rsp.flit.txn = fab_txn_t'($urandom_range(NUM_USED_ENTRIES - 1, 0));
+        rsp.kind = 1;
+      end
+      11: begin
+        dat_item_t dat;
+        dat.flit = '0;
+        dat.flit.op = FDAT_COMP_DATA;
+        dat.flit.txn = fab_txn_t'(WAITING_READ);
+        dat.flit.data = random_beat();
+        dat.kind = 1;
+        send_dat(dat);
+        return;
+      end
+      default: begin
+        fsnp_t flit;
+        flit.op = FSNP_SHARED;
+        flit.txn = fab_txn_t'(next_snp_txn);
+        flit.granule = granule_t'(random64());
+        flit.parity = !even_fsnp(flit);
+        next_snp_txn++;
+        expect_hdr_errors++;
+        hdr_syndromes.push_back(32'(RX_CHAN_SNP));
+        snp_credits--;
+        i_rxsnp_valid <= 1'b1;
+        i_rxsnp <= flit;
+        return;
+      end
     endcase
     if (which inside {1, 2}) rsp.flit.pcrd_type = pcrd_type_e'(3);
     send_rsp(rsp);
@@ -1961,12 +2028,23 @@ module rpf_fabric_port_tb;
     i_rxsnp_valid <= 1'b0;
     i_rxrsp_valid <= 1'b0;
     i_rxdat_valid <= 1'b0;
+    if (waiting_read_made && o_lb_wr_valid) begin
+      fail($sformatf("fill write to line %0d while only other opcodes than CompData came",
+                     o_lb_wr.line));
+    end
     if (step < NUM_UNEXPECTED) begin
       if (cycle == step_start + UNEXPECTED_GAP) begin
         send_unexpected(step);
         step++;
         step_start = cycle;
       end
+    end else if (step == NUM_UNEXPECTED && waiting_read_made && cycle >= step_start + SETTLE) begin
+      if (first_seen[WAITING_READ]) begin
+        fail("an RXDAT beat with another opcode than CompData was taken as read data");
+      end
+      entry_state[WAITING_READ] = ENTRY_FREE;
+      waiting_read_made = 1'b0;
+      step_start = cycle;
     end else if (step == NUM_UNEXPECTED && quiet() && cycle >= step_start + SETTLE) begin
       check_rx_credits(RXSNP_CREDITS, "after the unexpected flits");
       check_error_counts("after the unexpected flits");
@@ -1974,8 +2052,8 @@ module rpf_fabric_port_tb;
         fail($sformatf("RXRSP poison records %0d for %0d poisoned flits",
                        seen_rsp_poison_records, count_rsp_poison_flits));
       end
-      if (poison_waiting != 0 || id_syndromes.size() != 0) begin
-        fail("an unexpected flit or poison event was not reported");
+      if (poison_waiting != 0 || id_syndromes.size() != 0 || hdr_syndromes.size() != 0) begin
+        fail("an unexpected flit, bad header or poison event was not reported");
       end
       step++;
       enter(PHASE_WITHHOLD);

@@ -12,7 +12,7 @@ FABRIC_PORT_SRCS := -F rtl/rpf_sim.f dv/fabric_port/rpf_fabric_port_tb.sv
 .PHONY: test-fabric-port
 test-fabric-port:
 	@mkdir -p $(FABRIC_PORT_DIR)
-	verilator --binary --timing --assert -Wall $(COV_VFLAGS) $(FABRIC_PORT_WAIVERS) -O1 -j 0 \
+	verilator --binary --timing --assert -Wall $(COV_VFLAGS) $(FABRIC_PORT_WAIVERS) -O1 -j $(JOBS) \
 		--x-initial unique --x-assign unique \
 		--top-module rpf_fabric_port_tb -Mdir $(FABRIC_PORT_DIR)/obj -o fabric_port_tb \
 		$(FABRIC_PORT_SRCS) > $(FABRIC_PORT_DIR)/build.log 2>&1 \
