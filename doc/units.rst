@@ -212,9 +212,11 @@ Units
    read and free ports, and ``rpf_xbar_report`` the done reports, error
    events, line lookups and engine reports. The error events of the eight
    ingress ports and the eight snoop-response ports wait in their ports and
-   leave for the register file one a cycle, in round-robin order, so events
-   of one cycle at several ports reach the first-error capture in different
-   cycles.
+   leave for the register file one a cycle, oldest first. An age matrix
+   orders the events that arrive in one cycle by type code, then slice port,
+   with the ingress port ahead of the snoop port of the same slice, so the
+   first event to reach the first-error capture is the one that the
+   specification names.
 
 ``rpf_req_tracker``
    64 entries, per-granule chains, request checks and completion updates
