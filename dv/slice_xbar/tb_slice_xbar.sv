@@ -907,6 +907,9 @@ module tb_slice_xbar;
   int unsigned arrival_log_source[$];
   longint      arrival_log_cycle[$];
 
+  // The netlist keeps no names of the report's inputs, so there the arrival of each event is not
+  // seen. The netlist run checks only the order at o_err of the directed rounds.
+`ifndef RPF_NETLIST
   function automatic err_event_t source_event(int unsigned source);
     return source < NUM_SLICES ? u_dut.u_report.i_err_event[source] :
         u_dut.u_report.i_snp_err_event[source-NUM_SLICES];
@@ -930,8 +933,10 @@ module tb_slice_xbar;
     end
     return source < other;
   endfunction
+`endif
 
   function automatic void check_event_order();
+`ifndef RPF_NETLIST
     int best = -1;
     int unsigned waiting = 0;
     if (order_due) begin
@@ -976,6 +981,7 @@ module tb_slice_xbar;
       evt_waiting[best] = 1'b0;
       order_contests += waiting > 1 ? 1 : 0;
     end
+`endif
   endfunction
 
   function automatic void clear_event_order();
@@ -2356,12 +2362,14 @@ module tb_slice_xbar;
   endtask
 
   function automatic void check_same_arrival(string round, int unsigned count);
+`ifndef RPF_NETLIST
     check(arrival_log_cycle.size() >= count, $sformatf(
           "event order, %s: %0d events arrived", round, arrival_log_cycle.size()));
     for (int index = 1; index < count && index < arrival_log_cycle.size(); index++) begin
       check(arrival_log_cycle[index] == arrival_log_cycle[0], $sformatf(
             "event order, %s: events did not arrive in one cycle", round));
     end
+`endif
   endfunction
 
   task automatic test_event_order();
@@ -2400,8 +2408,10 @@ module tb_slice_xbar;
     send_bad_event(0, 1'b0);
     run(20);
     check_same_arrival("age", 3);
+`ifndef RPF_NETLIST
     check(arrival_log_cycle.size() == 4 && arrival_log_cycle[3] == arrival_log_cycle[0] + 1,
           "event order, age: port 0 did not arrive one cycle after the others");
+`endif
     check_event_log("age", '{3, 4, 5, 0}, '{ERR_PROTOCOL, ERR_PROTOCOL, ERR_PROTOCOL,
                                               ERR_PROTOCOL});
 
@@ -2498,7 +2508,9 @@ module tb_slice_xbar;
     foreach (events_seen[key]) begin
       $display("  event type %0d code %0d: %0d", key / 16, key % 16, events_seen[key]);
     end
+`ifndef RPF_NETLIST
     check(order_contests > 0, "no event was picked among two or more waiting");
+`endif
     $display("  messages taken while a response for their granule waited: %0d", order_meetings);
     $display("  events checked for order: %0d, %0d picked among others", order_checked,
              order_contests);
