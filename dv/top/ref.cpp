@@ -1084,6 +1084,8 @@ void Ref::fence_offered(Fence& fence) {
       continue;
     }
     if (write.atomic >= 0) {
+      // A reset drops an atomic still open, far ones at the home included.
+      if (write.performed_by == BY_RESET) continue;
       // A near atomic is performed at its execution, which the ports do not
       // show, so only the far path is held to the release.
       Atomic& atomic = atomics_[write.atomic];
