@@ -350,3 +350,4 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The splits of the snoop engine, the tracker and the recall engine are not proved equivalent | `make equiv-rev` gave no verdict on any of the three (exit 2 at its wall budget of 1,200 s to 2,400 s, on a machine with other jobs). With the reference's x taken as a don't-care the tracker's check came much further (753 compare points left undecided instead of 14,317) but still ran out of time. The moved registers carry new instance names, which the checker has to pair by behaviour. Each split gave output identical to the unsplit unit on the seeds of its unit test, and the top-level suite passes on it. The crossbar and directory slice splits are proved (`make equiv-rev`, with the modules they left alone as black boxes) |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path met the clock by +266 ps in a timing query of an earlier unit run, and `make synth` on c9b6706 gives it +151 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
+| A release can complete before a recall's claimed writeback that carries one of its writes (known failure S5) | `random_all` seed 111 fails in `make test-top`. The slice's writeback of the granule is checked after the recall has ended and before the claimed writeback has a tracker entry, and the write counts as performed at that check. No directed test reaches the window yet |
