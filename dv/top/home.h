@@ -57,6 +57,10 @@ class Home {
   void cpu_request(int cpu, int op, u64 granule, int snoop_op = -1);
   void raw_snoop(int op, u64 granule);
   void raw_response(const FRxRsp& flit) { send_rsp(flit); }  // an RXRSP flit of the test's own
+  void raw_data(FDat flit) {  // an RXDAT flit of the test's own
+    flit.set_parity();
+    rxdat_q_.push_back({env_.cycle, flit});
+  }
   void corrupt_next(int channel, bool header);  // 0 RXSNP, 1 RXRSP, 2 RXDAT
   void poison_next_compdata(int mask) { poison_next_ = mask; }
   Data& memory(u64 granule);

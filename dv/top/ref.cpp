@@ -758,6 +758,9 @@ void Ref::rxsnp(const FSnp& flit) {
 void Ref::rxrsp(const FRxRsp& flit) {
   env_.note("RXRSP %s txn %d dbid %d type %d", frxrsp_name(flit.op), flit.txn, flit.dbid, flit.pcrd_type);
   if (!flit.parity_ok()) return;
+  // Reserved opcodes and credit type 3 are unexpected, and the agent drops them.
+  if (flit.op > FRXRSP_PCRD_GRANT) return;
+  if ((flit.op == FRXRSP_RETRY_ACK || flit.op == FRXRSP_PCRD_GRANT) && flit.pcrd_type > PCRD_ATOMIC) return;
   if (flit.op == FRXRSP_PCRD_GRANT) {
     grants_[flit.pcrd_type]++;
     return;
@@ -809,7 +812,7 @@ void Ref::rxrsp(const FRxRsp& flit) {
 
 void Ref::rxdat(const FDat& flit) {
   env_.note("RXDAT CompData txn %d dbid %d state %s beat %d", flit.txn, flit.dbid, gstate_name(flit.state), flit.beat);
-  if (!flit.hdr_parity_ok()) return;
+  if (!flit.hdr_parity_ok() || flit.op != FDAT_COMP_DATA) return;
   compdata_beats++;
   auto found = home_txns_.find(flit.txn);
   if (found == home_txns_.end()) return;
