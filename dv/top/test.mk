@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp tests_unexpected.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -49,7 +49,9 @@ TOP_DIRECTED := \
 	ras_recall_timeout ras_repeat_request atomic_far_retry_storm atomic_timeout_far atomic_timeout_acquisition \
 	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags \
 	ras_ue_both_tags_fatal atomic_granule_recall ras_repeat_after_refusal ras_ue_queued_writeback fence_wb_claim_snooped \
-	fence_wb_claim_timeout recall_message_then_evict recall_snoop_held_fill_writeback
+	fence_wb_claim_timeout recall_message_then_evict recall_snoop_held_fill_writeback \
+	unexpected_snoop_opcode unexpected_pcrd_type unexpected_rxrsp_opcode poison_rxrsp_far_atomic \
+	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
@@ -96,7 +98,9 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	review_held_fill_snoop_timer review_ue_held_fill_snoop review_atomic_result_recall review_timeout_first_beat \
 	recall_meets_evictions reset_held_state ras_ue_queue_full random_all random_reset_all atomic_timeout_far atomic_timeout_acquisition \
 	ras_repeat_request ras_repeat_after_refusal ras_ue_queued_writeback fence_wb_claim_snooped fence_wb_claim_timeout recall_message_then_evict recall_snoop_held_fill_writeback atomic_far_retry_storm \
-	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags ras_ue_both_tags_fatal
+	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags ras_ue_both_tags_fatal \
+	unexpected_snoop_opcode unexpected_pcrd_type unexpected_rxrsp_opcode poison_rxrsp_far_atomic \
+	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \
 	6:fence_release 7:snoop_miss \
