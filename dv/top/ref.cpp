@@ -811,7 +811,8 @@ void Ref::rxrsp(const FRxRsp& flit) {
 }
 
 void Ref::rxdat(const FDat& flit) {
-  env_.note("RXDAT CompData txn %d dbid %d state %s beat %d", flit.txn, flit.dbid, gstate_name(flit.state), flit.beat);
+  env_.note("RXDAT %s txn %d dbid %d state %s beat %d", flit.op == FDAT_COMP_DATA ? "CompData" : "other opcode", flit.txn,
+            flit.dbid, gstate_name(flit.state), flit.beat);
   if (!flit.hdr_parity_ok() || flit.op != FDAT_COMP_DATA) return;
   compdata_beats++;
   auto found = home_txns_.find(flit.txn);

@@ -268,7 +268,7 @@ static TestRegistration poison_rxrsp_far_atomic("poison_rxrsp_far_atomic", [](Be
   Tap record;
   tap(b, record);
   u64 granule = granule_on(4, 94);
-  u64 addr = (granule << 6) | 0x28;
+  u64 addr = (granule << 6) | 0x20;  // word 0 of beat 1, so both readings of the syndrome's word mask give bit 0
   int poisoned = 0, far_poisoned = 0;
   auto previous = b.monitor;
   b.monitor = [&](const AgentIn& in, const AgentOut& out) {
