@@ -57,12 +57,9 @@ static void expect_credits_back(Bench& b, const char* when) {
                   full[channel]);
 }
 
-// Fields that ErrorLog leaves unchecked, read with what the specification allows
-static void expect_addr(Bench& b, const char* when, std::vector<u64> allowed) {
+static void expect_addr(Bench& b, const char* when, u64 expected) {
   u64 addr = u64(b.apb_read(REG_ERR_ADDR_LO)) | u64(b.apb_read(REG_ERR_ADDR_HI)) << 32;
-  if (std::find(allowed.begin(), allowed.end(), addr) == allowed.end())
-    b.env.error("test: %s: ERR_ADDR reads %" PRIx64 ", expected %" PRIx64 "%s", when, addr, allowed[0],
-                allowed.size() > 1 ? " or the snooped granule" : "");
+  if (addr != expected) b.env.error("test: %s: ERR_ADDR reads %" PRIx64 ", expected %" PRIx64, when, addr, expected);
 }
 
 static void rearm(Bench& b, ErrorLog& log) {
@@ -147,13 +144,8 @@ static TestRegistration unexpected_snoop_opcode("unexpected_snoop_opcode", [](Be
       b.env.error("test: %s: answered with %d SnpResp and %d SnpRespData beats, expected %s", c.name, answers, data_beats,
                   c.store ? "two data beats" : "one SnpResp I");
 
-    ErrorEvent event = unexpected_event(txn, 3, CH_RXSNP);
-    event.check_addr = false;
-    bool captured = !log.valid;
-    log.log(event);
+    log.log(unexpected_event(txn, 3, CH_RXSNP));
     log.check(b, c.name);
-    // ERR_ADDR lists unexpected responses as having no address, and this is a snoop, so either is taken.
-    if (captured) expect_addr(b, c.name, {0, granule << 6});
     if (c.rearm) rearm(b, log);
   }
   expect_credits_back(b, "after the snoops");
@@ -169,6 +161,7 @@ static TestRegistration unexpected_pcrd_type("unexpected_pcrd_type", [](Bench& b
   ErrorLog log;
   Tap record;
   tap(b, record);
+  b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.retry_prob = 1;
   b.home.cfg.grant_delay_min = 400;
   b.home.cfg.grant_delay_max = 400;
@@ -259,7 +252,8 @@ static TestRegistration unexpected_rxrsp_opcode("unexpected_rxrsp_opcode", [](Be
 // The home holds the granule poisoned in every word, and snoops take the
 // atomic line until the granule goes far. Every Comp of a far atomic then
 // carries result_poison. The capture is rearmed between two such Comps, and
-// CNT_POISON must equal the poisoned flits seen at the ports.
+// CNT_POISON must equal the poisoned flits seen at the ports. The flit has no
+// address, so ERR_ADDR reads zero.
 static TestRegistration poison_rxrsp_far_atomic("poison_rxrsp_far_atomic", [](Bench& b) {
   start(b);
   use_atomics(b);
@@ -320,7 +314,7 @@ static TestRegistration poison_rxrsp_far_atomic("poison_rxrsp_far_atomic", [](Be
   if ((info & ~2u) != expected) b.env.error("test: ERR_INFO reads %08x, expected %08x with any OVERFLOW", info, expected);
   u32 syndrome = b.apb_read(REG_ERR_SYNDROME);
   if (syndrome != 0x11) b.env.error("test: ERR_SYNDROME reads %08x, expected 00000011 (word 0, source RXRSP)", syndrome);
-  expect_addr(b, "poisoned far atomic result", {granule << 6});
+  expect_addr(b, "poisoned far atomic result", 0);
 
   take_lines(b, {granule});
   b.monitor = previous;
@@ -355,7 +349,7 @@ static TestRegistration parity_hdr_syndrome("parity_hdr_syndrome", [](Bench& b) 
     header.syndrome = u32(channel);
     log.log(header);
     log.check(b, channel == CH_RXRSP ? "header parity on RXRSP" : "header parity on RXDAT");
-    expect_addr(b, "header parity", {0});
+    expect_addr(b, "header parity", 0);
     expect_credits_back(b, "after the drop");
     b.reset(3);
     start(b);
@@ -372,6 +366,7 @@ static TestRegistration unexpected_rxdat_opcode("unexpected_rxdat_opcode", [](Be
   Tap record;
   tap(b, record);
   b.home.cfg.latency = 500;
+  b.home.cfg.unique_on_shared_prob = 0;
   u64 granule = granule_on(1, 97);
   issue(b, 1, SREQ_READ_SHARED, granule);
   b.run_until([&] { return txn_for(record, granule) >= 0; }, 500, "ReadShared");
@@ -400,7 +395,7 @@ static TestRegistration unexpected_rxdat_opcode("unexpected_rxdat_opcode", [](Be
     b.run(30);
     log.log(unexpected_event(c.txn, c.op, CH_RXDAT));
     log.check(b, c.name);
-    expect_addr(b, c.name, {0});
+    expect_addr(b, c.name, 0);
     if (c.rearm) rearm(b, log);
   }
   settle(b, 5000);
