@@ -249,9 +249,10 @@ module rpf_dir_decide
               res = DRES_WB_TAKEN;
               // The recall's claim, held or on its way to the tracker, carries the data on, so
               // the writeback's fence stamp goes with it. A claim that a snoop took at P3 in the
-              // cycle before still hits here without its claimed and orphan flags, and the stamp
-              // must not go to its line, because the SnpRespData carries the data.
-              if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.orphan)) begin
+              // cycle before still hits here without its claimed, leaving and orphan flags, and
+              // the stamp must not go to its line, because the SnpRespData carries the data.
+              if (recall && (i_lookup.rcl.claimed || i_lookup.rcl.leaving || i_lookup.rcl.orphan))
+              begin
                 trk_cmd_valid = 1'b1;
                 trk_cmd = '{cmd: TCMD_WB_INHERITED, entry: op.tag[TRK_ID_W-1:0]};
                 line = i_lookup.rcl.claim_line;

@@ -352,6 +352,7 @@ module rpf_dir_view
         RCMD_SET_UNIQUE: rcl_merged.gstate = GS_U;
         RCMD_TAKEN: begin
           rcl_merged.claimed = 1'b0;
+          rcl_merged.leaving = 1'b0;
           rcl_merged.orphan  = 1'b0;
         end
         default: begin

@@ -66,6 +66,11 @@ module rpf_trk_fence
   // entry, or allocated in the same cycle, gets the stamp at once. A snoop that takes a claim
   // carries the stamp waiting under its line to the snoop engine. A claim the tracker holds
   // already is named by the directory's tracker lookup, with the line of that entry.
+  //
+  // A claimed writeback gives its line back once its data has gone to the fabric port, and it
+  // then waits for its Comp under a line number that a new claim can reuse. Only entries that
+  // still hold their line match, or the stamp of the new claim would be performed at the old
+  // writeback's Comp.
   logic         [        D-1:0] inherit;
   fence_stamp_t                 inherit_stamp   [D];
   line_id_t                     inherit_line    [D];
@@ -81,6 +86,7 @@ module rpf_trk_fence
   logic         [        D-1:0] parked_take;
   logic                         pickup;
   logic         [        N-1:0] claimed_wb;
+  logic         [        N-1:0] claim_holder;  // claimed writebacks whose data is not yet sent
   logic         [        N-1:0] freed_r;  // entries freed last cycle
   logic         [        N-1:0] line_holder;  // slice writebacks that still hold their lines
   logic         [        D-1:0] inherit_held;
@@ -91,6 +97,8 @@ module rpf_trk_fence
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       claimed_wb[index] = i_entry[index].busy && (i_entry[index].kind == KIND_CLAIMED_WB);
+      claim_holder[index] = claimed_wb[index] &&
+          (i_entry[index].phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY, PH_WDATA, PH_WDATA_Q});
       line_holder[index] = i_entry[index].busy && !claimed_wb[index] && !i_entry[index].wb_taken &&
           ((i_entry[index].kind == KIND_WRITEBACK) ||
            (i_entry[index].giveback && !i_entry[index].gb_evict)) &&
@@ -107,7 +115,7 @@ module rpf_trk_fence
       inherit_stamp[slice] = stamp_r[i_cmd[slice].entry];
       for (int unsigned index = 0; index < N; index++) begin
         claim_match[slice][index] =
-            (claimed_wb[index] && (i_entry[index].line == inherit_line[slice])) ||
+            (claim_holder[index] && (i_entry[index].line == inherit_line[slice])) ||
             (i_alloc_rcl[index] && (i_alloc_rcl_line == inherit_line[slice]));
         inherit_entry[slice][index] = inherit[slice] && claim_match[slice][index];
       end
