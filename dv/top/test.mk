@@ -65,7 +65,7 @@ TOP_KNOWN := $(TOP_DV)/known_issues.tsv
 TOP_PLUSARGS :=
 # Runs on seeds that a seed sweep found failing
 TOP_FIXED_SEEDS := atomic_random_cpu:15 fence_random_recall:51 random_all:26 random_all:31 random_all:57 random_all:111 \
-	random_reset_all:53 random_reset_all:122 recall_snoop_held_fill_writeback:3
+	random_all:158 random_reset_all:53 random_reset_all:122 recall_snoop_held_fill_writeback:3
 TOP_RUNS := $(foreach test,$(TOP_DIRECTED),$(test):1) \
 	$(foreach test,$(TOP_RANDOM),$(foreach seed,$(TOP_SEEDS),$(test):$(seed))) $(TOP_FIXED_SEEDS)
 

@@ -351,3 +351,4 @@ and branches that no run reached to `build/cov/missed.txt`.
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. The path met the clock by +266 ps in a timing query of an earlier unit run, and `make synth` on c9b6706 gives it +151 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
 | A release can complete before a recall's claimed writeback that carries one of its writes (known failure S5) | `random_all` seed 111 fails in `make test-top`. The slice's writeback of the granule is checked after the recall has ended and before the claimed writeback has a tracker entry, and the write counts as performed at that check. No directed test reaches the window yet |
+| A directory-slice assertion fails on some random initial states, before any reset (known failure S6) | `random_all` seed 158 stops at time 0 on `rpf_dir_decide.sv` line 460 in directory slice 2, and so does every test run with `+verilator+seed+158` or `+verilator+seed+191`. No effect is seen at the ports, but the run ends before any check |
