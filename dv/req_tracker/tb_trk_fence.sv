@@ -8,6 +8,8 @@ module tb_trk_fence;
   localparam int unsigned N = NUM_TRACKERS;
   localparam int unsigned D = NUM_DIR_SLICES;
   localparam int unsigned PERF_LIMIT = 4 * N;  // cycles allowed for a queued performed report
+  localparam trk_phase_e REUSE_PHASE[2] = '{PH_WCOMP, PH_DONE};  // claims that gave their line back
+  localparam trk_phase_e HELD_PHASE[3] = '{PH_HOME, PH_SEND, PH_WDATA_Q};  // claims holding it
 
   // CLOCK AND RESET
   logic clk;
@@ -288,6 +290,116 @@ module tb_trk_fence;
     expect_only("write performed at its check", start, -1, s, cycle);
   endtask
 
+  // A claimed writeback that has sent its data gives its line back, and a new claim can reuse the
+  // line while the old entry waits for its Comp. The stamp of a check that finds its data in the
+  // new claim must be performed at the new claim's free, never at the old entry's. The new claim
+  // is allocated with the check (gap 0) or gap cycles after the check or the old entry's free.
+  task automatic case_reused_line(trk_phase_e old_phase, int gap, bit old_free_first, int slice,
+                                  trk_id_t e, trk_id_t old_claim, trk_id_t new_claim, line_id_t l,
+                                  fence_stamp_t s);
+    int unsigned start;
+    int unsigned free_cycle;
+    string order;
+    string name;
+    if (gap == 0) order = "with the check";
+    else if (old_free_first) order = "after the old claim's free";
+    else order = "before the old claim's free";
+    name = $sformatf("line %0d reused after %s, new claim %s (gap %0d)", l, old_phase.name(), order,
+                     gap);
+    start = cycle;
+
+    // old claim, allocated without a stamp
+    alloc_rcl[old_claim] = 1'b1;
+    alloc_rcl_line = l;
+    step();
+    entry[old_claim] = entry_of(KIND_CLAIMED_WB, l, old_phase);
+    step();
+
+    // check of the slice writeback whose data the new claim carries
+    admit_writeback(e, s, l + line_id_t'(1));
+    check_inherits(e, slice, l, (gap == 0) ? int'(new_claim) : -1);
+    if (gap == 0) entry[new_claim] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+    repeat (3) step();
+
+    if (old_free_first) begin
+      free[old_claim] = 1'b1;
+      entry[old_claim] = '0;
+      step();
+      repeat (PERF_LIMIT) step();
+      expect_none($sformatf("%s: old claim's free", name), start);
+      start = cycle;
+    end
+    if (gap > 0) begin
+      repeat (gap - 1) step();
+      alloc_rcl[new_claim] = 1'b1;
+      alloc_rcl_line = l;
+      step();
+      entry[new_claim] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+      repeat (4) step();
+    end
+    if (!old_free_first) begin
+      free[old_claim] = 1'b1;
+      entry[old_claim] = '0;
+      step();
+      repeat (PERF_LIMIT) step();
+      expect_none($sformatf("%s: old claim's free", name), start);
+      start = cycle;
+    end
+
+    // new claim sends its data and completes
+    entry[new_claim].phase = PH_WCOMP;
+    repeat (4) step();
+    expect_none($sformatf("%s: before the new claim's free", name), start);
+    free_cycle = cycle;
+    free[new_claim] = 1'b1;
+    entry[new_claim] = '0;
+    step();
+    repeat (PERF_LIMIT) step();
+    expect_only($sformatf("%s: new claim's free", name), free_cycle, -1, s,
+                free_cycle + PERF_LIMIT);
+  endtask
+
+  // A claimed writeback that has not sent its data still holds its line and takes the stamp at
+  // the check. The stamp is performed at its free, and a later claim on the same line finds
+  // nothing parked.
+  task automatic case_line_held(trk_phase_e phase, int slice, trk_id_t e, trk_id_t c,
+                                trk_id_t later_claim, line_id_t l, fence_stamp_t s);
+    int unsigned start;
+    int unsigned free_cycle;
+    string name;
+    name = $sformatf("claim on line %0d in phase %s", l, phase.name());
+    start = cycle;
+
+    alloc_rcl[c] = 1'b1;
+    alloc_rcl_line = l;
+    step();
+    entry[c] = entry_of(KIND_CLAIMED_WB, l, phase);
+    step();
+    admit_writeback(e, s, l + line_id_t'(1));
+    check_inherits(e, slice, l, -1);
+    repeat (3) step();
+    entry[c].phase = PH_WCOMP;
+    repeat (4) step();
+    expect_none($sformatf("%s: before its free", name), start);
+
+    free_cycle = cycle;
+    free[c] = 1'b1;
+    entry[c] = '0;
+    step();
+    repeat (PERF_LIMIT) step();
+
+    alloc_rcl[later_claim] = 1'b1;
+    alloc_rcl_line = l;
+    step();
+    entry[later_claim] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+    repeat (4) step();
+    free[later_claim] = 1'b1;
+    entry[later_claim] = '0;
+    step();
+    repeat (PERF_LIMIT) step();
+    expect_only($sformatf("%s: its free", name), free_cycle, -1, s, free_cycle + PERF_LIMIT);
+  endtask
+
   initial begin
     int unsigned count;
     rst_n = 1'b0;
@@ -316,6 +428,30 @@ module tb_trk_fence;
     case_take_without_stamp(0, line_id_t'(8));
     case_take_without_stamp(D - 1, line_id_t'(70));
     case_performed_at_check(2, trk_id_t'(12), '{stream: STREAM_W'(11), epoch: FENCE_EPOCH_W'(5)});
+
+    // reused line, with gap 2 after the free taking the old entry itself
+    count = 0;
+    for (int phase_index = 0; phase_index < 2; phase_index++) begin
+      for (int gap = 0; gap <= 2; gap++) begin
+        for (int order = 0; order < 2; order++) begin
+          fence_stamp_t s;
+          if ((gap == 0) && (order == 1)) continue;
+          s = '{stream: STREAM_W'(count), epoch: FENCE_EPOCH_W'(gap + 1)};
+          case_reused_line(REUSE_PHASE[phase_index], gap, order == 1, count % D,
+                           trk_id_t'(count % N), trk_id_t'((count + 1) % N),
+                           ((gap == 2) && (order == 1)) ? trk_id_t'((count + 1) % N) :
+                               trk_id_t'((count + 2) % N),
+                           line_id_t'(72 + 2 * count), s);
+          count++;
+        end
+      end
+    end
+    // line still held by the claim
+    for (int phase_index = 0; phase_index < 3; phase_index++) begin
+      case_line_held(HELD_PHASE[phase_index], phase_index % D, trk_id_t'(3), trk_id_t'(4),
+                     trk_id_t'(5), line_id_t'(48 + 2 * phase_index),
+                     '{stream: STREAM_W'(phase_index + 1), epoch: FENCE_EPOCH_W'(3)});
+    end
 
     $display("tb_trk_fence: %0d cycles, %0d checks, %0d errors", cycle, checks, errors);
     if (errors != 0) begin
