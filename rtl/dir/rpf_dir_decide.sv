@@ -4,6 +4,7 @@ module rpf_dir_decide
   import rpf_core_pkg::*;
   import rpf_dir_pkg::*;
 (
+    input  logic      i_rst_n,  // assertions only
     input  logic      i_valid,
     input  dir_op_t   i_op,
     input  lookup_t   i_lookup,
@@ -454,15 +455,18 @@ module rpf_dir_decide
   end
 
   // ASSERTIONS
+  // The stage's operation fields are not reset, so the checks look at valid operations only.
   always_comb begin
-    assert final (!(o_decision.alloc_valid && !i_slot_avail));
-    assert final (!(alloc_valid && !granule_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
-    assert final (!(granule_recall && (write != WR_STATE || !normal_hit || recall)));
-    assert final (!(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
-    assert final (!(write == WR_ALLOC && hit_any));
-    assert final (!(write == WR_STATE && !normal_hit));
-    assert final (!(write == WR_CLEAR && !hit_ue));
-    assert final (!(trk_cmd_valid && rcl_cmd_valid && op.opc != DOP_SNP_OUTCOME));
+    if (i_rst_n && i_valid) begin
+      assert final (!(o_decision.alloc_valid && !i_slot_avail));
+      assert final (!(alloc_valid && !granule_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
+      assert final (!(granule_recall && (write != WR_STATE || !normal_hit || recall)));
+      assert final (!(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
+      assert final (!(write == WR_ALLOC && hit_any));
+      assert final (!(write == WR_STATE && !normal_hit));
+      assert final (!(write == WR_CLEAR && !hit_ue));
+      assert final (!(trk_cmd_valid && rcl_cmd_valid && op.opc != DOP_SNP_OUTCOME));
+    end
   end
 
 endmodule
