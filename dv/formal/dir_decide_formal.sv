@@ -15,6 +15,7 @@ module rpf_dir_decide_formal
   decision_t decision;
 
   rpf_dir_decide u_decide (
+      .i_clk        (i_clk),
       .i_rst_n      (1'b1),
       .i_valid      (i_valid),
       .i_op         (i_op),

@@ -4,6 +4,7 @@ module rpf_dir_decide
   import rpf_core_pkg::*;
   import rpf_dir_pkg::*;
 (
+    input  logic      i_clk,  // assertions only
     input  logic      i_rst_n,  // assertions only
     input  logic      i_valid,
     input  dir_op_t   i_op,
@@ -455,18 +456,37 @@ module rpf_dir_decide
   end
 
   // ASSERTIONS
-  // The stage's operation fields are not reset, so the checks look at valid operations only.
-  always_comb begin
-    if (i_rst_n && i_valid) begin
-      assert final (!(o_decision.alloc_valid && !i_slot_avail));
-      assert final (!(alloc_valid && !granule_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
-      assert final (!(granule_recall && (write != WR_STATE || !normal_hit || recall)));
-      assert final (!(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
-      assert final (!(write == WR_ALLOC && hit_any));
-      assert final (!(write == WR_STATE && !normal_hit));
-      assert final (!(write == WR_CLEAR && !hit_ue));
-      assert final (!(trk_cmd_valid && rcl_cmd_valid && op.opc != DOP_SNP_OUTCOME));
-    end
-  end
+  // Checked at the clock edge after reset, because the stage's operation fields are not reset.
+  a_alloc_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(o_decision.alloc_valid && !i_slot_avail));
+
+  a_alloc_is_way_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(alloc_valid && !granule_recall && (write != WR_ALLOC || i_lookup.ce != '0)));
+
+  a_granule_recall_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(granule_recall && (write != WR_STATE || !normal_hit || recall)));
+
+  a_atm_cmd_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(atm_cmd_valid && (trk_cmd_valid || rcl_cmd_valid)));
+
+  a_alloc_misses :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(write == WR_ALLOC && hit_any));
+
+  a_state_write_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(write == WR_STATE && !normal_hit));
+
+  a_clear_hits_ue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(write == WR_CLEAR && !hit_ue));
+
+  a_trk_rcl_cmd_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> !(trk_cmd_valid && rcl_cmd_valid && op.opc != DOP_SNP_OUTCOME));
 
 endmodule

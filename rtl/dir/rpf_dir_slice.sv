@@ -233,6 +233,7 @@ module rpf_dir_slice
 
   // P3: DECISION
   rpf_dir_decide u_decide (
+      .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (p3_r.valid),
       .i_op         (p3_r.op),
