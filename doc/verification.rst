@@ -1,0 +1,217 @@
+Verification results
+====================
+
+Raasay-PF is verified by unit testbenches of its hardest units, a top-level C++ testbench that
+works from the specification alone with its own reference model, SymbiYosys proofs of the
+properties that simulation reaches least easily, planted faults, and line, branch and cover-point
+coverage. ``.ci/run`` runs ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
+``make test`` and ``make coverage`` in that order. The figures here name the commit they were
+measured on.
+
+CI run time
+-----------
+
+CI must finish within 120 minutes and should take about half an hour, on a machine that may
+have only two cores. The builds take their job count from the machine (``JOBS``, by default
+``nproc``), Verilator splits the top's C++ into as many groups, the harness files compile one
+object each beside the model, and every Verilated build goes through ccache (``build/ccache``,
+installed by ``.ci/run``). No test, seed or check was dropped to save time, and coverage is still
+counted in the runs of ``make test``.
+
+We measured the expensive steps pinned to two cores of a machine that other builds kept busy, so
+the table gives CPU seconds. The top-level suite was then 147 runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step (make target)
+     - CPU on two cores
+     - on a quiet two-core machine
+   * - Verilated top with coverage (``make test``)
+     - Verilator 65 s, then C++ of 1,183 s
+     - about 12 minutes
+   * - top-level runs (``make test-top``, ``TOP_JOBS=2``)
+     - 1,506 s
+     - about 12.5 minutes
+   * - ``make lint`` and ``make elab``
+     - 62 s and 10 s
+     - about 1 minute
+   * - ``make formal``
+     - 155 s
+     - under 3 minutes
+   * - ``make mutants``, ``MUTANT_JOBS=2``
+     - about 3,050 s, unchanged copies included
+     - about 25 minutes
+
+
+The last ``.ci/run``, on a fresh clone of commit 2554879 (this release's RTL) with an empty
+``HOME``, on eight cores that layout and synthesis jobs shared, passed every step in 71 minutes:
+lint 58 s, elab 7 s, formal 178 s (13 tasks proved), mutants 3,387 s (42 of 42, unchanged copies
+and six proofs included, the proof of M24 alone 1,131 s of one core), test 584 s (21 targets, all
+188 top-level runs passing) and coverage 47 s. The mutants step is most of the time, far more
+than the half hour aimed at. On two cores we estimate well over the 70 minutes of the table's
+era, inside the 120-minute limit, but ``.ci/run`` was not run on two cores.
+
+Planted faults
+--------------
+
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 31 across eleven unit folders, and
+``make mutants`` runs every row in CI. A fault counts as caught only when its test fails at run
+time and the same test passes on an unchanged copy, which ``make mutants`` runs first. A row
+names the line its fault was drawn at. When edits move the code, the fault goes to the nearest
+line with the same text, and the report gives that line.
+
+Six faults survive their tests and are listed as equivalent to the original design in
+``dv/mutants/proved.tsv``, each with its reason and its proof script in ``dv/mutants/equiv``: M13
+in the snoop engine, M16 in the line buffer, M24, M26 and M27 in the recall engine and M33 in the
+atomic unit. All but M24 give a loop one pass past the end of its array. The proof of M16 covers
+reads of existing lines only, because every line id a unit holds comes from an allocation. M24
+makes every command to a recall entry set the held state of its granules to U. Only a release
+differs, and it frees the entry, so the proof is an induction over the relation that every
+register of the two copies is equal but the held states of free entries, with the unused command
+code 7 given as ``RCMD_TAKEN``. No fault is waived. M03 is caught by the snoop engine testbench's
+own checks from cycle 12, long before its cycle watchdog.
+
+The recall engine's proofs read the module that holds the row's line (the entry table for M26
+and M27, the engine for M24, whose command decode and entry table sit in two of its modules).
+They take every undefined value as 0 in both copies and hand the miter to ABC, while M13, M16
+and M33 use the sat of Yosys with undefined values. ``make mutants`` proves the listed survivors
+again, one at a time, so a proof older than the RTL is never accepted. With undefined values the
+sat of Yosys needed about 6 GB on the whole recall engine and was killed when the shared machine
+ran out of memory, which is why those three proofs take them as 0.
+
+Formal proofs
+-------------
+
+``make formal`` proves each property set of ``dv/formal`` with SymbiYosys, one task per set and size,
+and prints a summary (``build/formal/summary.txt``) that fails on any task whose verdict is not PASS,
+a time-out or a tool error included. The proofs read copies of the RTL without their concurrent
+assertions, which the proof front end does not take. Each property is written twice, as a
+one-expression assertion for the proof and as concurrent SVA, and every set has a random driver
+that runs both forms in the simulator (commands in ``tools/``). The equivalence proofs of the
+planted faults run in ``make mutants`` (see Planted faults).
+
+.. list-table::
+   :header-rows: 1
+
+   * - set
+     - properties
+     - sizes
+     - proof
+   * - ``fifo``
+     - against a queue model: count, ready and valid, pop data in push order (nothing lost, duplicated or reordered)
+     - ``rpf_fifo`` 4 bits wide, depth 3 and 4
+     - k-induction, k = 4
+   * - ``rr_arb``
+     - a request held is served before the arbiter has granted others N times
+     - ``rpf_rr_arb``, N = 3, 4, 5
+     - k-induction, k = 4
+   * - ``secded``
+     - every data word decodes clean, every single-bit error is corrected, every double-bit error is flagged and not corrected
+     - 64 and 31 data bits, as the directory uses them
+     - exhaustive, combinational
+   * - ``rcl_slots``
+     - no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot
+     - the recall engine's 16 entries and four slices
+     - bounded, 6 steps from reset (ABC ``bmc3``)
+   * - ``dir_arb``
+     - a request held at the directory slice arbiter is served within the limit (0 counts as 1) plus 13 cycles, while at most eight snoops arrive once a source starves
+     - ``rpf_dir_arb``, every ``STARVE_LIMIT`` from 0 to 255
+     - k-induction, k = 4
+   * - ``dir_decide``
+     - a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a snoop lookup writes nothing; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks
+     - ``rpf_dir_decide`` as built (8 ways, 32 granules a region), every input
+     - exhaustive, combinational
+   * - ``fence``
+     - a completing fence is the oldest open fence of its stream and was admitted; a release completes only when no epoch of its stream up to the one it closed has a write outstanding
+     - ``rpf_fence_engine`` with 5-bit counters and two sources of performed writes (16 streams, 8 epochs, rings of four and eight ports as built)
+     - k-induction, k = 1
+   * - ``trk_chains``
+     - every granule in use has exactly one head, each link points to a busy entry of its granule and every entry reaches the head, no two entries share a predecessor and the tail flag marks the entry without a successor; an admission finds its entry free and a free leaves from the head of an entry that was admitted (each request leaves once, none lost or duplicated); a slice request leaves with no older slice request of its granule in the tracker
+     - the admission unit and four ``rpf_trk_entry`` instances, linked as the tracker links them, the entries' other inputs free
+     - k-induction, k = 2, and a cover run of 12 steps
+
+
+A bounded proof holds only for the steps it names. The 6 steps of ``rcl_slots`` reach all 16
+entries in use, but no later state. The induction of ``fifo``, ``rr_arb`` and ``dir_arb`` is strengthened
+with invariants on the units' own registers (the FIFO's entries against the model, the
+arbiter's mask shape, the directory arbiter's wait counters and age order), which the summary
+counts as assertions like the others. The ``dir_arb`` bound is the limit plus 13: eight snoops and
+one grant to each of the five other sources that waited longer. Its random driver measured a
+longest wait of 13 cycles past the limit.
+
+The ``dir_decide`` proof takes the lookup as the view builds it: at most one hit way, which is
+valid, and each way's state of the granule and other-granule flag read from the way's own
+states. A slice answers a snoop with I or S. The decision does not see which snoop an outcome
+belongs to, so that the granule is I after SnpUnique or SnpCleanInvalid rests on the slice
+answering those with I, which this proof does not cover. A completion writes the granted state
+over the row, so a slice asking for less than it holds would lower it. The proof leaves that case
+to the slices. The unit's own assertions are left out of this proof, because they hold
+only in the slice's context: on free inputs, a writeback check of a granule that the atomic unit
+holds and whose writeback is already claimed gives an atomic and a tracker command together.
+They are concurrent assertions, checked at clock edges after reset for valid operations, and
+they still run in the simulator, where the random driver keeps to that context.
+
+The ``fence`` proof models the crossbar's stamps: a write takes its stream's current epoch, a fence
+the next sequence number, a release closes the current epoch, at most one fence of a stream opens
+in a cycle and at most four are open. A fence is admitted once after it opens, a performed write
+was counted, and the counters stay in range, which the write block keeps in the design but this
+proof assumes. The induction is strengthened with the engine's counters, ring heads and slots
+against the model, the open fences filling the ring from its head, the open releases having
+closed the epochs just below the current one, and only those epochs and the current one holding
+writes.
+
+The ``trk_chains`` proof takes the chain logic out of the tracker: the admission unit and four
+entries, with the predecessor and replacement strobes wired as in the tracker. Every other input
+of an entry is free, so an entry can reach its free in any order and cycle, and the proof rests
+only on the free being taken at the head. Claimed writebacks go ahead of the head by design, so
+the order property covers slice requests only, read from an age matrix that the wrapper keeps.
+The induction is strengthened with the admission unit's busy count against the entries, the age
+matrix following the chain, and the tail being the youngest slice request of its granule. The
+``cover`` task reaches a slice request leaving ahead of two younger ones and a writeback taking the
+place of a head that leaves in the same cycle. The random driver turns off the entries' own
+assertions and the admission's duplicate check, which the free inputs break.
+
+Six deliberate test bugs, each applied to a scratch copy and never committed, made the
+``trk_chains-n4`` induction fail, and a bounded run from reset found a counterexample for each:
+the order property reading the age matrix the wrong way round, an admission linking behind a
+tail that leaves in the same cycle, a claimed writeback never marked as the tail, an entry
+dropping the replacement of its leaving predecessor, an entry leaving when it is not the head,
+and slice requests admitted into the entry kept for claimed writebacks. The random driver's
+concurrent twins caught the second, fourth and fifth as well.
+
+The two new tasks took these process times in ``make formal``, on an eight-core machine that other
+builds kept busy. The whole of ``make -j3 formal`` took 365 s and 393 s of CPU there in two runs,
+with all eleven tasks proved and every random driver passing. With the two ``trk_chains`` tasks
+added, one run of ``make -j3 formal`` on a shared machine took 438 s of CPU and 258 s of wall time,
+with all thirteen tasks proved and every random driver passing. The ``trk_chains`` rows come from
+that run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - process time
+   * - ``dir_decide-all``
+     - 3 s
+   * - ``fence-small``
+     - 156 s to 189 s in three runs
+   * - ``trk_chains-n4``
+     - 5 s
+   * - ``trk_chains-cover``
+     - 6 s
+
+Coverage
+--------
+
+Coverage is measured by ``make coverage`` over the counts that the builds of ``make test`` write,
+on the files of ``rtl/rpf.f``, against the requirements' 90% of lines and of branches. The last
+run, in the ``.ci/run`` on 2554879, merged 225 runs (every unit run and all 188 top-level runs)
+and measured 99.2% of lines (4,671 of 4,710) and 98.7% of branches (1,502 of 1,522). The 12 rows
+of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 83 cover points of
+the test plan, 82 were hit, and the last is waived with its reason in
+``dv/cov/cover_waivers.tsv``. ``c_snoop_supersedes_writeback`` is no longer reached since
+writeback checks wait behind a forwarded snoop of their granule, and we believe it unreachable,
+which is not proved. The figures per file are printed by the target and written to
+``build/cov/report.txt``, and the lines and branches that no run reached to
+``build/cov/missed.txt``.
