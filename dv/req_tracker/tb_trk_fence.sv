@@ -153,6 +153,22 @@ module tb_trk_fence;
     entry[e] = '0;
   endtask
 
+  // Claimed writeback c allocated on line l, in the given phase from the next cycle
+  task automatic allocate_claim(trk_id_t c, line_id_t l, trk_phase_e phase);
+    alloc_rcl[c] = 1'b1;
+    alloc_rcl_line = l;
+    step();
+    entry[c] = entry_of(KIND_CLAIMED_WB, l, phase);
+  endtask
+
+  // Entry c frees, and a stamp it performs has time to be reported
+  task automatic free_and_drain(trk_id_t c);
+    free[c] = 1'b1;
+    entry[c] = '0;
+    step();
+    repeat (PERF_LIMIT) step();
+  endtask
+
   task automatic snoop_takes(int slice, line_id_t l);
     snp_res_valid[slice] = 1'b1;
     dir_res[slice] = '{opc: DOP_SNP_LOOKUP, tag: '0, res: DRES_TAKE_DATA, state: GS_I,
@@ -231,10 +247,7 @@ module tb_trk_fence;
     repeat (20) step();
     expect_none($sformatf("stamp of a claim picked up %0d cycles after the check", gap), start);
     free_cycle = cycle;
-    free[c] = 1'b1;
-    entry[c] = '0;
-    step();
-    repeat (PERF_LIMIT) step();
+    free_and_drain(c);
     expect_only($sformatf("stamp performed at the free of a claim picked up after %0d cycles", gap),
                 start, -1, s, free_cycle + PERF_LIMIT);
   endtask
@@ -243,10 +256,7 @@ module tb_trk_fence;
   task automatic case_entry_take(int slice, trk_id_t e, trk_id_t c, line_id_t l, fence_stamp_t s);
     int unsigned start;
     start = cycle;
-    alloc_rcl[c] = 1'b1;
-    alloc_rcl_line = l;
-    step();
-    entry[c] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+    allocate_claim(c, l, PH_SEND);
     admit_writeback(e, s, l + line_id_t'(1));
     check_inherits(e, slice, l, -1);
     cmd_valid[slice] = 1'b1;
@@ -309,10 +319,7 @@ module tb_trk_fence;
     start = cycle;
 
     // old claim, allocated without a stamp
-    alloc_rcl[old_claim] = 1'b1;
-    alloc_rcl_line = l;
-    step();
-    entry[old_claim] = entry_of(KIND_CLAIMED_WB, l, old_phase);
+    allocate_claim(old_claim, l, old_phase);
     step();
 
     // check of the slice writeback whose data the new claim carries
@@ -322,26 +329,17 @@ module tb_trk_fence;
     repeat (3) step();
 
     if (old_free_first) begin
-      free[old_claim] = 1'b1;
-      entry[old_claim] = '0;
-      step();
-      repeat (PERF_LIMIT) step();
+      free_and_drain(old_claim);
       expect_none($sformatf("%s: old claim's free", name), start);
       start = cycle;
     end
     if (gap > 0) begin
       repeat (gap - 1) step();
-      alloc_rcl[new_claim] = 1'b1;
-      alloc_rcl_line = l;
-      step();
-      entry[new_claim] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+      allocate_claim(new_claim, l, PH_SEND);
       repeat (4) step();
     end
     if (!old_free_first) begin
-      free[old_claim] = 1'b1;
-      entry[old_claim] = '0;
-      step();
-      repeat (PERF_LIMIT) step();
+      free_and_drain(old_claim);
       expect_none($sformatf("%s: old claim's free", name), start);
       start = cycle;
     end
@@ -351,10 +349,7 @@ module tb_trk_fence;
     repeat (4) step();
     expect_none($sformatf("%s: before the new claim's free", name), start);
     free_cycle = cycle;
-    free[new_claim] = 1'b1;
-    entry[new_claim] = '0;
-    step();
-    repeat (PERF_LIMIT) step();
+    free_and_drain(new_claim);
     expect_only($sformatf("%s: new claim's free", name), free_cycle, -1, s,
                 free_cycle + PERF_LIMIT);
   endtask
@@ -370,10 +365,7 @@ module tb_trk_fence;
     name = $sformatf("claim on line %0d in phase %s", l, phase.name());
     start = cycle;
 
-    alloc_rcl[c] = 1'b1;
-    alloc_rcl_line = l;
-    step();
-    entry[c] = entry_of(KIND_CLAIMED_WB, l, phase);
+    allocate_claim(c, l, phase);
     step();
     admit_writeback(e, s, l + line_id_t'(1));
     check_inherits(e, slice, l, -1);
@@ -383,20 +375,11 @@ module tb_trk_fence;
     expect_none($sformatf("%s: before its free", name), start);
 
     free_cycle = cycle;
-    free[c] = 1'b1;
-    entry[c] = '0;
-    step();
-    repeat (PERF_LIMIT) step();
+    free_and_drain(c);
 
-    alloc_rcl[later_claim] = 1'b1;
-    alloc_rcl_line = l;
-    step();
-    entry[later_claim] = entry_of(KIND_CLAIMED_WB, l, PH_SEND);
+    allocate_claim(later_claim, l, PH_SEND);
     repeat (4) step();
-    free[later_claim] = 1'b1;
-    entry[later_claim] = '0;
-    step();
-    repeat (PERF_LIMIT) step();
+    free_and_drain(later_claim);
     expect_only($sformatf("%s: its free", name), free_cycle, -1, s, free_cycle + PERF_LIMIT);
   endtask
 
