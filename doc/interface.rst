@@ -324,8 +324,20 @@ With ``old`` the memory value before the operation and ``op`` the operand, every
 ``AOP_XOR``   7      ``old ^ op``
 ``AOP_SWAP``  8      ``op``
 ``AOP_CAS``   9      ``op`` if ``old`` equals the compare value, else ``old``
-reserved      10-15  a protocol error
+``AOP_FADD``  10     ``old + op`` in binary32 or binary64
+``AOP_FMIN``  11     minimumNumber of ``old`` and ``op``
+``AOP_FMAX``  12     maximumNumber of ``old`` and ``op``
+reserved      13-15  a protocol error
 ============  =====  ==========================================================
+
+The three floating-point operations read ``old`` and ``op`` as IEEE 754 binary32 for ``ASIZE_32`` and binary64 for ``ASIZE_64``, and follow IEEE 754-2019 with these rules:
+
+- ``AOP_FADD`` rounds to nearest, ties to even. There is no other rounding mode. Subnormal operands and results are kept and never flushed to zero. An exact zero sum of operands of opposite sign is +0, and the sum of two zeros of the same sign keeps that sign. A sum that overflows is infinity of its sign.
+- A result that is a NaN is written as the format's canonical quiet NaN, ``0x7FC0_0000`` for binary32 and ``0x7FF8_0000_0000_0000`` for binary64. This covers a NaN operand and infinity minus infinity.
+- ``AOP_FMIN`` and ``AOP_FMAX`` are minimumNumber and maximumNumber. -0 is below +0. When exactly one of ``old`` and ``op`` is a NaN, the result is the other one, unchanged. When both are NaNs, the result is the canonical quiet NaN. Any other result is one of the two inputs, bit for bit.
+- Signaling and quiet NaNs are treated alike. No exception flag is kept or reported.
+
+As for every operation, the slice gets ``old`` back, and a 32-bit operation changes only its half of the word.
 
 Poison works per 64-bit word. The result is poisoned when the memory word was poisoned before the operation. The operation is performed on the values in all cases, and the word is poisoned afterwards when it was poisoned before, or when the operand was poisoned, or, for compare-and-swap, when the compare value was poisoned. A poisoned word therefore stays poisoned.
 
@@ -334,7 +346,7 @@ The atomic unit executes atomics near, in a line it holds unique, or far, at the
 - **Near.** An atomic to a granule that the unit does not hold allocates a line and acquires the granule with a ReadUnique through the request tracker. The line is held from the acquisition's CompData until it is given up. CompAck for the acquisition is sent once the first queued atomic has executed. Atomics queued for a held line execute back to back in admission order. The line is given up when a snoop takes it (after the operation in progress), when a slice request needs the granule, or when the unit needs the line for another granule. Only a line with no queued atomics is chosen for that, least recently used first. A line given up other than by a snoop is written back with WriteBackFull. Once an atomic has executed on a line, the line is dirty.
 - **Far.** When a snoop takes a held line while atomics for it are still queued, that counts as a loss. Two losses in a row for one granule switch it to far mode. The queued atomics, and new ones for the granule, are then sent to the home one at a time as ``FREQ_ATOMIC`` in admission order, each after the previous one's Comp. When no atomic for the granule is left queued, the granule leaves far mode and its loss count returns to zero. The loss count also returns to zero whenever the queue of a granule drains in near mode.
 
-A far atomic carries ``aop``, ``asize`` and the byte address in TXREQ, the operand in ``operand`` and the compare value in ``compare`` (low 32 bits for 32-bit atomics, the rest zero, and ``compare`` zero for operations other than compare-and-swap). The home returns the old value in ``result`` of its Comp, zero extended for 32 bits, with ``result_poison``. TXREQ has no poison field, so an atomic whose operand or compare value is poisoned is never sent far. When such an atomic reaches the head of a far-mode queue it is answered ``SRSP_ATOMIC`` with data zero and ``poison[0]`` set, it changes no memory and the poison event is logged.
+The floating-point codes go far like the others, and the home applies the rules above to them. A far atomic carries ``aop``, ``asize`` and the byte address in TXREQ, the operand in ``operand`` and the compare value in ``compare`` (low 32 bits for 32-bit atomics, the rest zero, and ``compare`` zero for operations other than compare-and-swap). The home returns the old value in ``result`` of its Comp, zero extended for 32 bits, with ``result_poison``. TXREQ has no poison field, so an atomic whose operand or compare value is poisoned is never sent far. When such an atomic reaches the head of a far-mode queue it is answered ``SRSP_ATOMIC`` with data zero and ``poison[0]`` set, it changes no memory and the poison event is logged.
 
 A far atomic holds no data in the agent, so a snoop that meets one in flight is answered from the directory, as for an atomic acquisition in flight, and it is no loss. A far atomic refused with RetryAck is sent again after a grant of ``PCRD_ATOMIC`` with the same fields, and the next atomic of its granule waits for its Comp. ``PERF_ATOMIC_FAR`` counts the first TXREQ flit of each far atomic, so neither a reissue nor a poisoned atomic answered at the head of the queue is counted.
 
@@ -875,7 +887,7 @@ Slice protocol errors
 Code        Violation                                                                           Handling
 ==========  ==================================================================================  =============================================================
 1           Coherent request on a port other than the granule's owning slice                     ``SRSP_ERROR`` (after both beats of a writeback), no state change
-2           Reserved ``op`` (7) or reserved ``aop`` (10 to 15)                                   ``SRSP_ERROR``
+2           Reserved ``op`` (7) or reserved ``aop`` (13 to 15)                                   ``SRSP_ERROR``
 3           Atomic address not aligned to its size                                               ``SRSP_ERROR``
 4           Writeback beat sequence broken: a beat 1 without its beat 0, or a beat 0 not         ``SRSP_ERROR`` for the broken writeback. The next flit is taken as a new request
             followed at once by its beat 1 with the same header
@@ -902,8 +914,8 @@ Access types: RO read only, RW read and write, W1C write 1 to clear, W1S write 1
 Offset     Name                  Access  Reset            Description
 =========  ====================  ======  ===============  ==================================================
 ``0x000``  ``ID``                RO      ``0x0052_5046``  Block identifier, ASCII "RPF"
-``0x004``  ``VERSION``           RO      ``0x0001_0000``  Major version in 31:16, minor in 15:0
-``0x008``  ``HWCFG``             RO      ``0x1020_4048``  Sizes
+``0x004``  ``VERSION``           RO      ``0x0001_0001``  Major version in 31:16, minor in 15:0
+``0x008``  ``HWCFG``             RO      ``0x9020_4048``  Sizes
 ``0x010``  ``STATUS``            RO      ``0x0000_0001``  Status
 ``0x020``  ``CONFIG``            RW      ``0x0000_1000``  Configuration
 ``0x024``  ``SCRUB_INTERVAL``    RW      ``0x0000_0400``  Cycles between scrub reads
@@ -965,10 +977,14 @@ Register fields
      - ``SNP_TRACKERS``
      - 32
      - Snoop trackers
-   * - 31:24
+   * - 30:24
      - ``RECALLS``
      - 16
      - Recall entries
+   * - 31
+     - ``FP_ATOMICS``
+     - 1
+     - The floating-point atomics ``AOP_FADD``, ``AOP_FMIN`` and ``AOP_FMAX`` are present
 
 .. list-table:: ``STATUS`` (0x010), read only
    :header-rows: 1

@@ -151,7 +151,10 @@ package rpf_pkg;
     AOP_OR   = 4'd6,
     AOP_XOR  = 4'd7,
     AOP_SWAP = 4'd8,
-    AOP_CAS  = 4'd9
+    AOP_CAS  = 4'd9,
+    AOP_FADD = 4'd10,
+    AOP_FMIN = 4'd11,
+    AOP_FMAX = 4'd12
   } atomic_op_e;
 
   typedef enum logic {
