@@ -99,12 +99,12 @@ module rpf_xbar_ingress
   // with a reserved operation or a misaligned address are answered SRSP_ERROR and never count.
   logic [ATOMIC_COUNT_W-1:0] atomics_r;
   logic [ATOMIC_COUNT_W-1:0] atomics_nxt;
+  logic                      atomic_aligned;
   logic                      atomic_ok;
   logic                      atomic_counted;
 
-  assign atomic_ok = i_sreq.op == SREQ_ATOMIC && i_sreq.aop <= AOP_CAS && !atomic_misaligned(
-      i_sreq.asize, i_sreq.addr[2:0]
-  );
+  assign atomic_aligned = !atomic_misaligned(i_sreq.asize, i_sreq.addr[2:0]);
+  assign atomic_ok = i_sreq.op == SREQ_ATOMIC && aop_is_known(i_sreq.aop) && atomic_aligned;
   assign fifth = atomic_ok && atomics_r == ATOMIC_COUNT_W'(ATOMIC_LIMIT);
   assign atomic_counted = i_sreq_valid && o_sreq_ready && atomic_ok && !fifth;
 
@@ -153,7 +153,7 @@ module rpf_xbar_ingress
   assign op = pin_flit.op;
   assign owner = l2_slice_of_granule(granule_of(pin_flit.addr));
   assign is_wb = op == SREQ_WRITEBACK;
-  assign reserved = !op_is_known(op) || (op == SREQ_ATOMIC && pin_flit.aop > AOP_CAS);
+  assign reserved = !op_is_known(op) || (op == SREQ_ATOMIC && !aop_is_known(pin_flit.aop));
   assign wrong_port = op_is_coherent(op) && owner != THIS_PORT;
   assign misaligned = op == SREQ_ATOMIC && atomic_misaligned(pin_flit.asize, pin_flit.addr[2:0]);
   assign used_poison = is_wb ? pin_flit.poison : {2'b00, pin_flit.poison[1:0]};

@@ -97,6 +97,11 @@ package rpf_xbar_pkg;
     return op <= SREQ_FENCE;
   endfunction
 
+  // Codes above the last floating-point operation are reserved.
+  function automatic logic aop_is_known(atomic_op_e aop);
+    return aop <= AOP_FMAX;
+  endfunction
+
   function automatic logic atomic_misaligned(atomic_size_e asize, logic [2:0] addr_low);
     return asize == ASIZE_64 ? addr_low != 3'b000 : addr_low[1:0] != 2'b00;
   endfunction
