@@ -38,8 +38,8 @@
 
 /* Reset values */
 #define RPF_ID_RESET                0x00525046u
-#define RPF_VERSION_RESET           0x00010000u
-#define RPF_HWCFG_RESET             0x10204048u
+#define RPF_VERSION_RESET           0x00010001u
+#define RPF_HWCFG_RESET             0x90204048u
 #define RPF_STATUS_RESET            0x00000001u
 #define RPF_CONFIG_RESET            0x00001000u
 #define RPF_SCRUB_INTERVAL_RESET    0x00000400u
@@ -89,7 +89,9 @@
 #define RPF_HWCFG_SNP_TRACKERS_SHIFT  16u
 #define RPF_HWCFG_SNP_TRACKERS_MASK   0x00FF0000u
 #define RPF_HWCFG_RECALLS_SHIFT       24u
-#define RPF_HWCFG_RECALLS_MASK        0xFF000000u
+#define RPF_HWCFG_RECALLS_MASK        0x7F000000u
+#define RPF_HWCFG_FP_ATOMICS_SHIFT    31u
+#define RPF_HWCFG_FP_ATOMICS_MASK     0x80000000u
 
 /* STATUS */
 #define RPF_STATUS_INIT_DONE_SHIFT    0u

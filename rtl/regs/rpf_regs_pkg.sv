@@ -23,9 +23,15 @@ package rpf_regs_pkg;
 
   // IDENTIFICATION
   localparam logic [31:0] ID_VALUE = 32'h0052_5046;  // "RPF"
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic HWCFG_FP_ATOMICS = 1'b1;
   localparam logic [31:0] HWCFG_VALUE = {
-    8'(NUM_RECALL), 8'(NUM_SNP_TRACKERS), 8'(NUM_TRACKERS), 4'(NUM_DIR_SLICES), 4'(NUM_SLICES)
+    HWCFG_FP_ATOMICS,
+    7'(NUM_RECALL),
+    8'(NUM_SNP_TRACKERS),
+    8'(NUM_TRACKERS),
+    4'(NUM_DIR_SLICES),
+    4'(NUM_SLICES)
   };
 
   // REGISTER OFFSETS
