@@ -71,6 +71,7 @@ xbar/rpf_xbar_report.sv
 xbar/rpf_slice_xbar.sv
 atm/rpf_atm_pkg.sv
 atm/rpf_atm_alu.sv
+atm/rpf_atm_fpadd.sv
 atm/rpf_atm_lru.sv
 atm/rpf_atm_queue.sv
 atm/rpf_atm_pipe.sv

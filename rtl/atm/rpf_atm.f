@@ -2,6 +2,7 @@
 ../xbar/rpf_xbar_pkg.sv
 rpf_atm_pkg.sv
 rpf_atm_alu.sv
+rpf_atm_fpadd.sv
 rpf_atm_lru.sv
 rpf_atm_queue.sv
 rpf_atm_pipe.sv
