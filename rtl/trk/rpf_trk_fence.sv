@@ -86,9 +86,8 @@ module rpf_trk_fence
   logic         [        D-1:0] parked_take;
   logic                         pickup;
   logic         [        N-1:0] claimed_wb;
-  logic         [        N-1:0] claim_holder;  // claimed writebacks whose data is not yet sent
+  logic         [        N-1:0] line_holder;  // writebacks, claimed or not, still holding a line
   logic         [        N-1:0] freed_r;  // entries freed last cycle
-  logic         [        N-1:0] line_holder;  // slice writebacks that still hold their lines
   logic         [        D-1:0] inherit_held;
 
   // A claimed writeback that completes in the cycle its stamp arrives still takes the stamp, and
@@ -97,25 +96,26 @@ module rpf_trk_fence
   always_comb begin
     for (int unsigned index = 0; index < N; index++) begin
       claimed_wb[index] = i_entry[index].busy && (i_entry[index].kind == KIND_CLAIMED_WB);
-      claim_holder[index] = claimed_wb[index] &&
-          (i_entry[index].phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY, PH_WDATA, PH_WDATA_Q});
-      line_holder[index] = i_entry[index].busy && !claimed_wb[index] && !i_entry[index].wb_taken &&
-          ((i_entry[index].kind == KIND_WRITEBACK) ||
-           (i_entry[index].giveback && !i_entry[index].gb_evict)) &&
+      line_holder[index] = i_entry[index].busy &&
+          (claimed_wb[index] ||
+           (!i_entry[index].wb_taken && ((i_entry[index].kind == KIND_WRITEBACK) ||
+                                         (i_entry[index].giveback && !i_entry[index].gb_evict)))) &&
           (i_entry[index].phase inside {PH_SEND, PH_TXQ, PH_HOME, PH_RETRY, PH_WDATA, PH_WDATA_Q});
     end
     for (int unsigned slice = 0; slice < D; slice++) begin
       inherit_line[slice] = i_dir_res[slice].line;
       inherit_held[slice] = 1'b0;
       for (int unsigned index = 0; index < N; index++) begin
-        inherit_held[slice] |= line_holder[index] && (i_entry[index].line == inherit_line[slice]);
+        inherit_held[slice] |= line_holder[index] && !claimed_wb[index] &&
+            (i_entry[index].line == inherit_line[slice]);
       end
       inherit[slice] = i_cmd_valid[slice] && (i_cmd[slice].cmd == TCMD_WB_INHERITED) &&
           stamp_valid_r[i_cmd[slice].entry];
       inherit_stamp[slice] = stamp_r[i_cmd[slice].entry];
       for (int unsigned index = 0; index < N; index++) begin
         claim_match[slice][index] =
-            (claim_holder[index] && (i_entry[index].line == inherit_line[slice])) ||
+            (line_holder[index] && claimed_wb[index] &&
+             (i_entry[index].line == inherit_line[slice])) ||
             (i_alloc_rcl[index] && (i_alloc_rcl_line == inherit_line[slice]));
         inherit_entry[slice][index] = inherit[slice] && claim_match[slice][index];
       end
