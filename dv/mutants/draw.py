@@ -33,6 +33,40 @@ UNIT_TESTS = {
     "rtl/atm": "test-atm-unit",
 }
 
+# Files whose faults another test catches first, before their folder's test
+FILE_TESTS = {
+    "rtl/atm/rpf_atm_alu.sv": "test-atm-fpu",
+    "rtl/atm/rpf_atm_fpadd.sv": "test-atm-fpu",
+}
+
+
+def test_of(unit, rel):
+    for prefix, test in FILE_TESTS.items():
+        if rel == prefix or (prefix.endswith(".sv") and rel.startswith(prefix[: -len(".sv")] + "_")):
+            return test
+    return UNIT_TESTS[unit]
+
+
+def changed_lines(since, unit_dirs):
+    """Lines of the unit folders added or changed since a commit, as file and line pairs."""
+    diff = subprocess.run(
+        ["git", "-C", str(ROOT), "diff", "-U0", since, "--", *unit_dirs],
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout
+    lines = set()
+    current = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            current = text[len("+++ b/"):] if text != "+++ /dev/null" else None
+        elif text.startswith("@@") and current:
+            added = text.split("+", 1)[1].split(" ", 1)[0]
+            start, _, count = added.partition(",")
+            for number in range(int(start), int(start) + int(count or 1)):
+                lines.add((current, number))
+    return lines
+
 # Fixed operator list, tried in this order
 OPERATORS = [
     ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
@@ -132,12 +166,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, required=True, help="rows to add")
     parser.add_argument("--seed", required=True)
+    parser.add_argument("--changed-since", default=None, help="only lines added or changed since this commit")
     parser.add_argument("units", nargs="+", help="unit folders, e.g. rtl/dir")
     args = parser.parse_args()
 
     existing = read_table()
     taken = {(row[1], row[2]) for row in existing}
     pool = [row for row in candidates(args.units) if (row[1], str(row[2])) not in taken]
+    if args.changed_since:
+        changed = changed_lines(args.changed_since, args.units)
+        pool = [row for row in pool if (row[1], row[2]) in changed]
     control = [f"{row[1]}:{row[2]}" for row in pool if row[3] == "control"]
     data = [f"{row[1]}:{row[2]}" for row in pool if row[3] == "data"]
     picked = shuf_pick(control, args.count - args.count // 2, args.seed + "-control")
@@ -155,7 +193,7 @@ def main():
         lines.append("id\tfile\tline\tclass\toperator\told\tnew\ttest")
     for key in picked:
         unit, rel, number, kind, name, old, new = by_key[key]
-        lines.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{name}\t{old}\t{new}\t{UNIT_TESTS[unit]}")
+        lines.append(f"M{next_id:02d}\t{rel}\t{number}\t{kind}\t{name}\t{old}\t{new}\t{test_of(unit, rel)}")
         next_id += 1
     with TABLE.open("a") as table:
         table.write("\n".join(lines) + "\n")
