@@ -41,7 +41,6 @@ module rpf_atm_fpadd
   // the sum and one bit each for the carry and for a rounding carry past it.
   localparam int unsigned LOW_W = 3;
   localparam int unsigned FAR_W = SIG_W + LOW_W;
-  localparam int unsigned ALIGN_W = (1 << SHIFT_W) - 1;  // below the frame at the widest shift
   localparam int unsigned UPPER_W = SIG_W + 2;
 
   // UNPACK
@@ -94,78 +93,86 @@ module rpf_atm_fpadd
   assign inf_sign   = is_inf[0] ? sign[0] : sign[1];
 
   // EXPONENT COMPARE
-  logic [  EXP_W:0] exp_diff_ab;
+  logic [EXP_W-1:0] exp_diff_ab;
   logic [EXP_W-1:0] exp_diff_ba;
   logic             b_exp_larger;
   logic [EXP_W-1:0] exp_gap;
   logic [EXP_W-1:0] exp_big;
 
-  assign exp_diff_ab  = {1'b0, exp_eff[0]} - {1'b0, exp_eff[1]};
+  assign exp_diff_ab  = exp_eff[0] - exp_eff[1];
   assign exp_diff_ba  = exp_eff[1] - exp_eff[0];
-  assign b_exp_larger = exp_diff_ab[EXP_W];
-  assign exp_gap      = b_exp_larger ? exp_diff_ba : exp_diff_ab[EXP_W-1:0];
+  assign b_exp_larger = exp_eff[1] > exp_eff[0];
+  assign exp_gap      = b_exp_larger ? exp_diff_ba : exp_diff_ab;
   assign exp_big      = b_exp_larger ? exp_eff[1] : exp_eff[0];
 
   // FAR PATH ALIGNMENT
-  // The smaller operand by exponent is shifted right, and every bit shifted below the frame is
-  // kept as the sticky bit.
-  logic [        SIG_W-1:0] far_big_sig;
-  logic [        SIG_W-1:0] far_small_sig;
-  logic [FAR_W+ALIGN_W-1:0] far_shifted;
-  logic                     far_out_of_range;
-  logic [        FAR_W-1:0] far_aligned;
-  logic                     far_sticky;
-  logic [        FAR_W-1:0] far_big;
-  logic [        FAR_W-1:0] far_small;
+  // The smaller operand by exponent is shifted right. The bits that the shift takes below the
+  // frame make the sticky bit, found by a mask of the gap beside the shifter, not behind it.
+  logic [SIG_W-1:0] far_big_sig;
+  logic [SIG_W-1:0] far_small_sig;
+  logic [FAR_W-1:0] far_small_frame;
+  logic             far_out_of_range;
+  logic [FAR_W-1:0] far_below_gap;
+  logic [FAR_W-1:0] far_aligned;
+  logic             far_sticky;
+  logic [FAR_W-1:0] far_big;
+  logic [FAR_W-1:0] far_small;
 
   assign far_big_sig = b_exp_larger ? sig_right[1] : sig_right[0];
   assign far_small_sig = b_exp_larger ? sig_right[0] : sig_right[1];
-  assign far_shifted = {far_small_sig, {(LOW_W + ALIGN_W) {1'b0}}} >> exp_gap[SHIFT_W-1:0];
+  assign far_small_frame = {far_small_sig, {LOW_W{1'b0}}};
   assign far_out_of_range = exp_gap[EXP_W-1:SHIFT_W] != '0;
-  assign far_aligned = far_out_of_range ? '0 : far_shifted[ALIGN_W+:FAR_W];
-  assign far_sticky = far_out_of_range ? (far_small_sig != '0) : (far_shifted[ALIGN_W-1:0] != '0);
+  assign far_below_gap = far_out_of_range ? '1 : ~({FAR_W{1'b1}} << exp_gap[SHIFT_W-1:0]);
+  assign far_aligned = far_out_of_range ? '0 : far_small_frame >> exp_gap[SHIFT_W-1:0];
+  assign far_sticky = (far_small_frame & far_below_gap) != '0;
   assign far_big = {far_big_sig, {LOW_W{1'b0}}};
   assign far_small = {far_aligned[FAR_W-1:1], far_aligned[0] | far_sticky};
 
   // NEAR PATH SET-UP
   // The raw fields order the magnitudes, so the near path always subtracts the smaller from the
-  // larger and its result is never negative.
+  // larger and its result is never negative. Both orders are prepared, each with its own leading
+  // zero count, and the compare picks one at the end, so the count does not wait for it.
   logic [EXP_W+FRAC_W-1:0] magnitude       [2];
   logic                    b_mag_larger;
   logic                    mag_equal;
-  logic [       SIG_W-1:0] near_big_sig;
-  logic [       SIG_W-1:0] near_small_sig;
-  logic [      NEAR_W-1:0] near_minuend;
-  logic [      NEAR_W-1:0] near_subtrahend;
+  logic                    one_above       [2];
+  logic [      NEAR_W-1:0] near_minuends   [2];
+  logic [      NEAR_W-1:0] near_aligned    [2];
+  logic [      NEAR_W-1:0] near_shifted    [2];
+  logic [      NEAR_W-1:0] near_subtrahends[2];
+
+  // Exponent one above the other, tested without a carry chain: the two differ in a run of low
+  // bits, where the lower one has its trailing ones.
+  function automatic logic is_one_above(logic [EXP_W-1:0] upper, logic [EXP_W-1:0] lower);
+    logic [EXP_W-1:0] differ;
+    differ = upper ^ lower;
+    return (differ != '0) && (((differ >> 1) & ~differ) == '0)
+        && ((lower & differ) == (differ >> 1));
+  endfunction
 
   assign magnitude[0] = {exp_field[0], frac_left[0]};
   assign magnitude[1] = {exp_field[1], frac_left[1]};
   assign b_mag_larger = magnitude[0] < magnitude[1];
   assign mag_equal = magnitude[0] == magnitude[1];
-  assign near_big_sig = b_mag_larger ? sig_left[1] : sig_left[0];
-  assign near_small_sig = b_mag_larger ? sig_left[0] : sig_left[1];
-  assign near_minuend = {near_big_sig, 1'b0};
-  assign near_subtrahend = (exp_gap == EXP_W'(1)) ? {1'b0, near_small_sig} : {near_small_sig, 1'b0};
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      one_above[side] = is_one_above(exp_eff[side], exp_eff[1-side]);
+      near_minuends[side] = {sig_left[side], 1'b0};
+      near_aligned[side] = {sig_left[1-side], 1'b0};
+      near_shifted[side] = {1'b0, sig_left[1-side]};
+      near_subtrahends[side] = one_above[side] ? near_shifted[side] : near_aligned[side];
+    end
+  end
 
   // LEADING-ZERO ANTICIPATION
   // A bit marks the leading one when minuend and subtrahend differ there and the next lower digit
   // of the difference is not -1. The true leading one is at the mark or one below it. The mark of
   // the exponent limit is added, so the shift never takes the result below the smallest exponent.
-  logic [ NEAR_W-1:0] near_lead;
-  logic [  EXP_W-1:0] exp_limit;
-  logic [ NEAR_W-1:0] limit_mark;
+  logic [ NEAR_W-1:0] near_lead  [2];
+  logic [ NEAR_W-1:0] limit_mark [2];
+  logic [SHIFT_W-1:0] side_shift [2];
   logic [SHIFT_W-1:0] near_shift;
-
-  always_comb begin
-    near_lead[0] = near_minuend[0] ^ near_subtrahend[0];
-    for (int unsigned bit_index = 1; bit_index < NEAR_W; bit_index++) begin
-      near_lead[bit_index] = (near_minuend[bit_index] ^ near_subtrahend[bit_index])
-          && !(!near_minuend[bit_index-1] && near_subtrahend[bit_index-1]);
-    end
-  end
-
-  assign exp_limit  = exp_big - EXP_W'(1);
-  assign limit_mark = NEAR_TOP >> exp_limit;
 
   // Leading zeros by a binary tree of pairs. The padding below the vector stops the count at its
   // width when no bit is set.
@@ -183,7 +190,31 @@ module rpf_atm_fpadd
     return count[0];
   endfunction
 
-  assign near_shift = leading_zeros(near_lead | limit_mark);
+  // Indicator of the leading one for a minuend and subtrahend
+  function automatic logic [NEAR_W-1:0] lead_marks(logic [NEAR_W-1:0] minuend,
+                                                   logic [NEAR_W-1:0] subtrahend);
+    logic [NEAR_W-1:0] marks;
+    marks[0] = minuend[0] ^ subtrahend[0];
+    for (int unsigned bit_index = 1; bit_index < NEAR_W; bit_index++) begin
+      marks[bit_index] = (minuend[bit_index] ^ subtrahend[bit_index])
+          && !(!minuend[bit_index-1] && subtrahend[bit_index-1]);
+    end
+    return marks;
+  endfunction
+
+  // The indicator is formed for both exponent gaps and the gap picks one, so the carry-free test
+  // of the gap runs beside it.
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      near_lead[side] = one_above[side] ? lead_marks(near_minuends[side], near_shifted[side]) :
+          lead_marks(near_minuends[side], near_aligned[side]);
+      // The limit is one below the exponent, which the wider constant absorbs.
+      limit_mark[side] = NEAR_W'({NEAR_TOP, 1'b0} >> exp_eff[side]);
+      side_shift[side] = leading_zeros(near_lead[side] | limit_mark[side]);
+    end
+  end
+
+  assign near_shift = b_mag_larger ? side_shift[1] : side_shift[0];
 
   // STAGE REGISTER
   logic               valid_r;
@@ -226,8 +257,8 @@ module rpf_atm_fpadd
     near_ok_r <= subtract && (exp_gap <= EXP_W'(1));
     near_exact_r <= exp_gap == '0;
     near_sign_r <= b_mag_larger ? sign[1] : sign[0];
-    near_minuend_r <= near_minuend;
-    near_subtrahend_r <= near_subtrahend;
+    near_minuend_r <= b_mag_larger ? near_minuends[1] : near_minuends[0];
+    near_subtrahend_r <= b_mag_larger ? near_subtrahends[1] : near_subtrahends[0];
     near_shift_r <= near_shift;
   end
 
