@@ -145,3 +145,50 @@ run.
    * - Every line-buffer class out of lines (Forward progress)
      - ``test-line-buffer``, ``access_first_cycle``, ``apb_first_cycle``, ``fence_random_basic``, ``fence_random_reset`` and 16 more top-level runs
      - ``c_fill_class_empty``, ``c_wb_class_empty``, ``c_snoop_class_empty``, ``c_recall_class_empty`` (line buffer)
+   * - Float add: two zeros of one sign and of opposite signs, cancellation of equal magnitudes to +0 (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_zero_same``, ``c_add32_zero_opposite``, ``c_add32_cancel_zero`` and the same with ``add64`` (float testbench)
+   * - Float add: subnormal plus subnormal, a subnormal and a normal operand, normals giving a subnormal, the smallest and the largest normal as an operand or result (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_subnormal_both``, ``c_add32_subnormal_one``, ``c_add32_subnormal_result``, ``c_add32_min_normal``, ``c_add32_max_normal`` and the same with ``add64`` (float testbench)
+   * - Float add: ties at the last place rounded down and up to even, a carry out of rounding into the exponent, an operand that only reaches the sticky bit (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_tie_down``, ``c_add32_tie_up``, ``c_add32_round_carry``, ``c_add32_sticky`` and the same with ``add64`` (float testbench)
+   * - Float add: massive cancellation with exponents equal and one apart (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_massive_0``, ``c_add32_massive_1`` and the same with ``add64`` (float testbench)
+   * - Float add: overflow to infinity, infinity plus infinity, infinity minus infinity, infinity and a finite number (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_overflow``, ``c_add32_inf_inf``, ``c_add32_inf_minus_inf``, ``c_add32_inf_finite`` and the same with ``add64`` (float testbench)
+   * - Float add: a quiet or signaling NaN as the first or second operand, and two NaNs (Atomics)
+     - ``test-atm-fpu``
+     - ``c_add32_qnan_a``, ``c_add32_snan_a``, ``c_add32_qnan_b``, ``c_add32_snan_b``, ``c_add32_nan_both`` and the same with ``add64`` (float testbench)
+   * - Float minimum and maximum: -0 and +0, equal values, a NaN old value, a NaN operand, a signaling NaN and a number, two NaNs, opposite signs, two negative values, an infinity, a subnormal (Atomics)
+     - ``test-atm-fpu``
+     - ``c_fmin32_zeros``, ``c_fmin32_equal``, ``c_fmin32_nan_old``, ``c_fmin32_nan_operand``, ``c_fmin32_snan``, ``c_fmin32_nan_both``, ``c_fmin32_mixed_sign``, ``c_fmin32_both_negative``, ``c_fmin32_inf``, ``c_fmin32_subnormal`` and the same with ``fmin64``, ``fmax32`` and ``fmax64`` (float testbench)
+
+Float operand classes
+---------------------
+
+The classes of the float rows are properties of the operands and the exact result, not states of
+the design, so their cover points sit in the float testbench (``dv/atm_fpu``) rather than in the
+RTL. ``make coverage`` reads them from the files in ``COV_BENCH_POINTS`` and reports them with the
+others. The testbench also counts every class itself and fails when one was not hit in a format,
+an operation or, for binary32 minimum and maximum, a half of the word. The ``test-atm-fpu`` entries
+come from seed 1 of that test on the adder and ALU of release 1.1, not from the coverage run behind
+the README.
+
+A class is hit when a checked operation falls in it:
+
+- A tie is an exact sum halfway between two neighbours, found from the rounding error of the
+  host's sum. A carry out of rounding is a result that is a power of two while the exact sum was
+  below it in magnitude.
+- Massive cancellation is an effective subtraction of operands whose exponents differ by 0 or 1,
+  with a result whose exponent is at least half the precision (12 bits for binary32, 26 for
+  binary64) below the larger operand's.
+- An operand reaches only the sticky bit when the exponents differ by more than the precision plus
+  one (25 for binary32, 54 for binary64), subnormals counting at the smallest normal exponent.
+
+The random pairs are biased toward these classes: an exponent near the other operand's, near zero
+or near the largest, a negated operand nudged in its last bits, an operand ending exactly at half
+the other's last place, and special values.

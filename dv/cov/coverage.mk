@@ -17,11 +17,14 @@ $(shell mkdir -p $(COV_DATA))
 # Test targets whose builds are counted, each with at least one file of counts
 COV_TESTS := $(filter test-common-% test-dir-slice test-fabric-port test-fence-engine test-line-buffer \
 	test-ras test-recall-engine test-regs test-req-tracker test-slice-xbar test-snoop-engine \
-	test-atm-unit test-top,$(TESTS))
+	test-atm-unit test-atm-fpu test-top,$(TESTS))
+# Testbenches whose own cover points count. Their lines and branches do not.
+COV_BENCH_POINTS := $(if $(filter test-atm-fpu,$(TESTS)),dv/atm_fpu/tb_atm_fpu.sv)
 
 .PHONY: coverage
 
 coverage:
 	@python3 dv/cov/coverage.py --rtl-list $(RTL_LIST) --data $(COV_DATA) --out $(COV_DIR) \
 	  --tests "$(COV_TESTS)" --top-runs "$(TOP_RUNS)" --min $(COV_MIN) \
-	  --exclusions dv/cov/exclusions.tsv --waivers dv/cov/cover_waivers.tsv
+	  --exclusions dv/cov/exclusions.tsv --waivers dv/cov/cover_waivers.tsv \
+	  --bench-points "$(COV_BENCH_POINTS)"

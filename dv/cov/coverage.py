@@ -182,6 +182,7 @@ def main():
     parser.add_argument("--min", type=float, required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--waivers", required=True)
+    parser.add_argument("--bench-points", default="")
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -192,7 +193,8 @@ def main():
         for error in errors:
             print(f"coverage: {error}")
         return 1
-    points, runs_of = read_counts(paths, set(counted))
+    bench = args.bench_points.split()
+    points, runs_of = read_counts(paths, set(counted) | set(bench))
     excluded, exclusion_rows = excluded_lines(ROOT / args.exclusions)
     failures = []
 
@@ -277,7 +279,7 @@ def main():
             user_runs[(key[0], key[4])] |= runs_of.get(key, set())
     point_rows = []
     hit_count = 0
-    declared = cover_points(counted)
+    declared = cover_points(counted + bench)
     for rel, label, line in declared:
         count = user[(rel, label)]
         waiver = waivers.pop((rel, label), None)
