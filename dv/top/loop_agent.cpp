@@ -1,3 +1,4 @@
+#include <cmath>
 #include <deque>
 #include <map>
 #include <memory>
@@ -28,7 +29,10 @@ namespace tb {
 // after an atomic's recall, 21 counts a snoop during an acquisition as a
 // loss, 22 executes one near atomic every four cycles instead of one per
 // cycle. Fences again: 23 performs a write taken by a snoop when its
-// SnpRespData is queued, not sent.
+// SnpRespData is queued, not sent. Floating-point atomics: 24 takes float
+// minimum and maximum from the C library (fmin, fmax), 25 leaves NaN results
+// as the host makes them instead of canonical. 26 counts refused writes
+// (reserved codes, wrong ports) as writes that never perform.
 int loop_fault = 0;
 
 // Ends initialisation two cycles before INIT_CYCLES, so the harness is not
@@ -135,6 +139,7 @@ class LoopAgent : public Dut {
   int atomics_queued(u64 granule);
   void execute(const std::shared_ptr<Req>& req, AtomicLine& line);
   void write_line_back(u64 granule);
+  u64 faulty_float(const SReq& atomic, u64 old);
   int alloc_tracker();
   void check(u64 granule);
   void snoop_in(const FSnp& flit);
@@ -340,6 +345,8 @@ void LoopAgent::tick() {
       req->flit = flit;
       req->ingress = now_;
       if (flit.op == SREQ_ATOMIC || flit.op == SREQ_WRITEBACK) writes_.push_back(req);
+      // A coherent request on another slice's port is refused, a writeback after its beat 1
+      if (flit.op != SREQ_ATOMIC && owner_slice(req->granule) != slice) req->performed = loop_fault != 26;
     }
     // A writeback is stamped at its beat 0 and admitted with its beat 1.
     if (flit.op == SREQ_WRITEBACK && flit.beat == 0) {
@@ -349,15 +356,23 @@ void LoopAgent::tick() {
       continue;
     }
     wb_req_[slice] = nullptr;
+    if (flit.op != SREQ_ATOMIC && owner_slice(req->granule) != slice) {
+      SRsp rsp;
+      rsp.op = SRSP_ERROR;
+      rsp.txn = flit.txn;
+      rsp.last = 1;
+      srsp_q_[slice].push_back(rsp);
+      continue;
+    }
     if (flit.op == SREQ_ATOMIC) {
       bool aligned = flit.asize ? (flit.addr & 7) == 0 : (flit.addr & 3) == 0;
-      if (!aligned || flit.aop > AOP_CAS || atomics_open_[slice] >= 4) {
+      if (!aligned || flit.aop > AOP_LAST || atomics_open_[slice] >= 4) {
         SRsp rsp;
         rsp.op = SRSP_ERROR;
         rsp.txn = flit.txn;
         rsp.last = 1;
         srsp_q_[slice].push_back(rsp);
-        req->performed = true;
+        req->performed = loop_fault != 26;
         continue;
       }
       atomics_open_[slice]++;
@@ -880,6 +895,9 @@ void LoopAgent::execute(const std::shared_ptr<Req>& req, AtomicLine& line) {
   u64 old = atomic_field(line.data.word[word], atomic.addr, atomic.asize);
   int poisoned = (line.data.poison >> word) & 1;
   u64 value = atomic_apply(atomic.aop, atomic.asize, old, atomic.data[0], atomic.data[1]);
+  if ((loop_fault == 24 && (atomic.aop == AOP_FMIN || atomic.aop == AOP_FMAX)) ||
+      (loop_fault == 25 && atomic.aop >= AOP_FADD))
+    value = faulty_float(atomic, old);
   line.data.word[word] = atomic_merge(line.data.word[word], atomic.addr, atomic.asize, value);
   int add = (atomic.poison & 1) | (atomic.aop == AOP_CAS ? (atomic.poison >> 1) & 1 : 0);
   line.data.poison |= add << word;
@@ -892,6 +910,28 @@ void LoopAgent::execute(const std::shared_ptr<Req>& req, AtomicLine& line) {
   rsp.poison = poisoned;
   srsp_q_[req->slice].push_back(rsp);
   req->performed = true;
+}
+
+// Float results of planted faults 24 and 25
+u64 LoopAgent::faulty_float(const SReq& atomic, u64 old) {
+  u64 mask = atomic.asize ? ~0ull : 0xFFFFFFFFull;
+  u64 operand = atomic.data[0] & mask;
+  bool old_nan, operand_nan;
+  if (atomic.asize) {
+    double a = double_of(old), b = double_of(operand);
+    if (loop_fault == 24) return bits_of(atomic.aop == AOP_FMIN ? std::fmin(a, b) : std::fmax(a, b));
+    if (atomic.aop == AOP_FADD) return bits_of(a + b);
+    old_nan = a != a;
+    operand_nan = b != b;
+  } else {
+    float a = float_of(old), b = float_of(operand);
+    if (loop_fault == 24) return bits_of(atomic.aop == AOP_FMIN ? std::fmin(a, b) : std::fmax(a, b));
+    if (atomic.aop == AOP_FADD) return bits_of(a + b);
+    old_nan = a != a;
+    operand_nan = b != b;
+  }
+  if (old_nan && operand_nan) return old;
+  return atomic_apply(atomic.aop, atomic.asize, old, operand, 0);
 }
 
 // The line goes home ahead of the slice request that needs it

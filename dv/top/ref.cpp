@@ -37,7 +37,7 @@ void Ref::sreq(int slice, const SReq& flit) {
     if (flit.op != SREQ_WRITEBACK || flit.beat != 1 || flit.txn != first.txn || flit.addr != first.addr)
       env_.error("ref: slice %d writeback beat 1 broken by %s txn %d", slice, sreq_name(flit.op), flit.txn);
     wb_first_beat_.erase(slice);
-    if (!refused_repeats_.count(key)) slice_reqs_[key].beats_in = 2;
+    if (!error_expected_.count(key)) slice_reqs_[key].beats_in = 2;
     return;
   }
 
@@ -49,9 +49,12 @@ void Ref::sreq(int slice, const SReq& flit) {
     return;
   }
   u64 granule = granule_of(flit.addr);
-  // A coherent request on a port that does not own its granule changes nothing.
-  if (owner_slice(granule) != slice && flit.op != SREQ_WRITEBACK) {
+  // A coherent request on a port that does not own its granule changes
+  // nothing. A writeback is refused after its beat 1 and is no write of its
+  // stream, so no release waits for it.
+  if (owner_slice(granule) != slice) {
     error_expected_[key] = env_.cycle;
+    if (flit.op == SREQ_WRITEBACK && flit.beat == 0) wb_first_beat_[slice] = flit;
     return;
   }
   if (slice_reqs_.count(key)) env_.error("ref: slice %d reused txn %d while outstanding", slice, flit.txn);
@@ -907,10 +910,16 @@ void Ref::sreq_other(int slice, const SReq& flit) {
   int outstanding = 0;
   for (const auto& [open_key, index] : atomic_open_) outstanding += open_key / 256 == slice;
   bool aligned = flit.asize ? (flit.addr & 7) == 0 : (flit.addr & 3) == 0;
-  atomic.error = !aligned || flit.aop > AOP_CAS || outstanding >= 4;
+  atomic.error = !aligned || flit.aop > AOP_LAST || outstanding >= 4;
   if (atomic.error) {
     error_expected_[key] = env_.cycle;
     return;
+  }
+  if (atomic.aop >= AOP_FADD && !float_host_checked_) {
+    float_host_checked_ = true;
+    int row = atomic_float_self_check();
+    if (row >= 0)
+      env_.error("ref: host floating-point arithmetic gets self-check row %d wrong, so no float result can be predicted", row);
   }
   u64 granule = granule_of(flit.addr);
   u64 word_addr = flit.addr & ~7ull;

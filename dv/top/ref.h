@@ -206,6 +206,7 @@ class Ref {
   std::vector<Write> writes_;
   std::map<int, u64> error_expected_;  // slice*256+txn of requests that must get SRSP_ERROR
   std::map<int, u64> refused_repeats_; // granule of each repeat refused with code 6, until its SRSP_ERROR is taken
+  bool float_host_checked_ = false;
 
   // Home order of each granule that atomics touch, replayed at the end
   enum { EV_WRITE, EV_START, EV_END, EV_FAR };
