@@ -86,7 +86,11 @@ if [ -n "$figures" ]; then
   figure perf_snoop_miss_mixed "^mixed snoop_miss_latency_max" 3 "directory-miss snoop latency, mixed" cycles 8
   figure perf_read_bw "^read_bandwidth" 2 "coherent read share of RXDAT cycles" "" 0.90
   figure ue_recovery_target "^ue_recovery" 2 "uncorrectable error, DIR_UE to UE_DONE" cycles 300
-  figure perf_atomic_rate "^atomic_rate" 2 "SRSP_ATOMIC per cycle, eight slices to one address" "" 0.5
+  figure perf_atomic_rate "^atomic_rate " 2 "SRSP_ATOMIC per cycle, eight slices to one address" "" 0.5
+  figure perf_atomic_rate_fadd32 "^atomic_rate_fadd32 " 2 "SRSP_ATOMIC per cycle, binary32 add" "" 0.5
+  figure perf_atomic_rate_fadd64 "^atomic_rate_fadd64 " 2 "SRSP_ATOMIC per cycle, binary64 add" "" 0.5
+  figure perf_atomic_rate_fmin "^atomic_rate_fmin " 2 "SRSP_ATOMIC per cycle, binary64 minimum" "" 0.5
+  figure perf_atomic_rate_fmax "^atomic_rate_fmax " 2 "SRSP_ATOMIC per cycle, binary32 maximum" "" 0.5
 fi
 
 passed=$(grep -c "^PASS" "$logs/results")

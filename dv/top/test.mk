@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_fence_snoop.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp tests_unexpected.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_fence_snoop.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp tests_unexpected.cpp tests_float.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -51,7 +51,12 @@ TOP_DIRECTED := \
 	ras_ue_both_tags_fatal atomic_granule_recall ras_repeat_after_refusal ras_ue_queued_writeback fence_wb_claim_snooped \
 	fence_wb_claim_timeout recall_message_then_evict recall_snoop_held_fill_writeback \
 	unexpected_snoop_opcode unexpected_pcrd_type unexpected_rxrsp_opcode poison_rxrsp_far_atomic \
-	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports
+	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports \
+	atomic_fadd32_near atomic_fadd64_near atomic_fmin32_near atomic_fmin64_near atomic_fmax32_near atomic_fmax64_near \
+	atomic_fadd32_far atomic_fadd64_far atomic_fmin32_far atomic_fmin64_far atomic_fmax32_far atomic_fmax64_far \
+	atomic_float_far_shared atomic_float_far_dirty atomic_float_halves atomic_float_add_then_others atomic_float_poison \
+	atomic_float_reset atomic_float_retry_snoop atomic_reserved_release \
+	perf_atomic_rate_fadd32 perf_atomic_rate_fadd64 perf_atomic_rate_fmin perf_atomic_rate_fmax
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
@@ -112,7 +117,9 @@ TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model
 	18:atomic_line_then_read 18:atomic_line_then_read_unique 18:atomic_read_behind_acquisition \
 	19:atomic_port_order 20:atomic_upgrade_lost 21:atomic_acquire_snoop 21:atomic_acquire_retry_snoop \
 	21:atomic_random_retry_snoop 22:perf_atomic_rate 23:fence_snoop_credits \
-	23:fence_snoop_before_check 23:fence_snoop_near_check
+	23:fence_snoop_before_check 23:fence_snoop_near_check \
+	22:perf_atomic_rate_fadd32 22:perf_atomic_rate_fmin 24:atomic_fmin32_near 24:atomic_fmax64_near \
+	25:atomic_fadd32_near 25:atomic_fadd64_near 25:atomic_fmin32_near 26:atomic_reserved_release
 
 # One object per harness file, so that make compiles them side by side
 TOP_MODEL_OBJS := $(patsubst $(TOP_DV)/%.cpp,$(TOP_BUILD)/models/%.o,$(TOP_CPP) $(TOP_DV)/loop_agent.cpp)

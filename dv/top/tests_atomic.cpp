@@ -146,7 +146,7 @@ void atomic_random(Bench& b, const AtomicMix& mix) {
       u64 addr = addrs[b.env.rng.range(0, int(addrs.size()) - 1)];
       int asize = b.env.rng.range(0, 1);
       if (!asize && b.env.rng.chance(0.5)) addr |= 4;
-      int aop = b.env.rng.range(AOP_ADD, AOP_CAS);
+      int aop = b.env.rng.range(AOP_ADD, AOP_LAST);
       u64 compare = operand_for(b.env.rng);
       if (aop == AOP_CAS && !last_result.empty() && b.env.rng.chance(0.6)) {
         auto pick = last_result.begin();
@@ -154,7 +154,9 @@ void atomic_random(Bench& b, const AtomicMix& mix) {
         compare = pick->second;
       }
       int poison = b.env.rng.chance(0.02) ? 1 : b.env.rng.chance(0.02) ? 2 : 0;
-      issued += b.slices[slice]->atomic(addr, aop, asize, operand_for(b.env.rng), compare, poison);
+      u64 operand = aop >= AOP_FADD || (aop == AOP_CAS && b.env.rng.chance(0.5)) ? float_operand(b.env.rng, asize)
+                                                                               : operand_for(b.env.rng);
+      issued += b.slices[slice]->atomic(addr, aop, asize, operand, compare, poison);
     }
     b.run(1);
   }
@@ -216,10 +218,13 @@ static TestRegistration atomic_retry_snoop("atomic_retry_snoop", [](Bench& b) {
 }, true, 200000);
 
 // TARGET
-// Each slice keeps four 64-bit ADDs to one address outstanding and reuses a
-// slot 12 cycles after its result, so the harness adds a loop of its own that
-// the agent has to cover.
-static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
+// Each slice keeps four atomics to one 64-bit address outstanding and reuses
+// a slot 12 cycles after its result, so the harness adds a loop of its own
+// that the agent has to cover. The integer run uses 64-bit ADDs of one, the
+// float runs binary32 or binary64 adds of one, binary64 minimums of falling
+// values and binary32 maximums of rising ones, so that most operations change
+// the word.
+static void atomic_rate(Bench& b, const char* figure, int aop, int asize) {
   start(b);
   use_atomics(b);
   constexpr int REISSUE_DELAY = 12;
@@ -228,13 +233,24 @@ static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
   std::vector<std::deque<u64>> ready(NUM_SLICES);
   std::vector<size_t> seen(NUM_SLICES, 0);
   for (auto& slots : ready) slots.assign(4, 0);
+  int issued = 0;
+  auto operand = [&]() -> u64 {
+    switch (aop) {
+      case AOP_FADD: return asize ? bits_of(1.0) : bits_of(1.0f);
+      case AOP_FMIN: return bits_of(-double(issued));
+      case AOP_FMAX: return bits_of(float(issued));
+    }
+    return 1;
+  };
   for (int cycle = 0; cycle < 3000; cycle++) {
     for (int slice = 0; slice < NUM_SLICES; slice++) {
       Slice& s = *b.slices[slice];
       for (; seen[slice] < s.result_cycles.size(); seen[slice]++)
         ready[slice].push_back(s.result_cycles[seen[slice]] + REISSUE_DELAY);
-      while (!ready[slice].empty() && ready[slice].front() <= b.env.cycle && s.atomic(addr, AOP_ADD, 1, 1))
+      while (!ready[slice].empty() && ready[slice].front() <= b.env.cycle && s.atomic(addr, aop, asize, operand())) {
         ready[slice].pop_front();
+        issued++;
+      }
     }
     b.run(1);
   }
@@ -244,11 +260,22 @@ static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) {
   int count = 0;
   for (u64 cycle : results) count += !results.empty() && cycle < results[0] + 1000;
   double rate = count / 1000.0;
-  printf("atomic_rate %.3f SRSP_ATOMIC per cycle over 1000 cycles (limit 0.5)\n", rate);
+  printf("%s %.3f SRSP_ATOMIC per cycle over 1000 cycles (limit 0.5)\n", figure, rate);
   if (rate < 0.5) b.env.error("test: atomic rate %.3f per cycle, the specification's limit is 0.5", rate);
   take_lines(b, {granule});
   b.flush_and_check();
-}, true);
+}
+
+static TestRegistration perf_atomic_rate("perf_atomic_rate", [](Bench& b) { atomic_rate(b, "atomic_rate", AOP_ADD, 1); },
+                                         true);
+static TestRegistration perf_atomic_rate_fadd32("perf_atomic_rate_fadd32",
+                                                [](Bench& b) { atomic_rate(b, "atomic_rate_fadd32", AOP_FADD, 0); });
+static TestRegistration perf_atomic_rate_fadd64("perf_atomic_rate_fadd64",
+                                                [](Bench& b) { atomic_rate(b, "atomic_rate_fadd64", AOP_FADD, 1); });
+static TestRegistration perf_atomic_rate_fmin("perf_atomic_rate_fmin",
+                                              [](Bench& b) { atomic_rate(b, "atomic_rate_fmin", AOP_FMIN, 1); });
+static TestRegistration perf_atomic_rate_fmax("perf_atomic_rate_fmax",
+                                              [](Bench& b) { atomic_rate(b, "atomic_rate_fmax", AOP_FMAX, 0); });
 
 // SNOOP DURING AN ACQUISITION
 // The home orders a CPU write ahead of the acquisition and snoops the agent
@@ -603,7 +630,7 @@ static TestRegistration atomic_ops_edges("atomic_ops_edges", [](Bench& b) {
   b.slices[1]->raw_request(flit, false);
   flit.txn = 202;
   flit.addr = granule << 6;
-  flit.aop = 10 + step % 6;
+  flit.aop = AOP_LAST + 1 + step % 3;
   b.slices[2]->raw_request(flit, false);
   flit.aop = 15;
   flit.txn = 203;

@@ -217,7 +217,14 @@ static TestRegistration random_all("random_all", [](Bench& b) {
         if (b.env.rng.chance(0.03)) {
           u64 granule = atomic_granules[b.env.rng.range(0, int(atomic_granules.size()) - 1)];
           u64 addr = (granule << 6) | u64(8 * b.env.rng.range(0, 1));
-          s.atomic(addr, AOP_ADD, 1, 1ull << b.env.rng.range(0, 40), 0, 0, b.env.rng.range(0, 3));
+          // Integer adds, float operations of both formats and compare-and-swap on the same words
+          int pick = b.env.rng.range(0, 9);
+          int aop = pick < 4 ? AOP_ADD : pick < 6 ? AOP_FADD : pick == 6 ? AOP_FMIN : pick == 7 ? AOP_FMAX : AOP_CAS;
+          int asize = aop >= AOP_FADD && b.env.rng.chance(0.3) ? 0 : 1;
+          if (!asize) addr |= u64(4 * b.env.rng.range(0, 1));
+          u64 operand = aop == AOP_ADD ? 1ull << b.env.rng.range(0, 40) : float_operand(b.env.rng, asize);
+          u64 compare = aop == AOP_CAS ? float_operand(b.env.rng, 1) : 0;
+          s.atomic(addr, aop, asize, operand, compare, 0, b.env.rng.range(0, 3));
         }
       }
       b.cycle();

@@ -155,7 +155,7 @@ struct RegReset {
 };
 
 static const RegReset reset_values[] = {
-    {0x000, 0x00525046, "ID"},          {0x004, 0x00010000, "VERSION"},        {0x008, 0x10204048, "HWCFG"},
+    {0x000, 0x00525046, "ID"},          {0x004, 0x00010001, "VERSION"},        {0x008, 0x90204048, "HWCFG"},
     {0x010, 0x00000001, "STATUS"},      {0x020, 0x00001000, "CONFIG"},         {0x024, 0x00000400, "SCRUB_INTERVAL"},
     {0x028, 0x00000100, "TRK_TIMEOUT"}, {0x02C, 0x00000100, "SNP_TIMEOUT"},    {0x040, 0x00000000, "IRQ_STATUS"},
     {0x044, 0x000003DA, "IRQ_ENABLE"},  {0x048, 0x00000000, "IRQ_RAW"},        {0x050, 0x00000000, "ERR_INFO"},
