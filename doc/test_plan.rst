@@ -60,7 +60,8 @@ Cover points
 ------------
 
 The tests named are those that hit a point in the coverage run behind the figures of the
-README. Unit tests go by their make target and top-level tests by their name, and where many
+README. The rows of the top-level float tests at the end of the table name no cover point yet,
+and their tests are those that check the feature. Unit tests go by their make target and top-level tests by their name, and where many
 top-level runs hit a point only the first four in alphabetical order are named. The far-mode
 row is the exception: its tests come from single runs on seed 1 of a coverage build of this
 release's RTL (``make test-atm-unit`` and five top-level atomic tests), not from the full
@@ -166,6 +167,30 @@ run.
    * - Float minimum and maximum: -0 and +0, equal values, a NaN old value, a NaN operand, a signaling NaN and a number, two NaNs, opposite signs, two negative values, an infinity, a subnormal (Atomics)
      - ``test-atm-fpu``
      - ``c_fmin32_zeros``, ``c_fmin32_equal``, ``c_fmin32_nan_old``, ``c_fmin32_nan_operand``, ``c_fmin32_snan``, ``c_fmin32_nan_both``, ``c_fmin32_mixed_sign``, ``c_fmin32_both_negative``, ``c_fmin32_inf``, ``c_fmin32_subnormal`` and the same with ``fmin64``, ``fmax32`` and ``fmax64`` (float testbench)
+   * - Float add, minimum and maximum in both formats, near and far, on hand-worked edge cases, at the slice ports (Atomics)
+     - ``atomic_fadd32_near``, ``atomic_fadd64_near``, ``atomic_fmin32_near``, ``atomic_fmin64_near``, ``atomic_fmax32_near``, ``atomic_fmax64_near``, ``atomic_fadd32_far``, ``atomic_fadd64_far``, ``atomic_fmin32_far``, ``atomic_fmin64_far``, ``atomic_fmax32_far``, ``atomic_fmax64_far``
+     - None. The reference model and each test's hand-worked values check the results
+   * - Far float operation to a granule the owning slice holds shared or dirty, recalled and written back first (Atomics, Atomics and slice requests)
+     - ``atomic_float_far_shared``, ``atomic_float_far_dirty``
+     - None. The test checks the order of the recall, the WriteBackFull and the far atomic at the ports
+   * - Binary32 and binary64 operations on the halves and the whole of one word back to back, and a float add followed at once by operations of other slices (Atomics)
+     - ``atomic_float_halves``, ``atomic_float_add_then_others``
+     - None. The tests predict each result or the set of possible orders
+   * - Poison under float operations, near and far (Atomics)
+     - ``atomic_float_poison``
+     - None. The test predicts each result and its poison
+   * - Float operations in flight at a reset, and float operations mixed with integer ones and compare-and-swap under Retry and snoops (Atomics, Reset)
+     - ``atomic_float_reset``, ``atomic_float_retry_snoop``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``random_all``
+     - None. The reference model replays every result at the end
+   * - Reserved atomic codes 13 to 15 and a wrong-port writeback on a release's stream, which the release does not wait for (Errors, Fences)
+     - ``atomic_reserved_release``, ``atomic_ops_edges``
+     - None. The test requires ``SRSP_ERROR`` for each and the release's completion
+   * - Atomic rate for every float operation (Performance targets)
+     - ``perf_atomic_rate_fadd32``, ``perf_atomic_rate_fadd64``, ``perf_atomic_rate_fmin``, ``perf_atomic_rate_fmax``
+     - None. Each prints its figure, held to 0.5 per cycle
+   * - ``HWCFG.FP_ATOMICS`` and ``VERSION`` of release 1.1 (Registers)
+     - ``apb_registers``
+     - None. The test reads every reset value
 
 Float operand classes
 ---------------------
