@@ -153,7 +153,6 @@ module rpf_trk_chains_formal
         .i_lost          (events[18]),
         .i_wb_taken      (events[19]),
         .i_wb_keep_line  (events[20]),
-        .i_tx_block      (events[21]),
         .i_upgrade_block (events[22]),
         .i_rxrsp_valid   (events[23]),
         .i_rxrsp_op      (i_rxrsp_op),

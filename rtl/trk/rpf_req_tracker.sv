@@ -530,7 +530,6 @@ module rpf_req_tracker
         .i_lost          (lost_hit[index]),
         .i_wb_taken      (wb_taken_hit[index]),
         .i_wb_keep_line  (wb_keep_hit[index]),
-        .i_tx_block      (tx_block[index]),
         .i_upgrade_block (upgrade_seen_r[index]),
         .i_rxrsp_valid   (rxrsp_hit[index]),
         .i_rxrsp_op      (i_rxrsp.op),
@@ -634,6 +633,10 @@ module rpf_req_tracker
 
   a_line_free_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_free_accept));
+
+  // The TXREQ choice drops an entry whose granule a claimed writeback joins in the same cycle.
+  a_send_not_blocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (tx_load & tx_block) == '0);
 
   // CHAIN INTEGRITY
   // Every granule in use has one head, each link stays inside its granule, the tail flag marks

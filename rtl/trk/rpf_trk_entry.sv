@@ -45,7 +45,6 @@ module rpf_trk_entry
     input logic     i_lost,
     input logic     i_wb_taken,
     input logic     i_wb_keep_line,
-    input logic     i_tx_block,
     input logic     i_upgrade_block,
 
     // FABRIC
@@ -629,10 +628,6 @@ module rpf_trk_entry
 
   a_send_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_load |-> head);
-
-  // The block of a claimed writeback's arrival is applied by the TXREQ choice after it chooses.
-  a_send_not_blocked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_block |-> !i_tx_load);
 
   a_claim_ahead_of_unsent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
