@@ -174,8 +174,7 @@ package rpf_core_pkg;
     DOP_COMPLETE = 4'd3,  // tracker: grant applied, may allocate
     DOP_RCL_OUTCOME = 4'd4,  // recall engine: slice answer applied
     DOP_RCL_RELEASE = 4'd5,  // recall engine: region done
-    DOP_SCRUB = 4'd6,
-    DOP_INIT = 4'd7
+    DOP_SCRUB = 4'd6
   } dir_opc_e;
 
   typedef enum logic [2:0] {

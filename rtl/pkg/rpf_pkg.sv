@@ -32,10 +32,7 @@ package rpf_pkg;
   localparam int unsigned FAB_TXN_W = 8;
   localparam int unsigned SNP_MSG_ID_W = 10;
   localparam int unsigned STREAM_W = 4;
-  // Sized for the fence engine, which is not built yet
-  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned NUM_STREAMS = 16;
-  /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned PCRD_TYPE_W = 2;
   localparam int unsigned OPERAND_W = 64;
 
