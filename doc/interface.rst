@@ -609,6 +609,7 @@ A recall takes every present granule of a region back from the slices. Recalls s
 
 - Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice.
 - A recall message is held while its granule has a response to the slice still waiting to be accepted.
+- A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message, and after SnpShared answered S the message follows the outcome.
 - A recall message is held while the granule has an upgrade at the home (see `Recall and upgrade`_). It waits for nothing else of the request channel.
 - A message for a granule that may be dirty (U) is sent only with a line reserved for its data.
 - Dirty data in an answer is claimed by the recall and kept in its line. A clean answer needs nothing more.
@@ -772,7 +773,7 @@ Assume that:
 
 - every slice holds ``i_ssnp_ready`` and ``i_srsp_ready`` high and answers every message with the first flit of its answer valid within ``R`` cycles of the message's transfer;
 - the home keeps the agent supplied with TXRSP and TXDAT credits (15 per channel, each returned within four cycles);
-- ``STARVE_LIMIT`` has its reset value 16 and no error event occurs.
+- ``STARVE_LIMIT`` has its reset value 16, no error event occurs, and no recall covers the snoop's granule.
 
 Then every snoop is answered (first flit valid on TXRSP or TXDAT) within ``2R + 1032`` cycles of its RXSNP flit. The terms are:
 
@@ -789,6 +790,50 @@ Tracker lifetime ``T``, rounded up                     512 + R    Sum of the abo
 Wait for a free snoop tracker in the RX buffer         T + 8      Every tracker held then frees within ``T``
 Bound                                                  2T + 8     ``2R + 1032``
 =====================================================  =========  ============================================================
+
+The atomic unit writes a line in the fourth stage of its pipeline. A snoop that finds a held line waits for it to drain and be copied out, which takes at least 8 cycles once the line's last atomic has written, and looks up again after its retry delay (22 cycles from one lookup result to the next). The later write adds a cycle to the drain, which costs at most one retry more. Two retries (44 cycles) fit in the 47 cycles by which ``T`` exceeds the sum of its terms, so the bound stands. Lines given up together are copied one at a time, lowest line first, and that wait is not counted.
+
+Recalls and error events
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A snoop whose granule is recalled waits for the outcome of its granule's recall, so the bound above does not hold for it. The table below gives the longer lifetimes for a correctable directory error, a victim recall and an uncorrectable-error recall, with the region's other 31 granules recalled too. They hold under the first two assumptions above, with ``STARVE_LIMIT`` 16, and these:
+
+- no other recall has messages still to send, or outcomes waiting at the snoop's directory slice;
+- at most 8 snoops wait at one directory slice at a time for a recall, an atomic line or a slice's acceptance of a response. With 21 or more, their retries alone would take every P0 slot of the slice, and no update would be served;
+- under a victim recall, the recall message for the snoop's granule is not held by an upgrade at the home, and a recall-class line is free when the message needs one.
+
+A snoop that waits retries its lookup every 22 cycles (16 cycles of retry delay, the queued lookup and P0 to P3). At most 8 such lookups take P0 slots, so one update of a directory slice waits at most the 36 cycles of the outcome update plus 8, 44 cycles in all.
+
+=====================================================  =============  ============================================================
+Term                                                   Cycles         Reason
+=====================================================  =============  ============================================================
+Correctable error (lookup, update or scrub)            0              The operation that reads the error writes the corrected codeword in its own P3 slot and decides as for a sound row. A scrub read is one of the non-snoop sources already counted in the outcome update
+Recall message to the slice                            40             As a snoop message: at most 31 snoops and 4 recall messages ahead at the port
+Slice answer to the recall                             R              Assumption
+Answer to the recall engine                            3              Crossbar answer register and report
+Recall outcomes at the directory slice                 1408           The granule's outcome and up to 31 others of the region, each 44 cycles
+Next lookup                                            22             Retry delay, queued lookup, P0 to P3
+Wait for the recall outcome ``W``                      1473 + R       Sum of the five terms above
+Uncorrectable-error recall, tracker lifetime ``T_UE``  2000 + 2R      ``T + W`` and 8 more for the retries in the outcome update of ``T``, rounded up. A snoop that finds the message issued waits ``W`` and then takes the claimed data or is forwarded as usual. One looked up before the message is issued is forwarded, and the message waits for its outcome
+Response to the slice not yet accepted                 256            As in the first table. The recall message waits for it, and the snoop waits for the message
+Commit of the granule's message                        72             At most 31 other granules of the entry ahead, one a cycle, and 40 cycles for the ports to take the messages ahead
+Victim recall, tracker lifetime ``T_V``                1936 + R       First lookup (5), the two terms above, ``W``, and the answer on TXRSP or TXDAT (128), rounded up. The snoop waits while the entry holds the granule S or U, whether or not the message has been issued, and then takes the claimed data or is answered I from the directory
+Bound with an uncorrectable-error recall in progress   2T_UE + 8      ``4R + 4008``
+Bound with victim recalls and corrections only         2T_V + 8       ``2R + 3880``
+=====================================================  =============  ============================================================
+
+With correctable errors alone the first bound holds. RX data parity errors, poison, unexpected home responses, slice protocol errors on requests and an uncorrectable way that waits for room in the RAS unit's queue (its snoops are forwarded as usual) change no term of either table. A snoop answer that breaks the slice rules (codes 7 to 9) takes the slice outside the assumption on ``R``.
+
+The bound covers neither the error events that the specification marks as breaking coherence nor those after which it expects a reset:
+
+- RX header parity errors. A dropped RXSNP flit is never answered, and a dropped CompData or Comp leaves its entry to the tracker timeout;
+- both tag copies of a way uncorrectable, which is fatal and quarantines the set until reset;
+- tracker timeouts, after which late responses still use their entries;
+- snoop timeouts, whose answer time is set by the threshold rather than by the terms above;
+- recall timeouts, after which a later recall message that would reuse the timed-out message's ID waits for the slice's late answer, which may never come;
+- errors of three or more bits in one codeword, which are outside the fault model.
+
+A victim recall whose message waits for an upgrade at the home is not covered, because the wait ends only with the home's completion of the CleanUnique. The same holds when the message waits for a recall-class line, which frees only after the home has taken a claimed writeback's data.
 
 Invariants
 ----------
