@@ -291,6 +291,7 @@ void Home::advance(Line& state, u64 granule) {
       // Far atomic at memory, after every CPU copy has been taken back
       pull_cpus(state, granule, -1, true);
       const FReq& req = txn.req;
+      if (req.aop > AOP_LAST) env_.error("home: far atomic to %" PRIx64 " with reserved aop %d", req.addr, req.aop);
       int word = int((req.addr >> 3) & 7);
       u64 old = atomic_field(state.mem.word[word], req.addr, req.asize);
       u64 value = atomic_apply(req.aop, req.asize, old, req.operand, req.compare);

@@ -137,6 +137,7 @@ struct FloatRun {
   std::function<void(int)> filler;            // issues one atomic from the slice
   u64 snoop_granule = ~0ull;                  // CPU reads take this granule every 25 cycles
   int snoops = 0;
+  size_t epoch = 0;                           // first record entry since the last reset
 
   explicit FloatRun(Bench& bench) : b(bench) {
     start(b);
@@ -168,8 +169,6 @@ struct FloatRun {
     return false;
   }
 
-  size_t epoch = 0;  // first record entry since the last reset
-
   bool answered(int slice) const {
     for (size_t index = tap.atomics.size(); index-- > epoch;)
       if (tap.atomics[index].slice == slice && !tap.atomics[index].answered) return false;
@@ -190,7 +189,7 @@ struct FloatRun {
     return open;
   }
 
-  // Queues one atomic, returning its place in the record once accepted
+  // Queues one atomic at the slice
   void send(int slice, u64 addr, int aop, int asize, u64 operand, u64 compare = UNUSED_COMPARE, int poison = 0) {
     if (!b.slices[slice]->atomic(addr, aop, asize, operand, compare, poison))
       b.env.error("test: slice %d refused an atomic to %" PRIx64, slice, addr);
