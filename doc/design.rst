@@ -597,6 +597,15 @@ message as sent. Before this change the snoop engine was asked a cycle or
 more ahead of the commit, and in a region under uncorrectable-error recovery
 a recall message and a forwarded snoop could both reach the slice.
 
+A snoop also counts after the slice's answer, until its outcome is applied
+at P3. The outcome of a snoop that leaves the slice with I ends the
+granule in the recall entry, so the recall sends no message for it. Without
+this, the message could be committed in those few cycles and reach a slice
+that had just given the granule up, and the slice's clean answer was then
+discarded. The hold is bounded, because a snoop outcome waits only for its
+directory slice's arbiter and never for the recall engine. A held granule
+goes back to the issue choice, so other granules' messages go on meanwhile.
+
 A recall message is checked against responses only when it is committed,
 and an Evict or writeback may be checked against a recall in either order,
 so its completion can reach the slice port while the message still waits

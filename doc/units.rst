@@ -243,8 +243,8 @@ Units
 ``rpf_snoop_engine``
    32 trackers. Lookups and outcomes toward the directory slices, messages
    to the owning slice, snoop-class lines, the response to the home, a
-   lookup port telling the recall engine that a snoop for a granule is being
-   looked up or is outstanding at the slice, a lookup port per directory
+   lookup port telling the recall engine that a snoop for a granule is open,
+   from its lookup until its outcome is applied, a lookup port per directory
    slice that shows a snoop of a granule from its lookup to its outcome, or
    until the last beat of its data answer is on the link, and
    the combinational line lookup for the xbar. The tracker table, its

@@ -12,6 +12,7 @@ module tb_slice_xbar;
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned DONE_LIMIT = 64;  // cycles from last-beat acceptance to done
   localparam int unsigned NUM_MSG_IDS = 1 << SNP_MSG_ID_W;
+  localparam int unsigned NUM_AOPS = 13;  // atomic codes 0 to 12, 13 to 15 reserved
 
   // CLOCK AND RESET
   logic clk;
@@ -451,7 +452,7 @@ module tb_slice_xbar;
     flit = '0;
     flit.txn = SLICE_TXN_W'(txn);
     flit.addr = addr_owned_by(port);
-    flit.aop = atomic_op_e'(rnd(10));
+    flit.aop = atomic_op_e'(rnd(NUM_AOPS));
     flit.asize = atomic_size_e'(rnd(2));
     flit.stream = STREAM_W'(rnd(NUM_STREAMS));
     flit.fence_kind = fence_kind_e'(rnd(2));
@@ -486,7 +487,7 @@ module tb_slice_xbar;
         code = 2;
       end else if (roll < 20) begin
         flit.op = SREQ_ATOMIC;
-        flit.aop = atomic_op_e'(10 + rnd(6));
+        flit.aop = atomic_op_e'(NUM_AOPS + rnd(16 - NUM_AOPS));
         code = 2;
       end else if (roll < 30) begin
         flit.op = SREQ_ATOMIC;
