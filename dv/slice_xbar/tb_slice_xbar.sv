@@ -11,6 +11,8 @@ module tb_slice_xbar;
   localparam int unsigned RANDOM_CYCLES = 6000;
   localparam int unsigned DRAIN_LIMIT = 4000;
   localparam int unsigned DONE_LIMIT = 64;  // cycles from last-beat acceptance to done
+  localparam int unsigned WATCHDOG_CYCLES = 40000;
+  localparam int unsigned WAIT_LIMIT = 1000;  // cycles a flit may be offered to the crossbar
   localparam int unsigned NUM_MSG_IDS = 1 << SNP_MSG_ID_W;
   localparam int unsigned NUM_AOPS = 13;  // atomic codes 0 to 12, 13 to 15 reserved
 
@@ -271,6 +273,22 @@ module tb_slice_xbar;
       if (errors > 20) begin
         $fatal(1, "too many errors");
       end
+    end
+  endfunction
+
+  // HANDSHAKE WAITS
+  // Every flit offered to the crossbar is taken within WAIT_LIMIT cycles. Sources: the eight
+  // request ports, then the tracker, atomic and fence results and the two message inputs.
+  localparam int unsigned NUM_SOURCES = NUM_SLICES + 5;
+  int unsigned offered[NUM_SOURCES];
+  int unsigned longest_offer = 0;
+
+  function automatic void offer(int unsigned source, bit valid, bit ready, string what);
+    offered[source] = valid && !ready ? offered[source] + 1 : 0;
+    longest_offer   = offered[source] > longest_offer ? offered[source] : longest_offer;
+    if (offered[source] == WAIT_LIMIT) begin
+      string name = source < NUM_SLICES ? $sformatf("port %0d %s", source, what) : what;
+      check(1'b0, $sformatf("%s offered for %0d cycles and not taken", name, WAIT_LIMIT));
     end
   endfunction
 
@@ -1147,6 +1165,16 @@ module tb_slice_xbar;
             ));
     end
 
+    // Flits waiting at the crossbar's inputs
+    for (int port = 0; port < NUM_SLICES; port++) begin
+      offer(port, sreq_valid[port], sreq_ready[port], "request flit");
+    end
+    offer(NUM_SLICES, trk_rsp_valid, trk_rsp_ready, "tracker response");
+    offer(NUM_SLICES + 1, atm_rsp_valid, atm_rsp_ready, "atomic result");
+    offer(NUM_SLICES + 2, fence_rsp_valid, fence_rsp_ready, "fence completion");
+    offer(NUM_SLICES + 3, snp_msg_valid, snp_msg_ready, "snoop message");
+    offer(NUM_SLICES + 4, rcl_msg_valid, rcl_msg_ready, "recall message");
+
     // Sreq ready only after initialisation
     if (!init_done) begin
       check(sreq_ready == '0, "o_sreq_ready high before i_init_done");
@@ -1703,6 +1731,29 @@ module tb_slice_xbar;
     return count;
   endfunction
 
+  // CLOCK EDGES
+  // Every edge runs the models from this one process, and the test sequence waits for ticked,
+  // which fires before the edge's nonblocking updates. Called from the sequence itself, tick()
+  // would be inlined at each call, which made the bench's C++ over 300 MB.
+  event        ticked;
+  bit          ticking = 1'b0;
+  int unsigned edges = 0;
+
+  initial begin
+    forever begin
+      @(posedge clk);
+      edges++;
+      if (edges > WATCHDOG_CYCLES) begin
+        $display("ERROR cycle %0d: watchdog after %0d clock edges", cycle, edges - 1);
+        $fatal(1, "tb_slice_xbar: watchdog");
+      end
+      if (ticking) begin
+        tick();
+      end
+      ->ticked;
+    end
+  end
+
   // SETTINGS
   task automatic set_random_traffic();
     for (int port = 0; port < NUM_SLICES; port++) begin
@@ -1794,10 +1845,7 @@ module tb_slice_xbar;
   endfunction
 
   task automatic run(int unsigned cycles);
-    repeat (cycles) begin
-      @(posedge clk);
-      tick();
-    end
+    repeat (cycles) @(ticked);
   endtask
 
   task automatic drain(string phase);
@@ -1886,12 +1934,11 @@ module tb_slice_xbar;
     rst_n_n = 1'b0;
     init_done_n = 1'b0;
     clear_models();
-    repeat (4) @(posedge clk);
+    ticking = 1'b0;
+    repeat (4) @(ticked);
     rst_n_n = 1'b1;
-    repeat (init_cycles) begin
-      @(posedge clk);
-      tick();
-    end
+    ticking = 1'b1;
+    repeat (init_cycles) @(ticked);
     init_done_n = 1'b1;
   endtask
 
@@ -1970,8 +2017,7 @@ module tb_slice_xbar;
     trk_adm_ready_read_n = 1'b0;
     trk_adm_ready_wb_n = 1'b1;
     for (int cycle_count = 0; cycle_count < 20; cycle_count++) begin
-      @(posedge clk);
-      tick();
+      @(ticked);
       trk_adm_ready_read_n = 1'b0;
       trk_adm_ready_wb_n   = 1'b1;
     end
@@ -1984,8 +2030,7 @@ module tb_slice_xbar;
     end
     // read class: ports 0-3 go, port 6 stays behind its atomic
     for (int cycle_count = 0; cycle_count < 20; cycle_count++) begin
-      @(posedge clk);
-      tick();
+      @(ticked);
       trk_adm_ready_read_n = 1'b1;
       trk_adm_ready_wb_n   = 1'b0;
     end
@@ -2042,25 +2087,21 @@ module tb_slice_xbar;
     ssnp_ready_pct[3] = 0;
     check(new_message(1'b1, message[0]) && new_message(1'b0, message[1]) && new_message(
           1'b1, message[2]) && new_message(1'b0, message[3]), "snoop priority: no message ids");
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b1;
     rcl_msg_n = message[0];
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b0;
     run(3);
     snp_msg_valid_n = 1'b1;
     snp_msg_n = message[1];
     rcl_msg_valid_n = 1'b1;
     rcl_msg_n = message[2];
-    @(posedge clk);
-    tick();
+    @(ticked);
     snp_msg_valid_n = 1'b1;
     snp_msg_n = message[3];
     rcl_msg_valid_n = 1'b0;
-    @(posedge clk);
-    tick();
+    @(ticked);
     snp_msg_valid_n = 1'b0;
     run(4);
     ssnp_log.delete();
@@ -2091,13 +2132,11 @@ module tb_slice_xbar;
     end
     // every slot taken, so the last two messages wait at the agent
     for (int index = 0; index < ANSWER_SLOTS + 2; index++) begin
-      @(posedge clk);
-      tick();
+      @(ticked);
       snp_msg_valid_n = 1'b1;
       snp_msg_n = message[index];
     end
-    @(posedge clk);
-    tick();
+    @(ticked);
     snp_msg_valid_n = 1'b0;
     run(10);
     check(msgs_out[port] == ANSWER_SLOTS, $sformatf(
@@ -2141,9 +2180,8 @@ module tb_slice_xbar;
     gen_request(0, 0);
     sreq_valid_n[0] = 1'b1;
     sreq_n[0] = send_q[0][0];
-    @(posedge clk);
+    @(ticked);
     check(sreq_ready[0], "first access: request not accepted in the first cycle after init");
-    tick();
     drain("first access");
   endtask
 
@@ -2236,12 +2274,10 @@ module tb_slice_xbar;
     srsp_ready_pct[port] = 0;
     check(new_message(1'b1, message), "message order: no message id");
     message.msg.granule = granule;
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b1;
     rcl_msg_n = message;
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b0;
     run(6);
     check(ssnp_valid[port], "message order: recall message not shown");
@@ -2285,20 +2321,17 @@ module tb_slice_xbar;
     if (other.msg.granule == granule) begin
       other.msg.granule[GRANULE_W-1] = !granule[GRANULE_W-1];
     end
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b1;
     rcl_msg_n = message;
-    @(posedge clk);
-    tick();
+    @(ticked);
     rcl_msg_valid_n = 1'b0;
     run(12);
     check(!ssnp_valid[port] && srsp_valid[port],
           "message order: recall message shown while the response for its granule waits");
     snp_msg_valid_n = 1'b1;
     snp_msg_n = other;
-    @(posedge clk);
-    tick();
+    @(ticked);
     snp_msg_valid_n = 1'b0;
     run(4);
     check(ssnp_valid[port] && ssnp[port] == other.msg,
@@ -2513,6 +2546,7 @@ module tb_slice_xbar;
     check(order_contests > 0, "no event was picked among two or more waiting");
 `endif
     $display("  messages taken while a response for their granule waited: %0d", order_meetings);
+    $display("  longest wait of a flit offered to the crossbar: %0d cycles", longest_offer);
     $display("  events checked for order: %0d, %0d picked among others", order_checked,
              order_contests);
     $display("tb_slice_xbar seed %0d: %0d cycles, %0d checks, %0d errors, %0d bad requests", seed,
