@@ -10,6 +10,17 @@ module tb_atomic_unit;
   localparam int unsigned POOL_LINES = 16;
   localparam int unsigned SLOTS_PER_PORT = 4;
   localparam int unsigned WATCHDOG = 400000;
+  localparam int unsigned FILL_BOUND = 16;  // second fill beat to a held line, under full issue
+  localparam int unsigned COPY_BOUND = 32;  // ACMD_SNOOP to a surrendered line, under full issue
+  localparam int unsigned WATCH_SLICE = NUM_DIR_SLICES - 1;
+
+  // Float results come from the host's binary32 and binary64 arithmetic.
+  import "DPI-C" function longint unsigned fpu_add(longint unsigned a, longint unsigned b,
+                                                   int is_double);
+  import "DPI-C" function longint unsigned fpu_min(longint unsigned a, longint unsigned b,
+                                                   int is_double);
+  import "DPI-C" function longint unsigned fpu_max(longint unsigned a, longint unsigned b,
+                                                   int is_double);
 
   logic clk;
   logic rst_n;
@@ -125,6 +136,7 @@ module tb_atomic_unit;
 
   bit trace;
   bit timeouts;  // the random mix times out some acquisitions
+  bit no_float;  // float operations become ADD, SMIN and SMAX, to separate failures
 
   function automatic void note(string message);
     if (trace) $display("  %0d: %s", cycle, message);
@@ -161,6 +173,9 @@ module tb_atomic_unit;
       4'd6: return old | operand;
       4'd7: return old ^ operand;
       4'd8: return operand;
+      4'd10: return fpu_add(old, operand, int'(asize));
+      4'd11: return fpu_min(old, operand, int'(asize));
+      4'd12: return fpu_max(old, operand, int'(asize));
       default: return old == compare ? operand : old;
     endcase
   endfunction
@@ -331,6 +346,7 @@ module tb_atomic_unit;
     int  txn;
     if (outstanding[port] >= SLOTS_PER_PORT) return 1'b0;
     txn = free_txn(port);
+    if (no_float && aop >= 4'd10 && aop <= 4'd12) aop = aop - 4'd10;
     op.port = 3'(port);
     op.txn = 8'(txn);
     op.granule = index;
@@ -349,7 +365,7 @@ module tb_atomic_unit;
   endfunction
 
   function automatic logic [63:0] edge_or_random();
-    logic [63:0] edges[8];
+    logic [63:0] edges[16];
     edges = '{
         64'd0,
         64'd1,
@@ -358,9 +374,23 @@ module tb_atomic_unit;
         64'hFFFF_FFFF,
         64'h7FFF_FFFF_FFFF_FFFF,
         64'h8000_0000_0000_0000,
-        '1
+        '1,
+        64'h3F80_0000_3F80_0000,
+        64'h3FF0_0000_0000_0000,
+        64'h7F80_0000_FF80_0000,
+        64'h7FF0_0000_0000_0000,
+        64'h7F80_0001_7FC0_0000,
+        64'hFFF0_0000_0000_0001,
+        64'h0080_0000_8000_0001,
+        64'h0010_0000_0000_0000
     };
-    if (chance(20)) return edges[$urandom_range(7, 0)];
+    if (chance(20)) return edges[$urandom_range(15, 0)];
+    // Floats of both sizes near 1.0, so that sums neither vanish nor overflow at once
+    if (chance(15))
+      return {1'($urandom()), 11'(11'h3F0 + 11'($urandom_range(31, 0))), 20'($urandom()), $urandom()};
+    if (chance(15))
+      return {1'($urandom()), 8'(8'h70 + 8'($urandom_range(31, 0))), 23'($urandom()),
+              1'($urandom()), 8'(8'h70 + 8'($urandom_range(31, 0))), 23'($urandom())};
     return random_word();
   endfunction
 
@@ -443,6 +473,17 @@ module tb_atomic_unit;
   bit granule_busy[NUM_GRANULES];  // a snoop or request on it is in progress
   int wb_pending[NUM_GRANULES];  // directory slice waiting for the writeback offer
 
+  // Fill and copy timing under full issue. One directory slice keeps looking up the filled
+  // granule, and another sends the snoop the case asks for.
+  bit watch_on;
+  int watch_index;
+  int fill_done_at;
+  int held_at;
+  int snoop_request = -1;
+  bit dir_timed[NUM_DIR_SLICES];
+  int snoop_cmd_at;
+  int snoop_done_at;
+
   // COUNTS
   int unsigned count_admitted;
   int unsigned count_results;
@@ -468,6 +509,8 @@ module tb_atomic_unit;
   int   far_check_index;
 
   function automatic void observe();
+    if (watch_on && held_at < 0 && fill_done_at >= 0 && o_cam[WATCH_SLICE].held) held_at = cycle;
+
     if (far_check_due) begin
       logic [63:0] mask;
       mask = far_check_op.asize ? '1 : 64'hFFFF_FFFF;
@@ -741,6 +784,7 @@ module tb_atomic_unit;
             fill_line_busy[acqs[slot].fill_line] = 1'b0;
             current[acqs[slot].index] = home[acqs[slot].index];
             held[acqs[slot].index] = 1'b1;
+            if (watch_on && acqs[slot].index == watch_index) fill_done_at = cycle;
             note($sformatf("fill granule %0d complete", acqs[slot].index));
           end
         end
@@ -821,6 +865,21 @@ module tb_atomic_unit;
       DIR_IDLE: begin
         int pick;
         bit snoop;
+        dir_timed[dslice] = 1'b0;
+        if (dslice == WATCH_SLICE && watch_on) begin
+          i_cam_granule[dslice] <= granules[watch_index];
+          return;
+        end
+        if (dslice == 0 && snoop_request >= 0) begin
+          granule_busy[snoop_request] = 1'b1;
+          dir_index[dslice] = snoop_request;
+          dir_snoop[dslice] = 1'b1;
+          dir_timed[dslice] = 1'b1;
+          dir_step[dslice] = DIR_LOOKUP;
+          i_cam_granule[dslice] <= granules[snoop_request];
+          snoop_request = -1;
+          return;
+        end
         snoop = chance(snoop_pct);
         if (!snoop && !chance(writeback_pct)) return;
         pick = $urandom_range(NUM_GRANULES - 1, 0);
@@ -846,6 +905,7 @@ module tb_atomic_unit;
         i_cmd[dslice].granule <= granules[index];
         dir_step[dslice] = dir_snoop[dslice] ? DIR_POLL : DIR_COMMAND;
         dir_wait[dslice] = 0;
+        if (dir_timed[dslice]) snoop_cmd_at = cycle;
         if (!dir_snoop[dslice]) wb_pending[index] = dslice;
       end
       DIR_COMMAND: begin
@@ -862,6 +922,7 @@ module tb_atomic_unit;
                  "granule %0d surrendered in line %0d before both beats were written", index, line
                  ));
           given_up(index, lb_read(line), "snoop");
+          if (dir_timed[dslice]) snoop_done_at = cycle;
           if (pending[index].size() > 0) begin
             count_losses++;
             losses_possible[index]++;
@@ -1088,50 +1149,95 @@ module tb_atomic_unit;
     logic        compare_poison;
   } edge_t;
 
-  task automatic edge_values();
+  task automatic edge_values(bit floats);
     edge_t cases[$];
     int    step;
-    cases.push_back('{4'd0, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'd1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd0, 1'b1, '1, 64'd1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd0, 1'b0, 64'h7FFF_FFFF, 64'd1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd0, 1'b0, 64'hFFFF_FFFF, 64'hDEAD_BEEF_0000_0001, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd1, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
-                    1'b0});
-    cases.push_back('{4'd1, 1'b1, 64'd0, '1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd1, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd1, 1'b0, 64'h8000_0000, 64'h1234_5678_7FFF_FFFF, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd2, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
-                    1'b0});
-    cases.push_back('{4'd2, 1'b1, '1, 64'd0, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd2, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd2, 1'b0, 64'hFFFF_FFFF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd3, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
-                    1'b0});
-    cases.push_back('{4'd3, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd3, 1'b0, 64'h1, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd4, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
-                    1'b0});
-    cases.push_back('{4'd4, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd5, 1'b1, '1, 64'hA5A5_A5A5_5A5A_5A5A, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd5, 1'b0, 64'hFFFF_FFFF, 64'h0000_FFFF_FFFF_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd6, 1'b1, 64'd0, 64'h8000_0000_0000_0001, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd6, 1'b0, 64'h0000_FFFF, 64'hFFFF_0000_FFFF_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd7, 1'b1, '1, '1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd7, 1'b0, 64'h8000_0001, '1, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd8, 1'b1, 64'h0123_4567_89AB_CDEF, 64'd0, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd8, 1'b0, 64'h89AB_CDEF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
-                    64'h1122_3344_5566_7788, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
-                    64'h1122_3344_5566_7789, 1'b0, 1'b0});
-    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'hFFFF_FFFF_1234_5678, 1'b0, 1'b0
-                    });
-    cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'h0000_0000_1234_5679, 1'b0, 1'b0
-                    });
-    cases.push_back('{4'd0, 1'b1, 64'd5, 64'd6, 64'd0, 1'b1, 1'b0});
-    cases.push_back('{4'd9, 1'b1, 64'd7, 64'd8, 64'd7, 1'b0, 1'b1});
-    cases.push_back('{4'd9, 1'b0, 64'd7, 64'd8, 64'd9, 1'b0, 1'b1});
-    cases.push_back('{4'd7, 1'b1, 64'd7, 64'd8, 64'd0, 1'b0, 1'b1});
+    if (!floats) begin
+      cases.push_back('{4'd0, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'd1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd0, 1'b1, '1, 64'd1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd0, 1'b0, 64'h7FFF_FFFF, 64'd1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd0, 1'b0, 64'hFFFF_FFFF, 64'hDEAD_BEEF_0000_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd1, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd1, 1'b1, 64'd0, '1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd1, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd1, 1'b0, 64'h8000_0000, 64'h1234_5678_7FFF_FFFF, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd2, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd2, 1'b1, '1, 64'd0, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd2, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd2, 1'b0, 64'hFFFF_FFFF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd3, 1'b1, 64'h8000_0000_0000_0000, 64'h7FFF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd3, 1'b0, 64'h8000_0000, 64'h7FFF_FFFF, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd3, 1'b0, 64'h1, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd4, 1'b1, 64'h7FFF_FFFF_FFFF_FFFF, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd4, 1'b0, 64'h7FFF_FFFF, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd5, 1'b1, '1, 64'hA5A5_A5A5_5A5A_5A5A, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd5, 1'b0, 64'hFFFF_FFFF, 64'h0000_FFFF_FFFF_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd6, 1'b1, 64'd0, 64'h8000_0000_0000_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd6, 1'b0, 64'h0000_FFFF, 64'hFFFF_0000_FFFF_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd7, 1'b1, '1, '1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd7, 1'b0, 64'h8000_0001, '1, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd8, 1'b1, 64'h0123_4567_89AB_CDEF, 64'd0, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd8, 1'b0, 64'h89AB_CDEF, 64'hFFFF_FFFF_0000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
+                      64'h1122_3344_5566_7788, 1'b0, 1'b0});
+      cases.push_back('{4'd9, 1'b1, 64'h1122_3344_5566_7788, 64'hCAFE_F00D_CAFE_F00D,
+                      64'h1122_3344_5566_7789, 1'b0, 1'b0});
+      cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'hFFFF_FFFF_1234_5678, 1'b0, 1'b0
+                      });
+      cases.push_back('{4'd9, 1'b0, 64'h1234_5678, 64'h9ABC_DEF0, 64'h0000_0000_1234_5679, 1'b0, 1'b0
+                      });
+      cases.push_back('{4'd0, 1'b1, 64'd5, 64'd6, 64'd0, 1'b1, 1'b0});
+      cases.push_back('{4'd9, 1'b1, 64'd7, 64'd8, 64'd7, 1'b0, 1'b1});
+      cases.push_back('{4'd9, 1'b0, 64'd7, 64'd8, 64'd9, 1'b0, 1'b1});
+      cases.push_back('{4'd7, 1'b1, 64'd7, 64'd8, 64'd0, 1'b0, 1'b1});
+    end else begin
+      // Float operations: ties, overflow, infinities, zeros, NaNs and subnormals
+      cases.push_back('{4'd10, 1'b1, 64'h3FF0_0000_0000_0000, 64'h3CA0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h3FF0_0000_0000_0001, 64'h3CA0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h7FEF_FFFF_FFFF_FFFF, 64'h7FEF_FFFF_FFFF_FFFF, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h7FF0_0000_0000_0000, 64'hFFF0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h8000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h0000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h7FF0_0000_0000_0001, 64'h3FF0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h0000_0000_0000_0001, 64'h8010_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h3F80_0000, 64'h3380_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h3FFF_FFFF, 64'hFFFF_FFFF_3380_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h7F7F_FFFF, 64'h7F7F_FFFF, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'hFF80_0000, 64'h7F80_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h8000_0000, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h0080_0001, 64'h8080_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b0, 64'h3F80_0000, 64'h7F80_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd11, 1'b1, 64'h0000_0000_0000_0000, 64'h8000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd11, 1'b1, 64'h7FF8_0000_0000_0005, 64'hBFF0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd11, 1'b1, 64'h7FF0_0000_0000_0001, 64'hFFF8_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd12, 1'b1, 64'hFFF0_0000_0000_0000, 64'hBFF0_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd12, 1'b1, 64'h8000_0000_0000_0000, 64'h0000_0000_0000_0000, 64'd0, 1'b0,
+                      1'b0});
+      cases.push_back('{4'd11, 1'b0, 64'h7FC0_0000, 64'hC000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd11, 1'b0, 64'h0000_0000, 64'h8000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd12, 1'b0, 64'h8000_0000, 64'h0000_0000, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd12, 1'b0, 64'h3F80_0000, 64'h7F80_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd12, 1'b0, 64'h7F80_0001, 64'hFF80_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd12, 1'b0, 64'hBF80_0000, 64'hBF80_0001, 64'd0, 1'b0, 1'b0});
+      cases.push_back('{4'd10, 1'b1, 64'h3FF0_0000_0000_0000, 64'h4000_0000_0000_0000, 64'd0, 1'b1,
+                      1'b0});
+    end
     step = 0;
     foreach (cases[index]) begin
       for (int high = 0; high < (cases[index].asize ? 1 : 2); high++) begin
@@ -1171,12 +1277,13 @@ module tb_atomic_unit;
         wait_results(3000);
       end
     end
-    $display("edge cases: %0d operations on both halves where 32-bit", step);
+    if (floats) $display("float edge cases: %0d operations on both halves where 32-bit", step);
+    else $display("integer edge cases: %0d operations on both halves where 32-bit", step);
   endtask
 
   // All eight ports send four dependent atomics to one word at once, so each
   // needs the result of the one before.
-  task automatic back_to_back();
+  task automatic back_to_back(int unsigned top_aop);
     for (int round = 0; round < 4; round++) begin
       for (int count = 0; count < 4; count++)
       for (int port = 0; port < 8; port++)
@@ -1186,7 +1293,7 @@ module tb_atomic_unit;
           round % 2,
           1'(count % 2),
           4'($urandom_range(
-              9, 0
+              top_aop, 0
           )),
           1'(round < 2),
           random_word(),
@@ -1196,12 +1303,12 @@ module tb_atomic_unit;
       ));
       wait_results(3000);
     end
-    $display("back to back: 128 dependent operations");
+    $display("back to back: 128 dependent operations with codes up to %0d", top_aop);
   endtask
 
   // A stream to one granule with a snoop taking the line in its middle, twice
   // in a row, and a slice request in the middle of another
-  task automatic loss_in_stream();
+  task automatic loss_in_stream(int unsigned top_aop);
     int unsigned losses_before;
     losses_before = count_losses;
     for (int burst = 0; burst < 3; burst++) begin
@@ -1220,7 +1327,7 @@ module tb_atomic_unit;
               ),
               1'($urandom()),
               4'($urandom_range(
-                  9, 0
+                  top_aop, 0
               )),
               1'($urandom()),
               random_word(),
@@ -1237,7 +1344,7 @@ module tb_atomic_unit;
     if (count_losses == losses_before) fail("no snoop took the line while atomics were queued");
   endtask
 
-  task automatic random_mix(int unsigned cycles);
+  task automatic random_mix(int unsigned cycles, int unsigned top_aop);
     int unsigned stop;
     stop = cycle + cycles;
     rsp_ready_pct = 70;
@@ -1264,7 +1371,7 @@ module tb_atomic_unit;
             ),
             1'($urandom()),
             4'($urandom_range(
-                9, 0
+                top_aop, 0
             )),
             1'($urandom()),
             edge_or_random(),
@@ -1294,12 +1401,155 @@ module tb_atomic_unit;
       if (held[index]) fail($sformatf("granule %0d still held after the final snoops", index));
   endtask
 
+  // FLOAT CASES
+  int unsigned next_port;
+
+  // Queues on the next port with a free slot, so that consecutive atomics are admitted in
+  // consecutive cycles.
+  function automatic bit queue_next(int index, int word, logic high, logic [3:0] aop, logic asize,
+                                    logic [63:0] operand, logic [63:0] compare);
+    for (int step = 0; step < 8; step++) begin
+      int port;
+      port = int'((next_port + step) % 8);
+      if (outstanding[port] < SLOTS_PER_PORT) begin
+        next_port = port + 1;
+        return queue_atomic(port, index, word, high, aop, asize, operand, compare, 1'b0, 1'b0);
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [3:0] float_heavy_aop();
+    int unsigned pick;
+    pick = $urandom_range(99, 0);
+    if (pick < 60) return 4'd10;
+    if (pick < 70) return 4'd11;
+    if (pick < 80) return 4'd12;
+    return 4'($urandom_range(9, 0));
+  endfunction
+
+  // Binary32 operations on the two halves and 64-bit operations on the whole of one word,
+  // admitted back to back
+  task automatic float_halves();
+    logic [3:0] aops[8];
+    logic sizes[8];
+    logic highs[8];
+    aops  = '{4'd10, 4'd10, 4'd10, 4'd12, 4'd11, 4'd0, 4'd10, 4'd6};
+    sizes = '{1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1};
+    highs = '{1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+    for (int round = 0; round < 16; round++) begin
+      for (int item = 0; item < 8; item++) begin
+        int slot;
+        slot = (item + round) % 8;
+        void'(queue_next(0, 1, highs[slot], aops[slot], sizes[slot], edge_or_random(), 64'd0));
+      end
+      wait_results(3000);
+    end
+    $display("float halves: 128 operations on the halves and whole of one word");
+  endtask
+
+  // A float add followed at once by another operation on the same word, which must see the
+  // sum. The compare-and-swap compares with the sum the model expects.
+  task automatic add_then_next();
+    int pairs;
+    pairs = 0;
+    for (int round = 0; round < 48; round++) begin
+      logic asize, high, next_size, next_high;
+      logic [3:0] next_aop;
+      logic [63:0] operand, compare, old;
+      int word;
+      word = round % 8;
+      asize = 1'(round % 3 == 0);
+      high = 1'(round / 3 % 2);
+      next_aop = 4'(round % 6 == 1 ? 9 : $urandom_range(12, 0));
+      next_size = round % 4 == 0 ? ~asize : asize;
+      next_high = round % 5 == 0 ? ~high : high;
+      operand = edge_or_random();
+      // Both atomics are still to be placed, so the model's value is the old one of the add.
+      wait_results(3000);
+      old = field_of(current[1].word[word], {granules[1], 3'(word), asize ? 1'b0 : high, 2'b00},
+                     asize);
+      compare = new_value(4'd10, asize, old, operand, 64'd0);
+      if (next_size != asize) compare = edge_or_random();
+      void'(queue_next(1, word, high, 4'd10, asize, operand, 64'd0));
+      void'(queue_next(1, word, next_high, next_aop, next_size, edge_or_random(), compare));
+      pairs++;
+    end
+    wait_results(3000);
+    $display("add then next: %0d float adds each followed by an operation on the same word", pairs);
+  endtask
+
+  // A fill and a snoop copy while three held lines take an atomic every cycle, most of them
+  // float adds. In the second round the copy is asked for as the fill is due.
+  task automatic fill_and_copy_under_issue();
+    int fill_granule, snoop_granule;
+    int unsigned start, issued, fill_start, snoop_start;
+    rsp_ready_pct = 100;
+    acq_ready_pct = 100;
+    lb_ready_pct = 100;
+    fill_delay_max = 8;
+    cpu_write_pct = 0;
+    tmo_next = 1'b0;
+    quiet_stimulus();
+    for (int index = 0; index < 4; index++)
+      void'(queue_next(index, 0, 1'b0, 4'd6, 1'b1, 64'd0, 64'd0));
+    wait_results(3000);
+    for (int round = 0; round < 2; round++) begin
+      fill_granule = round == 0 ? 4 : 3;
+      snoop_granule = round == 0 ? 3 : 4;
+      if (held[fill_granule]) fail($sformatf("granule %0d is held before its fill", fill_granule));
+      if (!acked[snoop_granule])
+        fail($sformatf("granule %0d is not held for the snoop", snoop_granule));
+      watch_on = 1'b1;
+      watch_index = fill_granule;
+      fill_done_at = -1;
+      held_at = -1;
+      snoop_cmd_at = -1;
+      snoop_done_at = -1;
+      fill_start = round == 0 ? 40 : 60;
+      snoop_start = round == 0 ? 120 : 63;
+      start = cycle;
+      issued = count_evt_near;
+      for (int step = 0; step < 240; step++) begin
+        if (adm_queue.size() < 2)
+          void'(queue_next($urandom_range(2, 0), $urandom_range(7, 0), 1'($urandom()),
+                           float_heavy_aop(), 1'($urandom()), edge_or_random(), edge_or_random()));
+        if (step == fill_start)
+          void'(queue_next(fill_granule, 5, 1'b0, 4'd10, 1'b1, 64'h3FF8_0000_0000_0000, 64'd0));
+        if (step == snoop_start) snoop_request = snoop_granule;
+        @(posedge clk);
+      end
+      issued = count_evt_near - issued;
+      $display(
+          "fill and copy round %0d: %0d atomics executed in %0d cycles, line held %0d cycles after its fill, copy %0d cycles after ACMD_SNOOP",
+          round, issued, cycle - start, held_at - fill_done_at, snoop_done_at - snoop_cmd_at);
+      if (issued * 4 < (cycle - start) * 3)
+        fail($sformatf("fill and copy round %0d: issue was busy in only %0d of %0d cycles", round,
+                       issued, cycle - start));
+      if (fill_done_at < 0 || held_at < 0)
+        fail($sformatf("fill and copy round %0d: granule %0d never held after its fill", round,
+                       fill_granule));
+      else if (held_at - fill_done_at > FILL_BOUND)
+        fail($sformatf("fill and copy round %0d: granule %0d held %0d cycles after its fill, bound %0d",
+                       round, fill_granule, held_at - fill_done_at, FILL_BOUND));
+      if (snoop_cmd_at < 0 || snoop_done_at < 0)
+        fail($sformatf("fill and copy round %0d: the snoop of granule %0d took no line", round,
+                       snoop_granule));
+      else if (snoop_done_at - snoop_cmd_at > COPY_BOUND)
+        fail($sformatf("fill and copy round %0d: granule %0d surrendered %0d cycles after ACMD_SNOOP, bound %0d",
+                       round, snoop_granule, snoop_done_at - snoop_cmd_at, COPY_BOUND));
+      watch_on = 1'b0;
+      wait_results(5000);
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
     timeouts = !$test$plusargs("no_timeouts");
+    no_float = $test$plusargs("no_float");
     void'($urandom(seed));
     for (int index = 0; index < NUM_GRANULES; index++) begin
       granules[index] = granule_t'({30'h2400_0000 + 30'(index * 37), 12'h0a5});
@@ -1331,10 +1581,21 @@ module tb_atomic_unit;
     if (o_adm_ready) fail("o_adm_ready high in the cycle after reset");
     running = 1'b1;
 
-    edge_values();
-    back_to_back();
-    loss_in_stream();
-    random_mix(6000);
+    edge_values(1'b0);
+    back_to_back(9);
+    loss_in_stream(9);
+    random_mix(6000, 9);
+    take_all_lines();
+
+    // Float operations, after the integer cases so that a float failure hides none of them
+    edge_values(1'b1);
+    back_to_back(12);
+    float_halves();
+    add_then_next();
+    loss_in_stream(12);
+    random_mix(4000, 12);
+    take_all_lines();
+    fill_and_copy_under_issue();
     take_all_lines();
 
     $display(
