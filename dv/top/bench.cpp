@@ -26,8 +26,11 @@ void Env::note(const char* format, ...) {
   printf("  %" PRIu64 ": %s\n", cycle, text);
 }
 
-Bench::Bench(Env& env_in, Dut& dut_in) : env(env_in), dut(dut_in), ref(env_in), home(env_in, ref) {
-  for (int slice = 0; slice < NUM_SLICES; slice++) slices.emplace_back(new Slice(env, ref, slice));
+Bench::Bench(Env& env_in, Dut& dut_in) : env(env_in), dut(dut_in), ref(env_in), home(env_in, ref), audit(env_in) {
+  for (int slice = 0; slice < NUM_SLICES; slice++) {
+    slices.emplace_back(new Slice(env, ref, slice));
+    slices.back()->audit = &audit;
+  }
   home.reset();
   ref.initial_value = [this](u64 granule) { return home.memory(granule); };
 }
@@ -207,6 +210,7 @@ void Bench::reset(int cycles) {
   for (auto& slice : slices) slice->reset();
   home.reset();
   ref.reset();
+  audit.reset();
   run(cycles);
   force_reset_ = false;
 }
@@ -243,6 +247,7 @@ void Bench::flush_and_check(int limit) {
   for (int slice = 0; slice < NUM_SLICES; slice++)
     if (slices[slice]->held()) env.error("bench: slice %d still holds %d granules after the flush", slice, slices[slice]->held());
   ref.final_checks();
+  audit.finish();
   home.check_memory();
 }
 
@@ -280,6 +285,8 @@ u32 Bench::apb_read(u32 addr, bool* slverr) {
 }
 
 void Bench::apb_write(u32 addr, u32 data, u32 strobes, bool* slverr) {
+  constexpr u32 INJ_CTRL = 0x0C0;
+  if (addr == INJ_CTRL && (data & 1) && (strobes & 1)) audit.recovery_possible = true;
   bool error = false;
   int phase = 0;
   auto hook = pre_drive;

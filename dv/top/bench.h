@@ -22,6 +22,7 @@ class Bench {
   Dut& dut;
   Ref ref;
   Home home;
+  RecallAudit audit;
   std::vector<std::unique_ptr<Slice>> slices;
   u64 watchdog = 200000;  // cycles per test
   int assert_from_reset = 0;  // reset edges to pass before assertions are enabled, 0 for always on

@@ -4,6 +4,60 @@
 
 namespace tb {
 
+// RECALL AUDIT
+void RecallAudit::message(int slice, const SSnp& flit, bool unexpected) {
+  int entry = flit.id >= 512 ? (flit.id - 512) / 32 : -1;
+  u64 region = region_of(flit.granule);
+  int index = gidx_of(flit.granule);
+
+  // A recall sends one message per granule, so a repeated index starts the entry's next recall.
+  auto found = recalls_.find(entry);
+  if (found != recalls_.end() && (found->second.region != region || found->second.indices.count(index))) {
+    close(found->second);
+    recalls_.erase(found);
+  }
+  Recall& recall = recalls_[entry];
+  recall.region = region;
+  recall.indices.insert(index);
+
+  if (unexpected && !recovery_possible)
+    env_.error("slice %d: recall message id %d for granule %" PRIx64 ", which it holds I with nothing in flight", slice,
+               flit.id, flit.granule);
+  else if (unexpected)
+    recall.suspects.push_back({slice, flit.id, flit.granule, env_.cycle});
+  if (int(recall.indices.size()) >= RECOVERY_MESSAGES && !recall.suspects.empty()) {
+    env_.note("recall entry %d covered region %" PRIx64 ", %zu messages to granules held I were recovery messages", entry,
+              region, recall.suspects.size());
+    recall.suspects.clear();
+  }
+}
+
+void RecallAudit::close(Recall& recall) {
+  if (int(recall.indices.size()) >= RECOVERY_MESSAGES) return;
+  for (const Suspect& suspect : recall.suspects)
+    env_.error("slice %d: recall message id %d for granule %" PRIx64 " in cycle %" PRIu64
+               ", which it held I with nothing in flight, and its recall reached only %zu granules of the region",
+               suspect.slice, suspect.id, suspect.granule, suspect.cycle, recall.indices.size());
+}
+
+void RecallAudit::finish() {
+  for (auto& [entry, recall] : recalls_) close(recall);
+  recalls_.clear();
+}
+
+// A reset cuts recalls short, so their count no longer tells a recovery apart.
+void RecallAudit::reset() {
+  int undecided = 0;
+  for (const auto& [entry, recall] : recalls_)
+    if (int(recall.indices.size()) < RECOVERY_MESSAGES) undecided += int(recall.suspects.size());
+  if (undecided)
+    printf("recall audit: %d messages to granules held I left undecided by a reset in cycle %" PRIu64 "\n", undecided,
+           env_.cycle);
+  recalls_.clear();
+  recovery_possible = false;
+}
+
+// SLICE STATE
 int Slice::state(u64 granule) const {
   auto found = cache_.find(granule);
   return found == cache_.end() ? GS_I : found->second.state;
@@ -22,6 +76,7 @@ void Slice::reset() {
   cache_.clear();
   wb_buffer_.clear();
   wb_given_.clear();
+  late_recall_.clear();
   pending_.clear();
   txn_granule_.clear();
   txn_other_.clear();
@@ -104,6 +159,7 @@ bool Slice::writeback(u64 granule) {
   if (int(pending_.size()) >= cfg.max_outstanding) return false;
   wb_buffer_[granule] = found->second.data;
   wb_given_[granule] = false;
+  late_recall_.insert(granule);
   cache_.erase(found);
   return issue(SREQ_WRITEBACK, granule);
 }
@@ -112,6 +168,7 @@ bool Slice::evict(u64 granule) {
   auto found = cache_.find(granule);
   if (found == cache_.end() || found->second.dirty || pending_.count(granule) || atomic_pending(granule)) return false;
   if (int(pending_.size()) >= cfg.max_outstanding) return false;
+  late_recall_.insert(granule);
   cache_.erase(found);
   return issue(SREQ_EVICT, granule);
 }
@@ -283,8 +340,18 @@ void Slice::observe(const AgentIn& in, const AgentOut& out) {
     complete(out.srsp[id_]);
   }
   if (out.ssnp_valid[id_] && in.ssnp_ready[id_]) {
-    ref_.ssnp(id_, out.ssnp[id_]);
-    answer(out.ssnp[id_]);
+    const SSnp& message = out.ssnp[id_];
+    ref_.ssnp(id_, message);
+    if (message.op == SSNP_RECALL) {
+      bool unexpected = !cache_.count(message.granule) && !late_recall_.count(message.granule);
+      if (audit)
+        audit->message(id_, message, unexpected);
+      else if (unexpected)
+        env_.error("slice %d: recall message id %d for granule %" PRIx64 ", which it holds I with nothing in flight", id_,
+                   message.id, message.granule);
+    }
+    late_recall_.erase(message.granule);
+    answer(message);
   }
   if (in.ssnp_rsp_valid[id_] && out.ssnp_rsp_ready[id_]) {
     ref_.ssnp_rsp(id_, in.ssnp_rsp[id_]);
@@ -366,7 +433,10 @@ void Slice::complete(const SRsp& flit) {
   switch (flit.op) {
     case SRSP_DATA: {
       fill_half_ = false;
+      late_recall_.erase(granule);
       if (flit.state == GS_I) {
+        // After a timeout the directory still shows the copy an upgrade started from.
+        if (cache_.count(granule)) late_recall_.insert(granule);
         cache_.erase(granule);
         break;
       }
@@ -385,6 +455,7 @@ void Slice::complete(const SRsp& flit) {
     }
     case SRSP_COMP:
       if (pending.op == SREQ_CLEAN_UNIQUE) {
+        late_recall_.erase(granule);
         auto found = cache_.find(granule);
         if (found != cache_.end()) found->second.state = GS_U;
       }

@@ -2,6 +2,7 @@
 
 #include <deque>
 #include <map>
+#include <set>
 #include <vector>
 
 #include "env.h"
@@ -9,6 +10,39 @@
 #include "ref.h"
 
 namespace tb {
+
+// Recall messages that found their slice holding the granule I with nothing in
+// flight. Uncorrectable-error recovery sends a message for every granule of the
+// region, less those a forwarded snoop has already taken, so once an injection
+// has been armed such a message is kept until its recall shows whether it
+// reached more than half of the region. A victim is the way with the fewest
+// present granules, so its recall rarely reaches that many.
+class RecallAudit {
+ public:
+  static constexpr int RECOVERY_MESSAGES = 17;
+  explicit RecallAudit(Env& env) : env_(env) {}
+  bool recovery_possible = false;  // an injection was armed since the last reset
+
+  void message(int slice, const SSnp& flit, bool unexpected);
+  void finish();  // every recall has ended
+  void reset();
+
+ private:
+  struct Suspect {
+    int slice = 0;
+    int id = 0;
+    u64 granule = 0;
+    u64 cycle = 0;
+  };
+  struct Recall {
+    u64 region = 0;
+    std::set<int> indices;
+    std::vector<Suspect> suspects;
+  };
+  Env& env_;
+  std::map<int, Recall> recalls_;  // by recall entry
+  void close(Recall& recall);
+};
 
 // One GPU L2 slice as the agent sees it: a finite set of coherent granules,
 // a writeback buffer and the slice rules of the port.
@@ -37,6 +71,7 @@ class Slice {
   } cfg;
 
   Slice(Env& env, Ref& ref, int id) : env_(env), ref_(ref), id_(id) {}
+  RecallAudit* audit = nullptr;
 
   void step();
   void drive(AgentIn& in);
@@ -94,6 +129,7 @@ class Slice {
   std::map<u64, Line> cache_;
   std::map<u64, Data> wb_buffer_;     // dirty data until SRSP_WB_COMP
   std::map<u64, bool> wb_given_;      // a message took the buffered data
+  std::set<u64> late_recall_;         // held I, and a recall message may still come
   std::map<u64, Pending> pending_;    // by granule
   std::map<int, u64> txn_granule_;    // by txn
   std::map<int, int> txn_other_;      // atomics and fences, by txn
