@@ -12,10 +12,11 @@ FORMAL_TASKS := \
   dir_arb-all \
   dir_decide-all \
   fence-small \
-  trk_chains-n4 trk_chains-cover
+  trk_chains-n4 trk_chains-cover \
+  trk_issue-n4 trk_issue-n5 trk_issue-n8
 
 # Simulation of the concurrent twins: one random driver per set, run by the recipe in tools/
-FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb dir_decide fence trk_chains
+FORMAL_SIM_SETS := fifo rr_arb secded rcl_slots dir_arb dir_decide fence trk_chains trk_issue
 FORMAL_SIM_fifo_SRCS := rtl/common/rpf_fifo.sv dv/formal/fifo_formal.sv dv/formal/tb_formal_fifo.sv
 FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv \
   dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
@@ -38,6 +39,8 @@ FORMAL_SIM_fence_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/common/r
 FORMAL_SIM_trk_chains_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/trk/rpf_trk_pkg.sv \
   rtl/common/rpf_pick_first.sv rtl/trk/rpf_trk_admit.sv rtl/trk/rpf_trk_entry.sv \
   dv/formal/trk_chains_formal.sv dv/formal/tb_formal_trk_chains.sv
+FORMAL_SIM_trk_issue_SRCS := rtl/trk/rpf_trk_issue.sv dv/formal/trk_issue_formal.sv \
+  dv/formal/tb_formal_trk_issue.sv
 
 .PHONY: formal formal-proofs formal-known
 
