@@ -15,6 +15,7 @@ module rpf_atm_pipe
     output logic              o_issue,
     output atm_line_t         o_issue_line,
     input  atm_ctl_t          i_issue_ctl,
+    input  logic              i_issue_next_same,  // the next atomic of the line is on this word
     input  logic [OPERAND_W-1:0] i_issue_result,
     input  logic              i_issue_result_poison,
     input  logic              i_issue_flush,
@@ -76,8 +77,9 @@ module rpf_atm_pipe
   localparam int unsigned FILL_COUNT_W = $clog2(FILL_DEPTH + 1);
 
   // ISSUE
-  // One atomic a cycle leaves the head of a line. Issue stops while the fill buffer backs up,
-  // because results own the RAM write port, and while the copy engine reads the RAM.
+  // One atomic a cycle leaves the head of a line. Issue stops while the fill buffer holds a beat,
+  // because the fill must find the write port free once the pipeline has drained, and while the
+  // copy engine reads the RAM.
   atm_line_t                    issue_line;
   logic                         issue_any;
   logic                         issue;
@@ -85,21 +87,24 @@ module rpf_atm_pipe
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [           L-1:0] issue_grant;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic      [           L-1:0] issue_open;
   logic      [ RSP_COUNT_W-1:0] rsp_count;
   logic      [FILL_COUNT_W-1:0] fill_count;
   logic                         copy_reading;
   logic                         s1_valid;
+  logic                         s2_valid;
   logic                         issue_allowed;
+  logic                         hold;
 
-  assign issue_allowed = ((rsp_count + RSP_COUNT_W'(s1_valid)) < RSP_COUNT_W'(RSP_DEPTH))
-      && (fill_count == '0) && !copy_reading;
+  assign issue_allowed = ((rsp_count + RSP_COUNT_W'(s1_valid) + RSP_COUNT_W'(s2_valid))
+      < RSP_COUNT_W'(RSP_DEPTH)) && (fill_count == '0) && !copy_reading;
 
   rpf_rr_arb #(
       .N(L)
   ) u_issue_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (i_issue_req),
+      .i_req        (issue_open),
       .i_advance    (issue),
       .o_grant      (issue_grant),
       .o_grant_idx  (issue_line),
@@ -111,41 +116,58 @@ module rpf_atm_pipe
   assign o_issue_line = issue_line;
 
   // PIPELINE REGISTERS
-  // S1 has the RAM word and runs the ALU, S2 writes the new word, S3 remembers the row written
-  // last, which a RAM read in the same cycle did not see.
+  // S1 has the RAM word and runs the ALU, S2 forms the new word, S3 writes it, and S4 remembers
+  // the word written last, which a RAM read in the same cycle did not see.
   atm_ctl_t                   s1_ctl;
   atm_op_t                    s1_op;
   logic      [ OPERAND_W-1:0] s1_result;
   logic                       s1_result_poison;
   logic                       s1_flush;
   logic                       s1_far;  // far result from the slot, nothing to write
+  logic                       s1_write;
   logic                       s1_fwd2;
   logic                       s1_fwd3;
-  logic                       s2_valid;
+  logic                       s1_fwd4;
+  logic                       s2_write;
   atm_line_t                  s2_line;
   logic                       s2_beat;
   logic      [WORD_SEL_W-1:0] s2_word_sel;
   logic      [ OPERAND_W-1:0] s2_word;
+  logic      [ OPERAND_W-1:0] s2_new;
+  srsp_short_t                s2_rsp;
+  fence_stamp_t               s2_stamp;
+  logic                       s3_write;
+  atm_line_t                  s3_line;
+  logic                       s3_beat;
+  logic      [WORD_SEL_W-1:0] s3_word_sel;
   logic      [ OPERAND_W-1:0] s3_word;
+  logic      [ OPERAND_W-1:0] s4_word;
 
   typedef logic [ROW_W+WORD_SEL_W-1:0] word_key_t;
 
   word_key_t issue_key;
   word_key_t s1_key;
   word_key_t s2_key;
+  word_key_t s3_key;
 
   // The slot's line is the issuing line, which is known earlier.
   assign issue_key = {issue_line, i_issue_ctl.beat, i_issue_ctl.word};
   assign s1_key = {s1_op.line, s1_op.beat, s1_op.word};
   assign s2_key = {s2_line, s2_beat, s2_word_sel};
+  assign s3_key = {s3_line, s3_beat, s3_word_sel};
+  assign s1_write = s1_valid && !s1_flush && !s1_far;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
+      s2_write <= 1'b0;
+      s3_write <= 1'b0;
     end else begin
       s1_valid <= issue;
-      s2_valid <= s1_valid && !s1_flush && !s1_far;
+      s2_valid <= s1_valid;
+      s2_write <= s1_write;
+      s3_write <= s2_write;
     end
   end
 
@@ -156,13 +178,18 @@ module rpf_atm_pipe
       s1_result_poison <= i_issue_result_poison;
       s1_flush <= i_issue_flush;
       s1_far <= i_issue_far;
-      s1_fwd2 <= s1_valid && !s1_flush && !s1_far && (s1_key == issue_key);
-      s1_fwd3 <= s2_valid && (s2_key == issue_key);
+      s1_fwd2 <= s1_write && (s1_key == issue_key);
+      s1_fwd3 <= s2_write && (s2_key == issue_key);
+      s1_fwd4 <= s3_write && (s3_key == issue_key);
     end
     s2_line <= s1_op.line;
     s2_beat <= s1_op.beat;
     s2_word_sel <= s1_op.word;
-    s3_word <= s2_word;
+    s3_line <= s2_line;
+    s3_beat <= s2_beat;
+    s3_word_sel <= s2_word_sel;
+    s3_word <= s2_new;
+    s4_word <= s3_word;
   end
 
   // The operand and compare value come from the queue's RAM, read at issue.
@@ -184,6 +211,23 @@ module rpf_atm_pipe
     };
   end
 
+  // WORD HAZARD
+  // A float add has its sum only at the end of S2, too late to forward into S1, so the atomic
+  // behind it on the same 64-bit word waits a cycle. Its line is masked from the issue choice for
+  // that cycle, and other lines take the slot.
+  logic hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else begin
+      hold_r <= issue && (i_issue_ctl.aop == AOP_FADD) && i_issue_next_same;
+    end
+  end
+
+  assign hold = hold_r && s1_write;
+  assign issue_open = i_issue_req & ~(hold ? (L'(1) << s1_op.line) : '0);
+
   // RAM
   logic       ram_we;
   row_t       ram_waddr;
@@ -199,18 +243,18 @@ module rpf_atm_pipe
   beat_data_t fill_pop_data;
   row_t       copy_row;
 
-  assign fill_pop = fill_valid && !s2_valid;
+  assign fill_pop = fill_valid && !s3_write;
 
   always_comb begin
-    ram_we = s2_valid || fill_pop;
+    ram_we = s3_write || fill_pop;
     ram_waddr = row_of(fill_pop_line, fill_pop_beat);
     ram_wdata = fill_pop_data;
     ram_wmask = '1;
-    if (s2_valid) begin
-      ram_waddr = row_of(s2_line, s2_beat);
-      ram_wdata = {WORDS_PER_BEAT{s2_word}};
+    if (s3_write) begin
+      ram_waddr = row_of(s3_line, s3_beat);
+      ram_wdata = {WORDS_PER_BEAT{s3_word}};
       ram_wmask = '0;
-      ram_wmask[s2_word_sel*WORD_W+:WORD_W] = '1;
+      ram_wmask[s3_word_sel*WORD_W+:WORD_W] = '1;
     end
     ram_re = issue || copy_reading;
     ram_raddr = copy_reading ? copy_row : row_of(issue_line, i_issue_ctl.beat);
@@ -231,13 +275,24 @@ module rpf_atm_pipe
   );
 
   // ALU
+  // The youngest writer of the word wins: S2, then S3, then the write of the cycle before.
   logic [    OPERAND_W-1:0] s1_word;
   logic [    OPERAND_W-1:0] s1_old;
   logic [    OPERAND_W-1:0] s1_new;
   logic                     s1_word_poison;
   logic [$clog2(WORDS)-1:0] s1_word_index;
 
-  assign s1_word = s1_fwd2 ? s2_word : s1_fwd3 ? s3_word : ram_rdata[s1_op.word*WORD_W+:WORD_W];
+  always_comb begin
+    s1_word = ram_rdata[s1_op.word*WORD_W+:WORD_W];
+    if (s1_fwd2) begin
+      s1_word = s2_word;
+    end else if (s1_fwd3) begin
+      s1_word = s3_word;
+    end else if (s1_fwd4) begin
+      s1_word = s4_word;
+    end
+  end
+
   assign s1_word_index = {s1_op.beat, s1_op.word};
   assign s1_word_poison = i_poison[s1_op.line][s1_word_index];
 
@@ -256,13 +311,17 @@ module rpf_atm_pipe
     s2_word <= s1_new;
   end
 
+  // NEW WORD
+  assign s2_new = s2_word;
+
   assign o_s1_op = s1_op;
-  assign o_executed = s1_valid && !s1_flush && !s1_far;
+  assign o_executed = s1_write;
   assign o_executed_word = s1_word_index;
   assign o_executed_poison = s1_word_poison || s1_op.operand_poison
       || ((s1_op.aop == AOP_CAS) && s1_op.compare_poison);
 
   // RESULTS
+  // A result leaves in the cycle its atomic writes, so it never overtakes the write it reports.
   srsp_short_t rsp_push;
   logic        rsp_push_ready;
 
@@ -274,23 +333,28 @@ module rpf_atm_pipe
     rsp_push.poison = s1_flush || (s1_far ? s1_result_poison : s1_word_poison);
   end
 
+  always_ff @(posedge i_clk) begin
+    s2_rsp <= rsp_push;
+    s2_stamp <= s1_op.stamp;
+  end
+
   rpf_fifo #(
       .WIDTH($bits(srsp_short_t)),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(s1_valid),
+      .i_push_valid(s2_valid),
       .o_push_ready(rsp_push_ready),
-      .i_push_data (rsp_push),
+      .i_push_data (s2_rsp),
       .o_pop_valid (o_rsp_valid),
       .i_pop_ready (i_rsp_ready),
       .o_pop_data  (o_rsp),
       .o_count     (rsp_count)
   );
 
-  // An atomic counts as performed for fences when it executes, when its far result or a timeout
-  // answers it.
+  // An atomic counts as performed for fences in the cycle of its write, and when its far result
+  // or a timeout answers it, at the same stage.
   logic         perf_valid_r;
   fence_stamp_t perf_r;
   logic         evt_near_r;
@@ -300,13 +364,13 @@ module rpf_atm_pipe
       perf_valid_r <= 1'b0;
       evt_near_r   <= 1'b0;
     end else begin
-      perf_valid_r <= s1_valid;
-      evt_near_r   <= o_executed;
+      perf_valid_r <= s2_valid;
+      evt_near_r   <= s2_write;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    perf_r <= s1_op.stamp;
+    perf_r <= s2_stamp;
   end
 
   assign o_fence_perf_valid = perf_valid_r;
@@ -355,13 +419,14 @@ module rpf_atm_pipe
   logic                copy_alloc;
   logic                copy_snoop;
 
-  // A line drains once no atomic of it is left in S1 or S2, so the read sees every write. A
+  // A line drains once no atomic of it is left in S1 to S3, so the read sees every write. A
   // draining line never issues, so the issue choice is left out of this pick.
   always_comb begin
     for (int unsigned line = 0; line < L; line++) begin
       copy_ready[line] = i_draining[line]
           && !(s1_valid && (s1_op.line == atm_line_t'(line)))
-          && !(s2_valid && (s2_line == atm_line_t'(line)));
+          && !(s2_write && (s2_line == atm_line_t'(line)))
+          && !(s3_write && (s3_line == atm_line_t'(line)));
     end
   end
 
@@ -439,7 +504,7 @@ module rpf_atm_pipe
 
   // ASSERTIONS
   a_rsp_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid |-> rsp_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid |-> rsp_push_ready);
 
   a_fill_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fill_valid |-> o_fill_ready);

@@ -34,6 +34,7 @@ module rpf_atm_queue
     input  logic                 i_issue,
     input  atm_line_t            i_issue_line,
     output atm_ctl_t             o_issue_ctl,
+    output logic                 o_issue_next_same,  // the issued slot's successor is on its word
     output logic [OPERAND_W-1:0] o_issue_result,
     output logic                 o_issue_result_poison,
     output logic [OPERAND_W-1:0] o_s1_operand,  // the issued slot, a cycle after issue
@@ -272,6 +273,46 @@ module rpf_atm_queue
     end
   end
 
+  // SAME-WORD SUCCESSORS
+  // A slot records whether the atomic queued behind it works on the same 64-bit word, so the
+  // pipeline learns at issue whether the next head must wait behind a float add. An atomic that
+  // joins behind a single queued atomic issued in the same cycle is compared with it directly.
+  typedef logic [WORD_SEL_W:0] word_pos_t;  // beat and word
+
+  word_pos_t         tail_pos_r    [L];
+  logic      [S-1:0] next_same_r;
+  word_pos_t         adm_pos;
+  logic      [L-1:0] tail_same;
+  logic      [L-1:0] joins_as_next;
+  logic              adm_same;
+
+  assign adm_pos = {adm_r.beat, adm_r.word};
+
+  always_comb begin
+    for (int unsigned line = 0; line < L; line++) begin
+      tail_same[line] = (tail_pos_r[line] == adm_pos);
+      joins_as_next[line] = joins[line] && (count_r[line] == QCOUNT_W'(1));
+    end
+  end
+
+  assign adm_same = |(adm_hit_vec & tail_same);
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned line = 0; line < L; line++) begin
+      if (joins[line]) begin
+        tail_pos_r[line] <= adm_pos;
+      end
+    end
+    if (enq) begin
+      next_same_r[adm_slot] <= 1'b0;
+      if (count_r[adm_line] != '0) begin
+        next_same_r[tail_r[adm_line]] <= adm_same;
+      end
+    end
+  end
+
+  assign o_issue_next_same = next_same_r[issue_slot] || (joins_as_next[i_issue_line] && adm_same);
+
   // OPERAND RAMS
   // Operand and compare value are written once, at the enqueue, and read at issue and by the far
   // lookup. Each reader has its own copy, so neither waits for the other.
@@ -406,6 +447,17 @@ module rpf_atm_queue
     !(i_comp_valid && i_tmo_valid && (i_comp.line == i_tmo_line))
     && !(i_skip_valid && i_comp_valid && (i_comp.line == i_pick_line))
     && !(i_skip_valid && i_tmo_valid && (i_tmo_line == i_pick_line)));
+
+  a_next_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue && (count_r[i_issue_line] > QCOUNT_W'(1)) |-> next_same_r[issue_slot] == (
+      {slot_ctl_r[issue_successor].beat, slot_ctl_r[issue_successor].word}
+      == {o_issue_ctl.beat, o_issue_ctl.word}));
+
+  a_next_same_joiner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue && (count_r[i_issue_line] == QCOUNT_W'(1)) && joins[i_issue_line]
+    |-> o_issue_next_same == (adm_pos == {o_issue_ctl.beat, o_issue_ctl.word}));
 
 `ifndef SYNTHESIS
   int unsigned queued_total;

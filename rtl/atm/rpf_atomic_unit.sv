@@ -116,6 +116,7 @@ module rpf_atomic_unit
   logic                 issue;
   atm_line_t            issue_line;
   atm_ctl_t             issue_ctl;
+  logic                 issue_next_same;
   logic [OPERAND_W-1:0] issue_result;
   logic                 issue_result_poison;
   logic [OPERAND_W-1:0] s1_operand;
@@ -151,6 +152,7 @@ module rpf_atomic_unit
       .i_issue        (issue),
       .i_issue_line   (issue_line),
       .o_issue_ctl    (issue_ctl),
+      .o_issue_next_same(issue_next_same),
       .o_issue_result (issue_result),
       .o_issue_result_poison(issue_result_poison),
       .o_s1_operand   (s1_operand),
@@ -210,6 +212,7 @@ module rpf_atomic_unit
       .o_issue            (issue),
       .o_issue_line       (issue_line),
       .i_issue_ctl        (issue_ctl),
+      .i_issue_next_same  (issue_next_same),
       .i_issue_result     (issue_result),
       .i_issue_result_poison(issue_result_poison),
       .i_issue_flush      (flush_r[issue_line]),
