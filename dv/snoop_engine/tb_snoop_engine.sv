@@ -643,8 +643,9 @@ module tb_snoop_engine;
         txdat_sent <= 1'b1;
       end
 
-      // Recall engine lookup: a snoop is at its slice from the forward decision to the answer,
-      // and a snoop being looked up counts too, give or take a cycle at either end
+      // Recall engine lookup: a forwarded snoop hits from the forward decision until its outcome
+      // is applied, past the slice's answer, and a snoop being looked up counts too, give or take
+      // a cycle at either end
       begin
         bit expect_hit;
         bit may_hit;
@@ -654,7 +655,7 @@ module tb_snoop_engine;
           int k;
           k = gran_owner[cam_granule];
           expect_hit = sn[k].forwarded && (sn[k].fwd_cyc < cyc) &&
-              (!sn[k].answered || (sn[k].ans_cyc == cyc));
+              (!sn[k].outcome_done || (sn[k].outcome_cyc == cyc));
           may_hit = sn[k].lk_open || (sn[k].acc_cyc != 0 && cyc <= sn[k].lk_close_cyc + 1)
               || (sn[k].acc_cyc >= cyc - 1);
         end
@@ -908,6 +909,42 @@ module tb_snoop_engine;
     $display("fence window: check held until snoop %0d's data left", id);
   endtask
 
+  // The directory takes no outcome for a while after the slice has answered. The recall
+  // engine's lookup must keep hitting until the outcome is applied, or a recall message could
+  // reach a slice that has just given the granule up.
+  task automatic run_answer_window(int scen_pct_s);
+    int id;
+    int start;
+    int hits;
+    set_mix(0, 0, scen_pct_s, 100 - scen_pct_s, 0);
+    update_ready_pct = 0;
+    id = next_id;
+    directed_granule = next_granule;
+    directed_cam = 1;
+    gen_budget = 1;
+    start = cyc;
+    while (!(sn.exists(id) && sn[id].answered) && cyc - start < 2000) @(posedge clk);
+    if (!sn.exists(id) || !sn[id].answered) fail("answer window: the slice never answered");
+    hits = 0;
+    repeat (40) begin
+      @(posedge clk);
+      if (sn[id].outcome_done) fail("answer window: outcome applied while the directory held it");
+      if (cam_hit) hits++;
+      else fail($sformatf("answer window: recall lookup missed snoop %0d after its answer", id));
+    end
+    update_ready_pct = 100;
+    start = cyc;
+    while (!sn[id].outcome_done && cyc - start < 200) @(posedge clk);
+    if (!sn[id].outcome_done) fail("answer window: outcome never applied");
+    start = cyc;
+    while (cam_hit && cyc - start < 4) @(posedge clk);
+    if (cam_hit) fail("answer window: recall lookup still hits after the outcome");
+    directed_cam = 0;
+    while (!sn[id].responded && cyc - start < 400) @(posedge clk);
+    $display("answer window: snoop %0d hit the recall lookup in %0d cycles between answer and outcome",
+             id, hits);
+  endtask
+
   function automatic void set_mix(int miss, int take, int fwd_s, int fwd_u, int fwd_ue);
     mix_pct[0] = miss;
     mix_pct[1] = take;
@@ -977,6 +1014,9 @@ module tb_snoop_engine;
     run_forwards_in_miss_stream();
 
     run_fence_window();
+
+    run_answer_window(0);
+    run_answer_window(100);
 
     // Every kind, waits on recalls, back-pressure everywhere
     set_mix(30, 10, 25, 25, 10);

@@ -663,14 +663,26 @@ module rpf_snoop_engine
     end
   end
 
+  // OPEN SNOOPS
+  // From the lookup until the outcome is applied
+  logic [T-1:0] fwd_open;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      fwd_open[t] = state_r[t] inside {SNP_LOOKUP, SNP_LINE, SNP_SEND, SNP_SLICE, SNP_OUTCOME,
+                                       SNP_UPDATE};
+    end
+  end
+
   // RECALL ENGINE LOOKUP
+  // The hit lasts until the outcome is applied, not just until the slice answers. The outcome of
+  // an invalidating snoop marks the granule I in its recall entry, so a recall message committed
+  // before then would reach a slice that already holds I.
   logic [T-1:0] cam_vec;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      cam_vec[t] = ((state_r[t] == SNP_LOOKUP) || (state_r[t] == SNP_LINE) ||
-                    (state_r[t] == SNP_SEND) || (state_r[t] == SNP_SLICE)) &&
-          (granule_r[t] == i_cam_granule);
+      cam_vec[t] = fwd_open[t] && (granule_r[t] == i_cam_granule);
     end
   end
 
@@ -682,15 +694,7 @@ module rpf_snoop_engine
   // slice would then answer without the data. A lookup still in the pipeline counts too.
   // The check also waits until a data answer for the granule is on the link, because a writeback
   // whose data that answer carries is performed at its check, and its fence must not pass the data.
-  logic [T-1:0] fwd_open;
   logic [T-1:0] dir_cam_vec[D];
-
-  always_comb begin
-    for (int unsigned t = 0; t < T; t++) begin
-      fwd_open[t] = state_r[t] inside {SNP_LOOKUP, SNP_LINE, SNP_SEND, SNP_SLICE, SNP_OUTCOME,
-                                       SNP_UPDATE};
-    end
-  end
 
   for (genvar d = 0; d < D; d++) begin : g_dir_cam
     always_comb begin
@@ -801,6 +805,14 @@ module rpf_snoop_engine
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r[t] |-> (state_r[t] inside {SNP_RETRY, SNP_QUEUED, SNP_LOOKUP}) && !timed_out_r[t]
                     && !fire[t]);
+  end
+
+  // A snoop that went to its slice shows in the recall lookup until its outcome is applied.
+  for (genvar t = 0; t < T; t++) begin : g_cam_assert
+    a_cam_to_outcome :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_r[t] && !(state_r[t] inside {SNP_FREE, SNP_DRAIN}) && (granule_r[t] == i_cam_granule)
+      |-> o_cam_hit);
   end
 
   // The home sends one snoop per granule at a time, so at most one tracker is at a slice for it.
