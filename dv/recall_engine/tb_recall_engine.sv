@@ -162,6 +162,7 @@ module tb_recall_engine;
   int g_home_until[NREG][G];
   int g_unsent_until[NREG][G];
   int g_snp_until[NREG][G];
+  bit g_snp_gone[NREG][G];  // the snoop's outcome ends its window with RCMD_GONE_CLEAN
   int g_trk_entry[NREG][G];
   bit g_lost_seen[NREG][G];
   int g_set_unique_at[NREG][G];
@@ -301,6 +302,14 @@ module tb_recall_engine;
     return (r >= 0) && (rg_alloc_cyc[r] < when) && (rg_rel_cyc[r] >= when);
   endfunction
 
+  // A live recall on a directory slice whose entry the model has not yet seen, or -1
+  function automatic int unnamed_on(int d);
+    for (int r = 0; r < nreg; r++) begin
+      if (rg_active[r] && rg_dslice[r] == d && rg_entry[r] < 0 && rg_alloc_cyc[r] < cyc) return r;
+    end
+    return -1;
+  endfunction
+
   // Unique region for one directory slice
   function automatic region_t new_region(int dslice);
     region_t region;
@@ -336,7 +345,10 @@ module tb_recall_engine;
     snp_cam_hit = 1'b0;
     r = record_of(snp_cam_granule);
     g = int'(gidx_of_granule(snp_cam_granule));
-    if (r >= 0) snp_cam_hit = (cyc <= g_snp_until[r][g]);
+    if (r >= 0) begin
+      snp_cam_hit = (cyc <= g_snp_until[r][g]) ||
+          (g_snp_gone[r][g] && (g_foreign_at[r][g] != NEVER));
+    end
   end
 
   // Allocation at P3 happens only while the slot is available in that cycle
@@ -386,6 +398,7 @@ module tb_recall_engine;
       g_home_until[r][g] = -1;
       g_unsent_until[r][g] = -1;
       g_snp_until[r][g] = -1;
+      g_snp_gone[r][g] = 0;
       g_trk_entry[r][g] = int'($urandom % 64);
       g_lost_seen[r][g] = 0;
       g_set_unique_at[r][g] = NEVER;
@@ -1117,6 +1130,7 @@ module tb_recall_engine;
                 used = 1;
               end else if (g_foreign_at[r][g] <= cyc + 1) begin
                 g_foreign_at[r][g] = NEVER;
+                if (g_snp_gone[r][g]) g_snp_until[r][g] = cyc + 1;
                 if (g_finish_cyc[r][g] == NEVER) begin
                   c.cmd = g_foreign_cmd[r][g];
                   cmd_valid[d] <= 1'b1;
@@ -1252,6 +1266,13 @@ module tb_recall_engine;
             cam_region[d] <= rg[k/G];
             cam_gidx[d]   <= gidx_t'(k % G);
           end
+        end else if (unnamed_on(d) >= 0 && pct(30)) begin
+          // A recall whose holds keep every message back names its entry only in a lookup, and
+          // its commands wait for that name.
+          int r;
+          r = unnamed_on(d);
+          cam_region[d] <= rg[r];
+          cam_gidx[d]   <= rg_single[r] ? gidx_t'(rg_gidx[r]) : gidx_t'($urandom);
         end else if (nreg > 0 && pct(90)) begin
           int r;
           r = nreg - 1 - int'($urandom % ((nreg < 24) ? nreg : 24));
@@ -1449,6 +1470,59 @@ module tb_recall_engine;
                window_views);
       if (window_views < 60) fail("answer window: too few lookups of answered granules");
       if (claims_made - claims_before != G) fail("answer window: not every granule claimed");
+    end
+
+    // Snoop outcome window: a region whose granules meet forwarded snoops. The snoop engine's
+    // lookup hits from the snoop's lookup until its outcome is applied, and an invalidating
+    // outcome ends the window with RCMD_GONE_CLEAN, so such a granule must get no message. A
+    // granule whose slice kept S gets its message once the window closes.
+    begin
+      rcl_alloc_t a;
+      int r;
+      int gone;
+      int kept;
+      r = allocate(2, 1'b0, a);
+      for (int g = 0; g < G; g++) begin
+        g_state[r][g] = (g % 2 == 0) ? GS_U : GS_S;
+        g_present[r][g] = 1;
+        g_dirty[r][g] = (g_state[r][g] == GS_U) && pct(50);
+        g_finish_cyc[r][g] = NEVER;
+        g_rsp_until[r][g] = -1;
+        g_home_until[r][g] = -1;
+        g_unsent_until[r][g] = -1;
+        g_set_unique_at[r][g] = NEVER;
+        g_foreign_at[r][g] = NEVER;
+        a.gstates[2*g+:2] = g_state[r][g];
+        if (g % 4 == 1 || g % 4 == 2) begin
+          g_snp_until[r][g] = 30 + int'($urandom % 40);
+          if (g % 4 == 2) begin
+            g_snp_gone[r][g] = 1;
+            g_foreign_at[r][g] = g_snp_until[r][g];
+            g_foreign_cmd[r][g] = RCMD_GONE_CLEAN;
+          end
+        end
+      end
+      directed_r.push_back(r);
+      directed_a.push_back(a);
+      drain("snoop outcome window", 3000);
+      gone = 0;
+      kept = 0;
+      for (int g = 0; g < G; g++) begin
+        if (g_snp_gone[r][g]) begin
+          if (g_msg_cyc[r][g] != NEVER)
+            fail($sformatf("snoop outcome window: message for granule %0d after its snoop took it",
+                           g));
+          else gone++;
+        end else if (g % 4 == 1) begin
+          if (g_msg_cyc[r][g] == NEVER || g_msg_cyc[r][g] <= g_snp_until[r][g])
+            fail($sformatf("snoop outcome window: granule %0d kept S but its message was at %0d",
+                           g, g_msg_cyc[r][g]));
+          else kept++;
+        end
+      end
+      $display("snoop outcome window: %0d granules given up without a message, %0d recalled after",
+               gone, kept);
+      if (gone != G / 4 || kept != G / 4) fail("snoop outcome window: not every granule reached");
     end
 
     // Regions of clean and dirty granules with every hold, foreign commands and snoops taking

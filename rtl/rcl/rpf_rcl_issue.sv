@@ -168,7 +168,8 @@ module rpf_rcl_issue
   // The tracker's hold conditions cannot newly arise once the recall entry exists, so its answers
   // read a cycle earlier stay good while S2 waits for the message register. A snoop can arise
   // anew in a region under uncorrectable-error recovery, so the snoop engine is asked in the
-  // cycle of the commit, and a snoop still being looked up counts.
+  // cycle of the commit. A snoop counts from its lookup until its outcome is applied, which also
+  // covers the cycles between the slice's answer and the outcome's command to the entry.
   logic       s2_pend;
   logic       s2_hold;
   logic       s2_need_line;
@@ -256,6 +257,10 @@ module rpf_rcl_issue
 
   a_commit_no_snoop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> !i_snp_cam_hit);
+
+  // A held granule goes back to the choice and never stalls the messages of other granules.
+  a_hold_keeps_moving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && s2_hold |-> advance);
 
   a_pipe_distinct :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
