@@ -491,6 +491,14 @@ Flow control and forward progress
   traffic, 3 writebacks and Evicts, and 1 only claimed recall and atomic-unit
   writebacks. Claimed writebacks never wait behind another request, so
   recalls always drain.
+- Every output register of the tracker chooses among the entries in round
+  robin, so at most 63 other entries are loaded ahead of an entry that
+  keeps asking and is neither vetoed nor dropped. The choice is made twice
+  from the requests, the second time as if the first winner had not asked,
+  so the late drop of the TXREQ register picks the second winner and stays
+  off both choices. The shared arbiter ``rpf_rr_arb`` would need the drop
+  in front of its choice, on the TXREQ path, so the tracker keeps its own
+  choice and ``make formal`` proves it (task ``trk_issue``).
 - The line buffer keeps 8 lines that only snoops can use and 4 that only
   recalls can use. Fill lines are reserved at admission and writeback lines
   at ingress, which only back-pressures the request channel.

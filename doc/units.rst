@@ -207,6 +207,9 @@ Units
    requests only when the tracker shows a free entry of the request's class
    (``i_trk_adm_ready_read`` or ``i_trk_adm_ready_wb``). Each port has its
    ``rpf_xbar_ingress``, ``rpf_xbar_egress`` and ``rpf_xbar_snp_port``.
+   The ingress tests an atomic's operation code with one package function
+   (``aop_is_known``), for the port's count of outstanding atomics and for
+   the reserved-code error alike.
    ``rpf_xbar_stamp`` gives the fence stamps, ``rpf_xbar_admit`` admits the
    queue heads, ``rpf_xbar_lb`` arbitrates the line-buffer allocation, write,
    read and free ports, and ``rpf_xbar_report`` the done reports, error
@@ -228,7 +231,10 @@ Units
    about to take. Each slice response takes one of 32 response slots until
    the crossbar reports it accepted, and ``rsp_unaccepted`` covers the
    slots. Each entry is an ``rpf_trk_entry``, and every output register is
-   an ``rpf_trk_issue``. ``rpf_trk_admit`` admits slice requests and
+   an ``rpf_trk_issue``, which chooses in round robin and takes the next
+   requester when its first choice is dropped late. The TXREQ register
+   drops an entry whose granule a claimed writeback joins in that cycle.
+   ``rpf_trk_admit`` admits slice requests and
    claimed writebacks into free entries and granule chains, ``rpf_trk_rx``
    decodes fabric responses and directory results for the entries and
    raises the atomic timeouts and error events, and ``rpf_trk_dirop`` holds

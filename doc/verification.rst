@@ -130,6 +130,10 @@ planted faults run in ``make mutants`` (see Planted faults).
      - every granule in use has exactly one head, each link points to a busy entry of its granule and every entry reaches the head, no two entries share a predecessor and the tail flag marks the entry without a successor; an admission finds its entry free and a free leaves from the head of an entry that was admitted (each request leaves once, none lost or duplicated); a slice request leaves with no older slice request of its granule in the tracker
      - the admission unit and four ``rpf_trk_entry`` instances, linked as the tracker links them, the entries' other inputs free
      - k-induction, k = 2, and a cover run of 12 steps
+   * - ``trk_issue``
+     - at most one entry is loaded in a cycle and never with the bypass; an entry is loaded only while it asks and is neither vetoed nor dropped; an open register loads an entry whenever one asks that is not dropped, unless a veto empties it; the bypass is taken exactly when no requester is left after the drop; the output register and its accepts hold what a model register holds; an entry that keeps asking and is neither vetoed nor dropped is loaded before others are loaded N times
+     - ``rpf_trk_issue`` with 3-bit payloads, N = 4, 5, 8
+     - k-induction, k = 3
 
 
 A bounded proof holds only for the steps it names. The 6 steps of ``rcl_slots`` reach all 16
@@ -172,6 +176,25 @@ matrix following the chain, and the tail being the youngest slice request of its
 place of a head that leaves in the same cycle. The random driver turns off the entries' own
 assertions and the admission's duplicate check, which the free inputs break.
 
+The ``trk_issue`` proof covers the choice of every output register of the tracker, which chooses
+twice so that a late drop stays off the choice, and therefore does not use the proved
+``rpf_rr_arb``. It assumes what the tracker keeps, at most one requester dropped in a cycle. A veto
+or drop of a waiting entry restarts its count, so the bound holds for an entry that is neither
+vetoed nor dropped while it waits. The induction is strengthened with the mask shape, the ring
+distance from each waiting entry to the last entry chosen, and the register's index against the
+model. The tracker builds the block with 64 entries and the proof stops at 8, because the
+induction of a 16-entry task had not finished after 15 minutes and was stopped. The random driver
+uses five entries and reached the bound of four loads of others.
+
+Seven deliberate test bugs in the issue block, each applied to a scratch copy and never
+committed, made the ``trk_issue`` n4 and n5 proofs fail or end undecided, and a bounded run of 12
+steps from reset found a counterexample for each: the rotation keeping its last winner first, the
+drop ignored, the veto ignored, the second winner taken from the lowest requester, the payload
+always of the first winner, a load while the register is full, and the mask never returning to
+entry 0. With the strengthening taken out, the bounded run caught the first through the waiting
+bound alone. Of the random driver's twins, only the rotation and the ignored drop were run, and
+both failed.
+
 Six deliberate test bugs, each applied to a scratch copy and never committed, made the
 ``trk_chains-n4`` induction fail, and a bounded run from reset found a counterexample for each:
 the order property reading the age matrix the wrong way round, an admission linking behind a
@@ -185,7 +208,9 @@ builds kept busy. The whole of ``make -j3 formal`` took 365 s and 393 s of CPU t
 with all eleven tasks proved and every random driver passing. With the two ``trk_chains`` tasks
 added, one run of ``make -j3 formal`` on a shared machine took 438 s of CPU and 258 s of wall time,
 with all thirteen tasks proved and every random driver passing. The ``trk_chains`` rows come from
-that run.
+that run. With the three ``trk_issue`` tasks added, one run of ``make formal`` without ``-j`` on
+the shared machine took 438 s of wall time and about 340 s of CPU, with all sixteen tasks proved
+and every random driver passing. The ``trk_issue`` rows come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -199,6 +224,12 @@ that run.
    * - ``trk_chains-n4``
      - 5 s
    * - ``trk_chains-cover``
+     - 6 s
+   * - ``trk_issue-n4``
+     - under 1 s
+   * - ``trk_issue-n5``
+     - under 1 s
+   * - ``trk_issue-n8``
      - 6 s
 
 Coverage
