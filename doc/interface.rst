@@ -810,16 +810,16 @@ Term                                                   Cycles         Reason
 Correctable error (lookup, update or scrub)            0              The operation that reads the error writes the corrected codeword in its own P3 slot and decides as for a sound row. A scrub read is one of the non-snoop sources already counted in the outcome update
 Recall message to the slice                            40             As a snoop message: at most 31 snoops and 4 recall messages ahead at the port
 Slice answer to the recall                             R              Assumption
-Answer to the recall engine                            3              Crossbar answer register and report
+Answer to the recall engine                            72             At most 31 other answers of the region reported first, one a cycle, the two line-buffer beats of each dirty one, and the crossbar's answer registers
 Recall outcomes at the directory slice                 1408           The granule's outcome and up to 31 others of the region, each 44 cycles
 Next lookup                                            22             Retry delay, queued lookup, P0 to P3
-Wait for the recall outcome ``W``                      1473 + R       Sum of the five terms above
-Uncorrectable-error recall, tracker lifetime ``T_UE``  2000 + 2R      ``T + W`` and 8 more for the retries in the outcome update of ``T``, rounded up. A snoop that finds the message issued waits ``W`` and then takes the claimed data or is forwarded as usual. One looked up before the message is issued is forwarded, and the message waits for its outcome
+Wait for the recall outcome ``W``                      1542 + R       Sum of the five terms above
+Uncorrectable-error recall, tracker lifetime ``T_UE``  2064 + 2R      ``T + W`` and 8 more for the retries in the outcome update of ``T``, rounded up. A snoop that finds the message issued waits ``W`` and then takes the claimed data or is forwarded as usual. One looked up before the message is issued is forwarded, and the message waits for its outcome
 Response to the slice not yet accepted                 256            As in the first table. The recall message waits for it, and the snoop waits for the message
 Commit of the granule's message                        72             At most 31 other granules of the entry ahead, one a cycle, and 40 cycles for the ports to take the messages ahead
-Victim recall, tracker lifetime ``T_V``                1936 + R       First lookup (5), the two terms above, ``W``, and the answer on TXRSP or TXDAT (128), rounded up. The snoop waits while the entry holds the granule S or U, whether or not the message has been issued, and then takes the claimed data or is answered I from the directory
-Bound with an uncorrectable-error recall in progress   2T_UE + 8      ``4R + 4008``
-Bound with victim recalls and corrections only         2T_V + 8       ``2R + 3880``
+Victim recall, tracker lifetime ``T_V``                2016 + R       First lookup (5), the two terms above, ``W``, and the answer on TXRSP or TXDAT (128), rounded up. The snoop waits while the entry holds the granule S or U, whether or not the message has been issued, and then takes the claimed data or is answered I from the directory
+Bound with an uncorrectable-error recall in progress   2T_UE + 8      ``4R + 4136``
+Bound with victim recalls and corrections only         2T_V + 8       ``2R + 4040``
 =====================================================  =============  ============================================================
 
 With correctable errors alone the first bound holds. RX data parity errors, poison, unexpected home responses, slice protocol errors on requests and an uncorrectable way that waits for room in the RAS unit's queue (its snoops are forwarded as usual) change no term of either table. A snoop answer that breaks the slice rules (codes 7 to 9) takes the slice outside the assumption on ``R``.
