@@ -284,6 +284,175 @@ TestRegistration fence_wb_after_claim_dbid("fence_wb_after_claim_dbid", [](Bench
 }, false, 200000);
 
 
+// FENCE STAMP THROUGH A REUSED CLAIM LINE
+// Four victim recalls claim dirty granules of slices 0, 1, 3 and 4, and their
+// claimed writebacks send WriteData and then wait 2,000 cycles for their
+// Comps. Four more victim recalls, whose reads went to a slower home, start
+// after that WriteData, and the recall of G's region, whose read went to a
+// slower home still, starts after them, so its line for G is likely one that
+// an early claim gave back. Slice 5 keeps the fills of all these reads at its
+// port until the message for G is at slice 2, so no fill line is freed in
+// between. Slice 2 keeps that message at the port while 59 slow reads take the
+// read-class entries, sends WriteBackFull G on stream 6 behind a read, and
+// slice 5 a release on stream 6. Slice 2 then answers from its writeback
+// buffer, so the recall claims G's data, and slice 6 answers its own message
+// after 1,200 cycles, so the claim stays with the recall when the slice's
+// writeback is checked. The release must wait for the Comp of the recall's
+// writeback of G, which the home holds until 300 cycles after the early Comps.
+TestRegistration fence_stamp_line_reuse("fence_stamp_line_reuse", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.snoop_bound = 0;  // slice 2 holds its snoop channel
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  constexpr int EARLY = 4;
+  const int owners[EARLY] = {1, 3, 4, 0};
+  std::vector<std::vector<u64>> early_sets;
+  std::vector<u64> early_granules;
+  for (int index = 0; index < EARLY; index++) {
+    early_sets.push_back(conflict_regions(90 + index, 9));
+    early_granules.push_back(granule_in(early_sets.back()[0], owners[index], 0));
+  }
+  constexpr int BRIDGES = 4;
+  const int bridge_owners[BRIDGES] = {7, 3, 4, 0};
+  std::vector<std::vector<u64>> bridge_sets;
+  std::vector<u64> bridges;
+  for (int index = 0; index < BRIDGES; index++) {
+    bridge_sets.push_back(conflict_regions(90 + EARLY + index, 9));
+    bridges.push_back(granule_in(bridge_sets.back()[0], bridge_owners[index], 1));
+  }
+  std::vector<u64> regions = conflict_regions(90 + EARLY + BRIDGES, 9);
+  GranuleWatch watch;
+  watch.granule = granule_in(regions[0], 2, 0);
+  u64 granule = watch.granule, other = granule_in(regions[0], 6, 0);
+
+  // Dirty granules and full sets
+  for (int index = 0; index < EARLY; index++) {
+    issue(b, owners[index], SREQ_READ_UNIQUE, early_granules[index]);
+    settle(b);
+    b.slices[owners[index]]->store(early_granules[index]);
+    fill_set(b, early_sets[index]);
+  }
+  for (int index = 0; index < BRIDGES; index++) {
+    issue(b, bridge_owners[index], SREQ_READ_UNIQUE, bridges[index]);
+    settle(b);
+    b.slices[bridge_owners[index]]->store(bridges[index]);
+    fill_set(b, bridge_sets[index]);
+  }
+  issue(b, 2, SREQ_READ_UNIQUE, granule);
+  issue(b, 6, SREQ_READ_SHARED, other);
+  settle(b);
+  b.slices[2]->store(granule);
+  fill_set(b, regions);
+  watch_granule(b, watch);
+
+  std::set<int> early_txns, early_dbids;
+  int reads_sent = 0, early_data = 0;
+  u64 last_early_data = 0, last_early_comp = 0, message_valid = 0;
+  u64 wb_accepted = 0, release_accepted = 0, release_done = 0, wb_comp = 0;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    if (out.txreq_valid && out.txreq.op == FREQ_READ_SHARED) reads_sent++;
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK &&
+        std::count(early_granules.begin(), early_granules.end(), granule_of(out.txreq.addr)))
+      early_txns.insert(out.txreq.txn);
+    if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_DBID_RESP && early_txns.count(in.rxrsp.txn)) early_dbids.insert(in.rxrsp.dbid);
+    if (out.txdat_valid && out.txdat.op == FDAT_WRITE_DATA && out.txdat.beat == 1 && early_dbids.count(out.txdat.txn)) {
+      early_dbids.erase(out.txdat.txn);
+      early_data++;
+      last_early_data = now;
+    }
+    if (in.rxrsp_valid && in.rxrsp.op == FRXRSP_COMP && early_txns.count(in.rxrsp.txn)) {
+      early_txns.erase(in.rxrsp.txn);
+      last_early_comp = now;
+    }
+    if (out.ssnp_valid[2] && out.ssnp[2].op == SSNP_RECALL && out.ssnp[2].granule == granule && !message_valid)
+      message_valid = now;
+    if (in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].op == SREQ_WRITEBACK && in.sreq[2].beat == 0 &&
+        granule_of(in.sreq[2].addr) == granule)
+      wb_accepted = now;
+    if (in.sreq_valid[5] && out.sreq_ready[5] && in.sreq[5].op == SREQ_FENCE) release_accepted = now;
+    if (out.srsp_valid[5] && out.srsp[5].op == SRSP_FENCE && !release_done) release_done = now;
+    if (out.srsp_valid[2] && out.srsp[2].op == SRSP_WB_COMP && wb_accepted && !wb_comp) wb_comp = now;
+  };
+  b.home.cfg.hold_write = [&](u64 target) { return target == granule && (!last_early_comp || b.env.cycle < last_early_comp + 300); };
+
+  // Slice 5 keeps the fills of the victim reads at its port, so their lines
+  // stay taken until the message for G has its line.
+  bool hold_fills = false;
+  auto previous_drive = b.pre_drive;
+  b.pre_drive = [&](AgentIn& in) {
+    if (previous_drive) previous_drive(in);
+    if (hold_fills) in.srsp_ready[5] = false;
+  };
+
+  // Victim read of the last set first, then the three early recalls
+  b.slices[2]->cfg.ssnp_ready_prob = 0;
+  b.slices[2]->cfg.answer_delay_max = 0;
+  b.slices[6]->cfg.answer_delay_min = b.slices[6]->cfg.answer_delay_max = 1200;
+  b.home.cfg.latency = 300;
+  hold_fills = true;
+  take_victim(b, regions);
+  b.run(20);
+  b.home.cfg.latency = 160;
+  for (const auto& set : bridge_sets) take_victim(b, set);
+  b.run(20);
+  b.home.cfg.latency = 30;
+  b.home.cfg.write_comp_delay = 2000;
+  for (const auto& set : early_sets) take_victim(b, set);
+  b.run_until([&] { return early_data == EARLY; }, 3000, "WriteData of the early claims");
+  b.home.cfg.write_comp_delay = 2;
+  b.run_until([&] { return message_valid != 0; }, 3000, "recall message for G at slice 2");
+  hold_fills = false;
+
+  // Slow reads, then the writeback and the release
+  const int readers[] = {0, 1, 3, 4, 6, 7};
+  b.home.cfg.latency = 400;
+  reads_sent = 0;
+  for (int slice : readers)
+    for (int index = 0; index < 10; index++) issue(b, slice, SREQ_READ_SHARED, granule_on(slice, 72 + index / 4, index % 4));
+  b.run_until([&] { return reads_sent >= 59; }, 3000, "59 slow reads at the home");
+  b.run(2);
+  b.home.cfg.latency = 30;
+  issue(b, 2, SREQ_READ_SHARED, granule_on(2, 76, 0));
+  b.slices[2]->cfg.write_stream = 6;
+  issue(b, 2, SREQ_WRITEBACK, granule);
+  b.run_until([&] { return wb_accepted != 0; }, 2000, "writeback handshake");
+  if (!b.slices[5]->fence(6, RELEASE, SYSTEM)) b.env.error("test: slice 5 could not queue the release");
+  b.run_until([&] { return release_accepted != 0; }, 2000, "release handshake");
+  b.slices[2]->cfg.ssnp_ready_prob = 1;
+  settle(b, 20000);
+  b.monitor = previous;
+  b.pre_drive = previous_drive;
+  b.home.cfg.hold_write = nullptr;
+  b.home.cfg.latency = 96;
+  b.slices[2]->cfg.answer_delay_max = 4;
+  b.slices[6]->cfg.answer_delay_min = 0;
+  b.slices[6]->cfg.answer_delay_max = 4;
+
+  printf("early WriteData %" PRIu64 ", message for G %" PRIu64 ", last early Comp %" PRIu64 ", writeback accepted %" PRIu64 ", release accepted %" PRIu64
+         ", recall answer %" PRIu64 ", slice SRSP_WB_COMP %" PRIu64 ", claimed WriteBackFull %" PRIu64 ", Comp %" PRIu64
+         ", release completed %" PRIu64 "\n",
+         last_early_data, message_valid, last_early_comp, wb_accepted, release_accepted, watch.answer_cycle, wb_comp, watch.wb_cycle,
+         watch.comp_cycle, release_done);
+  if (!(early_data == EARLY && last_early_data < message_valid))
+    b.env.error("test: cover not reached: WriteData of the early claims before the message for G");
+  if (!watch.answer_dirty) b.env.error("test: slice 2 did not answer the recall with the dirty data");
+  if (watch.writebacks != 1) b.env.error("test: %d WriteBackFull flits for G, expected the recall's only", watch.writebacks);
+  if (!(wb_comp && wb_comp < watch.wb_cycle && last_early_comp > wb_comp))
+    b.env.error("test: cover not reached: slice writeback checked while the recall held the claim and the early Comps waited");
+  if (release_accepted < wb_accepted) b.env.error("test: the release was accepted before the writeback");
+  if (!release_done)
+    b.env.error("test: the release did not complete");
+  else if (release_done <= watch.comp_cycle)
+    b.env.error("test: release completed in cycle %" PRIu64 ", before the Comp of the writeback carrying its data in cycle %" PRIu64,
+                release_done, watch.comp_cycle);
+  b.flush_and_check(80000);
+}, false, 200000);
+
+
 // RECALL TIMEOUT UNDER WRITEBACK TRAFFIC
 // As the recall timeout case, with slices 1 to 4, 6 and 7 storing and writing back
 // granules of six other regions and sending ADD atomics to two more, so the
