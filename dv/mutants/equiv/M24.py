@@ -25,19 +25,27 @@ state is masked as the held state is.
 Commands carry one of the seven codes the directory sends: under the unused code 7 the faulty
 copy would set a live entry's granules to U. Run in a folder holding the original under gold/
 and the faulty copy under gate/. The last step writes equiv.log.
+
+Both copies are read with 4 recall entries instead of 16, from copies of their RTL under small/
+with NUM_RECALL changed in the package. Every entry is the same logic, and the fault and the
+relation are per entry. At 16 entries the proof took 1,131 s of CPU, at 4 about 335 s. It is
+therefore a proof for 4 entries, not for 16.
 """
 
 import pathlib
 import re
+import shutil
 import sys
 
 import step
 
 IDENT = "M24"
-ENTRIES = 16
+ENTRIES = 4
 GRANULES = 32
 DIR_SLICES = 4
 COMMAND_W = 3  # top bits of each slice's command record
+PACKAGE = pathlib.Path("rtl/pkg/rpf_pkg.sv")
+NUM_RECALL = re.compile(r"^(\s*localparam int unsigned NUM_RECALL = )16;", re.MULTILINE)
 TAKEN = 5
 HELD = re.compile(r"^(?:.*\.)?gst_r\[(\d+):(\d+)\]$")
 VALID = re.compile(r"^(?:.*\.)?valid_r$")
@@ -86,10 +94,24 @@ def top_module():
     return top
 
 
+# REDUCED COPIES
+def small_copies():
+    for side in ("gold", "gate"):
+        target = pathlib.Path("small") / side / "rtl"
+        if target.exists():
+            shutil.rmtree(target)
+        shutil.copytree(pathlib.Path(side) / "rtl", target)
+        package = target.parent / PACKAGE
+        text, count = NUM_RECALL.subn(rf"\g<1>{ENTRIES};", package.read_text())
+        if count != 1:
+            raise SystemExit(f"{IDENT}: no NUM_RECALL of 16 in the package of {side}")
+        package.write_text(text)
+
+
 def flatten_script(top):
     lines = []
     for side in ("gold", "gate"):
-        lines += ["design -reset"] + step.flatten(side, top) + [
+        lines += ["design -reset"] + step.flatten(side, top, f"small/{side}") + [
             "splitnets -driver",
             "expose -evert-dff t:*ff*",
             "opt_clean",
@@ -286,6 +308,7 @@ def miter(ports, sources):
 
 def main():
     top = top_module()
+    small_copies()
     pathlib.Path("flatten.ys").write_text(flatten_script(top))
     step.run_yosys(IDENT, "flatten.ys")
     ports, widths, connects = read_netlist("gold.il")

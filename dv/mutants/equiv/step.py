@@ -46,10 +46,10 @@ def module_of(ident):
     return row["file"], names[-1], number
 
 
-def flatten(side, top):
-    """Commands that read one copy and leave it flattened as module `side`, registers as is."""
+def flatten(side, top, folder=None):
+    """Commands that read one copy, from its folder or `side`, flattened as module `side`."""
     return [
-        f"read_slang --ignore-assertions --top {top} -F {side}/{FILE_LIST}",
+        f"read_slang --ignore-assertions --top {top} -F {folder or side}/{FILE_LIST}",
         f"prep -flatten -top {top}",
         "memory_map",
         "setundef -undriven -undef",
