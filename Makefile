@@ -13,10 +13,13 @@ CLEAN_DIRS := $(RESULTS_DIR)
 RTL_FILES := $(addprefix rtl/,$(shell sed -e 's://.*::' -e '/^[[:space:]]*-/d' $(RTL_LIST)))
 
 # BUILD JOBS AND COMPILER CACHE
-# The model builds take their job count from the machine. Every Verilated build goes through the
-# compiler cache when it is installed, so the planted-fault copies, which differ from the tree in
-# one line, compile only the file that changed and reuse the simulator's run-time library.
-JOBS ?= $(shell nproc)
+# The model builds take their job count from the machine's cores, but no more than its free memory
+# holds at 3 GiB a job, the peak of a unit testbench build. Every Verilated build goes through the
+# compiler cache when it is installed. A planted-fault copy hits it for the simulator's run-time
+# library only: the design is flattened into one class whose header every model file includes, so
+# one changed line of RTL changes them all.
+JOBS ?= $(shell awk -v cores="$$(nproc)" '/^MemAvailable:/ { n = int($$2 / 1048576 / 3); \
+  print (n < 1 ? 1 : (n > cores ? cores : n)) }' /proc/meminfo)
 ifneq ($(shell command -v ccache),)
 export OBJCACHE ?= ccache
 export CCACHE_DIR ?= $(CURDIR)/build/ccache
