@@ -4,6 +4,26 @@ module tb_atm_unit;
   import rpf_pkg::*;
   import rpf_core_pkg::*;
 
+  // Floating-point reference on the host's arithmetic
+  import "DPI-C" function int unsigned tb_fadd32(
+    input int unsigned a,
+    input int unsigned b
+  );
+  import "DPI-C" function longint unsigned tb_fadd64(
+    input longint unsigned a,
+    input longint unsigned b
+  );
+  import "DPI-C" function int unsigned tb_fminmax32(
+    input int unsigned a,
+    input int unsigned b,
+    input int max
+  );
+  import "DPI-C" function longint unsigned tb_fminmax64(
+    input longint unsigned a,
+    input longint unsigned b,
+    input int max
+  );
+
   localparam int unsigned D = NUM_DIR_SLICES;
   localparam int WATCHDOG = 4000;
   localparam int NUM_GRANULES_SMALL = 3;
@@ -127,11 +147,15 @@ module tb_atm_unit;
     logic [63:0] compare;
     bit operand_poison;
     bit compare_poison;
+    int admitted;
+    int tag;  // per port, named in the fence stamp
   } op_t;
 
   granule_data_t memory[granule_t];
   op_t queue[granule_t][$];
   int outstanding[NUM_SLICES];
+  bit tag_busy[NUM_SLICES][4];
+  bit near_done[NUM_SLICES][4];  // executed near, result not yet checked
   int errors = 0;
   int results = 0;
   int acquisitions = 0;
@@ -140,6 +164,10 @@ module tb_atm_unit;
   int cycle = 0;
   int seed = 1;
   int next_txn = 0;
+  bit trace = 1'b0;  // +trace prints every admission, result, take and far flit
+  int fastest_result = 1000000;  // cycles from admission to result
+  int float_results = 0;
+  int float_special = 0;
 
   // acquisitions and fills in flight
   typedef struct {
@@ -250,10 +278,22 @@ module tb_atm_unit;
       AOP_OR:   value = a | b;
       AOP_XOR:  value = a ^ b;
       AOP_SWAP: value = b;
-      default: begin
+      AOP_CAS: begin
         logic [63:0] compare;
         compare = (op.asize == ASIZE_64) ? op.compare : {32'b0, op.compare[31:0]};
         value   = (a == compare) ? b : a;
+      end
+      AOP_FADD: begin
+        if (op.asize == ASIZE_64) value = tb_fadd64(a, b);
+        else value = {32'b0, tb_fadd32(a[31:0], b[31:0])};
+      end
+      AOP_FMIN, AOP_FMAX: begin
+        if (op.asize == ASIZE_64) value = tb_fminmax64(a, b, int'(op.aop == AOP_FMAX));
+        else value = {32'b0, tb_fminmax32(a[31:0], b[31:0], int'(op.aop == AOP_FMAX))};
+      end
+      default: begin
+        fail($sformatf("atomic with the reserved code %0d admitted", op.aop));
+        value = a;
       end
     endcase
     if (op.asize == ASIZE_64) begin
@@ -271,14 +311,53 @@ module tb_atm_unit;
 
   // STIMULUS KNOBS
   int granule_count = NUM_GRANULES_SMALL;
+  int word_count = 8;
   bit snoops_on = 1'b0;
   int adm_chance = 80;
   int ready_chance = 80;
+  atomic_op_e aop_choice[$];  // empty for every code
+  int size_choice = -1;  // 0 or 1 for one size, -1 for both
+
+  // Float operands: special values, values that cancel or nearly cancel the word's current value,
+  // and values within the alignment range of it, in the format of the atomic. Infinities and NaNs
+  // are kept rare, because a word that holds one stays so under further adds.
+  function automatic logic [63:0] float_operand(bit double, logic [63:0] current);
+    logic [63:0] bits;
+    logic [63:0] sign;
+    logic [63:0] exponent;
+    logic [63:0] mantissa;
+    int shift;
+    bits = {$urandom, $urandom};
+    sign = double ? 64'h8000_0000_0000_0000 : 64'h8000_0000;
+    exponent = double ? 64'h7ff0_0000_0000_0000 : 64'h7f80_0000;
+    mantissa = double ? 64'h000f_ffff_ffff_ffff : 64'h007f_ffff;
+    shift = double ? 52 : 23;
+    unique case ($urandom_range(0, 31))
+      0: bits = bits & sign;
+      1: bits = (bits & sign) | exponent;
+      2: bits = (bits & (sign | mantissa)) | exponent | 64'd1;
+      3: bits = bits & (sign | mantissa);
+      4: bits = current ^ sign;
+      5: bits = (current ^ sign) ^ (bits & 64'h7);
+      6: bits = (current ^ sign) + (bits[0] ? (64'd1 << shift) : -(64'd1 << shift));
+      7: bits = (bits & sign) | (exponent - (64'd1 << shift)) | (bits & mantissa);
+      8: bits = (bits & sign) | (64'd1 << shift) | (bits & 64'h3);
+      9: bits = current;
+      10: bits = current ^ (bits & 64'hff);
+      11: begin
+        bits = (bits & (sign | mantissa)) | (current & exponent);
+        bits = bits + ((64'($urandom_range(0, 2 * shift + 6)) - 64'(shift + 3)) << shift);
+      end
+      default: ;
+    endcase
+    return double ? bits : {$urandom, bits[31:0]};
+  endfunction
 
   // DRIVE
   // Inputs change on the falling edge and the model samples on the rising edge.
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
     void'($urandom(seed));
     rst_n = 1'b0;
     adm_valid = 1'b0;
@@ -310,12 +389,36 @@ module tb_atm_unit;
     run_phase(3000, NUM_GRANULES_SMALL, 1'b1, 80, 70);
     run_phase(4000, NUM_GRANULES_WIDE, 1'b1, 60, 80);
     run_phase(2000, 1, 1'b0, 100, 100);
+
+    // Back-to-back atomics of both sizes on the halves and the whole of one word
+    word_count = 1;
+    run_phase(2000, 1, 1'b0, 100, 100);
+    run_phase(2000, 1, 1'b1, 100, 90);
+    word_count = 2;
+    run_phase(2000, NUM_GRANULES_SMALL, 1'b1, 90, 80);
+
+    // Float operations alone, with fills, copies and far mode around them
+    word_count = 8;
+    aop_choice = '{AOP_FADD, AOP_FMIN, AOP_FMAX};
+    run_phase(3000, NUM_GRANULES_SMALL, 1'b1, 90, 80);
+    run_phase(3000, NUM_GRANULES_WIDE, 1'b1, 70, 80);
+    aop_choice.delete();
     drain();
+
+    // Atomic rate on one 64-bit word, results taken at once
+    rate_phase(AOP_ADD, 1, "add, 64 bits");
+    rate_phase(AOP_FADD, 1, "float add, binary64");
+    rate_phase(AOP_FADD, 0, "float add, binary32 on both halves");
+    rate_phase(AOP_FMAX, 1, "float maximum, binary64");
 
     $display("results %0d, acquisitions %0d, snoops %0d, writebacks %0d, far %0d, far skipped %0d",
              results, acquisitions, snoops_taken, writebacks, far_sent, far_skipped);
+    $display("earliest result %0d cycles after the admission", fastest_result);
+    $display("float results %0d, float results with a NaN or infinite old value %0d",
+             float_results, float_special);
     $display("line checks skipped after a new fill: %0d", skipped_checks);
-    if (results == 0 || acquisitions == 0 || snoops_taken == 0 || writebacks == 0) begin
+    if (results == 0 || acquisitions == 0 || snoops_taken == 0 || writebacks == 0
+        || float_results == 0 || far_sent == 0) begin
       fail("a part of the test did not run");
     end
     if (errors != 0) begin
@@ -332,6 +435,29 @@ module tb_atm_unit;
     adm_chance = adm_pct;
     ready_chance = ready_pct;
     repeat (cycles) @(negedge clk);
+  endtask
+
+  // The specification's limit is one completion every two cycles, over a 1,000-cycle window
+  task automatic rate_phase(atomic_op_e aop, int size, string what);
+    int first;
+    real rate;
+    aop_choice = '{aop};
+    size_choice = size;
+    word_count = 1;
+    granule_count = 1;
+    snoops_on = 1'b0;
+    adm_chance = 100;
+    ready_chance = 100;
+    repeat (300) @(negedge clk);
+    first = results;
+    repeat (1000) @(negedge clk);
+    rate = real'(results - first) / 1000.0;
+    $display("rate %s: %0.3f results per cycle (limit 0.5)", what, rate);
+    if (rate < 0.5) fail($sformatf("rate of %s on one word is %0.3f results per cycle", what, rate));
+    aop_choice.delete();
+    size_choice = -1;
+    word_count = 8;
+    drain();
   endtask
 
   task automatic drain();
@@ -369,15 +495,25 @@ module tb_atm_unit;
         if (outstanding[port] < 4) begin
           automatic op_t op;
           op.port = port;
+          op.tag = 0;
+          while (tag_busy[port][op.tag]) op.tag++;
           op.txn = next_txn;
           next_txn = (next_txn + 1) % 256;
           op.granule = granule_number($urandom_range(0, granule_count - 1));
-          op.word = $urandom_range(0, 7);
-          op.asize = atomic_size_e'($urandom_range(0, 1));
+          op.word = $urandom_range(0, word_count - 1);
+          op.asize = (size_choice < 0) ? atomic_size_e'($urandom_range(0, 1))
+                                       : atomic_size_e'(size_choice);
           op.high = (op.asize == ASIZE_32) ? 1'($urandom_range(0, 1)) : 1'b0;
-          op.aop = atomic_op_e'($urandom_range(0, 9));
+          op.aop = (aop_choice.size() == 0) ? atomic_op_e'($urandom_range(0, 12))
+              : aop_choice[$urandom_range(0, aop_choice.size() - 1)];
           op.operand = {$urandom, $urandom};
           op.compare = {$urandom, $urandom};
+          if (op.aop inside {AOP_FADD, AOP_FMIN, AOP_FMAX}) begin
+            automatic logic [63:0] current = '0;
+            if (memory.exists(op.granule)) current = memory[op.granule].word[op.word];
+            if (op.high) current = current >> 32;
+            op.operand = float_operand(op.asize == ASIZE_64, current);
+          end
           if (memory.exists(op.granule) && $urandom_range(0, 2) == 0) begin
             op.compare = memory[op.granule].word[op.word];
             if (op.high) op.compare = op.compare >> 32;
@@ -397,6 +533,7 @@ module tb_atm_unit;
           adm.compare = op.compare;
           adm.operand_poison = op.operand_poison;
           adm.compare_poison = op.compare_poison;
+          adm.stamp = fence_stamp_t'({3'(port), 2'(op.tag), 2'b00});
         end
       end
 
@@ -475,9 +612,23 @@ module tb_atm_unit;
           home[pending.granule]   = memory[pending.granule];
           filled[pending.granule] = 0;
         end
+        pending.admitted = cycle;
+        if (trace)
+          $display("%0d: admit granule %h port %0d txn %0d word %0d aop %0d poison %0d%0d", cycle,
+                   pending.granule, pending.port, pending.txn, pending.word, pending.aop,
+                   pending.operand_poison, pending.compare_poison);
         queue[pending.granule].push_back(pending);
+        tag_busy[pending.port][pending.tag] = 1'b1;
         outstanding[pending.port]++;
         adm_valid <= 1'b0;
+      end
+
+      // A near atomic reports its stamp no later than its result leaves.
+      if (fence_perf_valid && evt_near) begin
+        if (!tag_busy[fence_perf[6:4]][fence_perf[3:2]])
+          fail($sformatf("near execution of port %0d tag %0d, which is not outstanding",
+                         fence_perf[6:4], fence_perf[3:2]));
+        near_done[fence_perf[6:4]][fence_perf[3:2]] = 1'b1;
       end
 
       if (rsp_valid && rsp_ready) check_result();
@@ -516,6 +667,7 @@ module tb_atm_unit;
         op.operand_poison = 1'b0;
         op.compare_poison = 1'b0;
         far_done[granule].push_back(op);
+        if (trace) $display("%0d: far atomic granule %h aop %0d", cycle, granule, op.aop);
         if (far_lookup.line != far_taken_line) fail("far lookup names another line");
         if (granule != far_taken_granule) fail("far lookup names another granule than the offer");
         if (!home.exists(granule)) fail("far atomic to a granule no atomic named");
@@ -569,6 +721,8 @@ module tb_atm_unit;
     bit old_poison;
     bit found = 1'b0;
     bit far_mode;
+    bit near;
+    bit went_far;
     foreach (queue[key]) begin
       if (queue[key].size() != 0 && queue[key][0].port == int'(rsp.port)
           && queue[key][0].txn == int'(rsp.txn)) begin
@@ -582,8 +736,17 @@ module tb_atm_unit;
       return;
     end
     op = queue[granule].pop_front();
+    near = near_done[op.port][op.tag];
+    went_far = 1'b0;
+    near_done[op.port][op.tag] = 1'b0;
+    tag_busy[op.port][op.tag] = 1'b0;
+    if (trace)
+      $display("%0d: result granule %h port %0d txn %0d data %h poison %0d, %0d left, takes %0d",
+               cycle, granule, op.port, op.txn, rsp.data, rsp.poison, queue[granule].size(),
+               takes_in_row.exists(granule) ? takes_in_row[granule] : 0);
     outstanding[op.port]--;
     results++;
+    if (cycle - op.admitted < fastest_result) fastest_result = cycle - op.admitted;
 
     // The last answer of a far-mode queue is still given in far mode.
     far_mode = takes_in_row.exists(granule) && takes_in_row[granule] >= 2;
@@ -591,22 +754,31 @@ module tb_atm_unit;
 
     // The first far result of a granule comes after every result of the line a snoop took, and
     // the model must not yet include the far atomics when it is compared with the snoop's copy.
-    if (far_done.exists(granule) && far_done[granule].size() != 0
+    if (!near && far_done.exists(granule) && far_done[granule].size() != 0
         && same_far(far_done[granule][0], op)) begin
       void'(far_done[granule].pop_front());
       settle_checks(granule);
+      went_far = 1'b1;
     end
 
     // A poisoned atomic at the head of a far queue is answered zero and poisoned, unexecuted.
-    if ((op.operand_poison || op.compare_poison) && rsp.data == '0 && rsp.poison && far_mode) begin
-      void'(apply(memory[granule], op, old, old_poison));
-      if (old != '0 || !old_poison) begin
-        settle_checks(granule);
-        far_skipped++;
-        return;
+    if (!near && !went_far) begin
+      if (!(op.operand_poison || op.compare_poison)) begin
+        fail($sformatf("result of port %0d txn %0d, executed neither near nor at the home",
+                       op.port, op.txn));
+      end else if (rsp.data != '0 || !rsp.poison || !far_mode) begin
+        fail($sformatf("poisoned atomic of port %0d txn %0d answered %h poison %0d unexecuted%s",
+                       op.port, op.txn, rsp.data, rsp.poison, far_mode ? "" : " in near mode"));
       end
+      settle_checks(granule);
+      far_skipped++;
+      return;
     end
     memory[granule] = apply(memory[granule], op, old, old_poison);
+    if (op.aop inside {AOP_FADD, AOP_FMIN, AOP_FMAX}) begin
+      float_results++;
+      if (op.asize == ASIZE_64 ? (old[62:52] == '1) : (old[30:23] == '1)) float_special++;
+    end
     if (rsp.op != SRSP_ATOMIC) fail("result opcode is not SRSP_ATOMIC");
     if (rsp.data != old || rsp.poison != old_poison) begin
       fail($sformatf(
@@ -703,6 +875,9 @@ module tb_atm_unit;
       end
       default: begin
         take_line(snoop_granule, cam[0].data_line, "snoop");
+        if (trace)
+          $display("%0d: snoop takes granule %h with %0d outstanding", cycle, snoop_granule,
+                   queue.exists(snoop_granule) ? queue[snoop_granule].size() : 0);
         if (queue.exists(snoop_granule) && queue[snoop_granule].size() != 0) begin
           takes_in_row[snoop_granule] = takes_in_row.exists(snoop_granule)
               ? takes_in_row[snoop_granule] + 1 : 1;

@@ -7,7 +7,7 @@ ATM_UNIT_WAIVERS := -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-BLKSEQ -Wno-PROCASSI
 
 ATM_UNIT_DIR := build/atm_unit
 ATM_UNIT_SEEDS := 1 2 3 8 13
-ATM_UNIT_SRCS := -F rtl/rpf_sim.f dv/atm_unit/tb_atm_unit.sv
+ATM_UNIT_SRCS := -F rtl/rpf_sim.f dv/atm_unit/tb_atm_unit.sv dv/atm_unit/fp_model.cpp
 
 .PHONY: test-atm-unit
 test-atm-unit:
@@ -23,5 +23,5 @@ test-atm-unit:
 			> $(ATM_UNIT_DIR)/seed$$seed.log 2>&1 \
 			|| { tail -30 $(ATM_UNIT_DIR)/seed$$seed.log; \
 			     echo "test-atm-unit: seed $$seed failed"; exit 1; }; \
-		grep -E "^(results|line checks|atomic unit test)" $(ATM_UNIT_DIR)/seed$$seed.log; \
+		grep -E "^(results|float results|earliest|rate|line checks|atomic unit test)" $(ATM_UNIT_DIR)/seed$$seed.log; \
 	done

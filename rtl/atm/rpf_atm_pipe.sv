@@ -127,7 +127,7 @@ module rpf_atm_pipe
   logic                       s1_write;
   logic                       s1_fwd2;
   logic                       s1_fwd3;
-  logic                       s1_fwd4;
+  logic                       s1_fwd;  // from S2, S3 or the last write
   logic                       s2_write;
   atm_line_t                  s2_line;
   logic                       s2_beat;
@@ -157,6 +157,15 @@ module rpf_atm_pipe
   assign s3_key = {s3_line, s3_beat, s3_word_sel};
   assign s1_write = s1_valid && !s1_flush && !s1_far;
 
+  // forwarding sources of the issuing atomic
+  logic fwd2_nxt;
+  logic fwd3_nxt;
+  logic fwd4_nxt;
+
+  assign fwd2_nxt = s1_write && (s1_key == issue_key);
+  assign fwd3_nxt = s2_write && (s2_key == issue_key);
+  assign fwd4_nxt = s3_write && (s3_key == issue_key);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid <= 1'b0;
@@ -178,9 +187,9 @@ module rpf_atm_pipe
       s1_result_poison <= i_issue_result_poison;
       s1_flush <= i_issue_flush;
       s1_far <= i_issue_far;
-      s1_fwd2 <= s1_write && (s1_key == issue_key);
-      s1_fwd3 <= s2_write && (s2_key == issue_key);
-      s1_fwd4 <= s3_write && (s3_key == issue_key);
+      s1_fwd2 <= fwd2_nxt;
+      s1_fwd3 <= fwd3_nxt;
+      s1_fwd <= fwd2_nxt || fwd3_nxt || fwd4_nxt;
     end
     s2_line <= s1_op.line;
     s2_beat <= s1_op.beat;
@@ -282,16 +291,11 @@ module rpf_atm_pipe
   logic                     s1_word_poison;
   logic [$clog2(WORDS)-1:0] s1_word_index;
 
-  always_comb begin
-    s1_word = ram_rdata[s1_op.word*WORD_W+:WORD_W];
-    if (s1_fwd2) begin
-      s1_word = s2_word;
-    end else if (s1_fwd3) begin
-      s1_word = s3_word;
-    end else if (s1_fwd4) begin
-      s1_word = s4_word;
-    end
-  end
+  // The forwarded word is chosen among registers first, so the RAM data passes one multiplexer.
+  logic [OPERAND_W-1:0] s1_forward;
+
+  assign s1_forward = s1_fwd2 ? s2_word : s1_fwd3 ? s3_word : s4_word;
+  assign s1_word = s1_fwd ? s1_forward : ram_rdata[s1_op.word*WORD_W+:WORD_W];
 
   assign s1_word_index = {s1_op.beat, s1_op.word};
   assign s1_word_poison = i_poison[s1_op.line][s1_word_index];
@@ -307,12 +311,46 @@ module rpf_atm_pipe
       .o_word   (s1_new)
   );
 
+  // FLOAT ADD
+  // The adder's first stage runs in S1 beside the ALU. A float add keeps the old word in S2, and
+  // its sum goes into the whole word or into the half the address names.
+  localparam int unsigned HALF_W = OPERAND_W / 2;
+
+  logic                 s1_fadd;
+  logic                 s2_fadd;
+  logic [OPERAND_W-1:0] s2_sum;
+  logic                 s2_low_sum;  // low half from the sum
+  logic                 s2_high_sum;  // high half from the binary64 sum
+  logic                 s2_high_low;  // high half from the binary32 sum
+
+  assign s1_fadd = s1_write && (s1_op.aop == AOP_FADD);
+
+  rpf_atm_fpadd u_fpadd (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (s1_fadd),
+      .i_double(s1_op.asize == ASIZE_64),
+      .i_a     (s1_old),
+      .i_b     (s1_op.operand),
+      .o_valid (s2_fadd),
+      .o_sum   (s2_sum)
+  );
+
   always_ff @(posedge i_clk) begin
-    s2_word <= s1_new;
+    s2_word <= s1_fadd ? s1_word : s1_new;
+    s2_low_sum <= s1_fadd && !((s1_op.asize == ASIZE_32) && s1_op.high);
+    s2_high_sum <= s1_fadd && (s1_op.asize == ASIZE_64);
+    s2_high_low <= s1_fadd && (s1_op.asize == ASIZE_32) && s1_op.high;
   end
 
   // NEW WORD
-  assign s2_new = s2_word;
+  // The sum ends late in S2, so the merge selects come from registers and the sum passes one
+  // multiplexer level.
+  always_comb begin
+    s2_new[HALF_W-1:0] = s2_low_sum ? s2_sum[HALF_W-1:0] : s2_word[HALF_W-1:0];
+    s2_new[OPERAND_W-1:HALF_W] = s2_high_sum ? s2_sum[OPERAND_W-1:HALF_W]
+        : s2_high_low ? s2_sum[HALF_W-1:0] : s2_word[OPERAND_W-1:HALF_W];
+  end
 
   assign o_s1_op = s1_op;
   assign o_executed = s1_write;
@@ -530,5 +568,46 @@ module rpf_atm_pipe
 
   a_copy_one_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_lb_snp_alloc && o_lb_wb_alloc));
+
+  a_fill_stops_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> !issue);
+
+  a_fill_write_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> fill_pop != s3_write);
+
+  a_fill_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_valid |-> ##[0:3] fill_pop);
+
+  logic copy_line_writing;
+
+  assign copy_line_writing = (s1_write && (s1_op.line == copy_line_r))
+      || (s2_write && (s2_line == copy_line_r)) || (s3_write && (s3_line == copy_line_r));
+
+  a_copy_after_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (copy_state_r != CP_IDLE) |-> !copy_line_writing);
+
+  a_word_hazard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> !(s1_write && (s1_op.aop == AOP_FADD) && (s1_key == issue_key)));
+
+  a_forward_formed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid && s1_fwd2 |-> !s2_fadd);
+
+  a_fadd_writes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s2_fadd |-> s2_write && (s2_low_sum || s2_high_low));
+
+  a_fadd_merge_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !s2_fadd |-> !s2_low_sum && !s2_high_sum && !s2_high_low);
+
+  a_hold_masks_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    hold |=> !s1_valid || (s1_op.line != $past(s1_op.line)));
+
+  // COVER POINTS
+  c_hold_other_line :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold && issue);
 
 endmodule

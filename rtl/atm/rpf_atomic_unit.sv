@@ -703,6 +703,10 @@ module rpf_atomic_unit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_far_valid |-> !line_held[far_line]);
 
+  a_executed_not_leaving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed |-> state_r[s1_op.line] inside {LS_HELD, LS_DRAIN});
+
   a_loss_flag_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (line_free & lost_once_r) == '0);
@@ -807,5 +811,29 @@ module rpf_atomic_unit
   c_cas_64 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     executed && (s1_op.aop == AOP_CAS) && (s1_op.asize == ASIZE_64));
+
+  c_fadd_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FADD) && (s1_op.asize == ASIZE_32));
+
+  c_fadd_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FADD) && (s1_op.asize == ASIZE_64));
+
+  c_fmin_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FMIN) && (s1_op.asize == ASIZE_32));
+
+  c_fmin_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FMIN) && (s1_op.asize == ASIZE_64));
+
+  c_fmax_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FMAX) && (s1_op.asize == ASIZE_32));
+
+  c_fmax_64 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    executed && (s1_op.aop == AOP_FMAX) && (s1_op.asize == ASIZE_64));
 
 endmodule
