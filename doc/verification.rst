@@ -4,62 +4,107 @@ Verification results
 Raasay-PF is verified by unit testbenches of its hardest units, a top-level C++ testbench that
 works from the specification alone with its own reference model, SymbiYosys proofs of the
 properties that simulation reaches least easily, planted faults, and line, branch and cover-point
-coverage. ``.ci/run`` runs ``make lint``, ``make elab``, ``make formal``, ``make mutants``,
-``make test`` and ``make coverage`` in that order. The figures here name the commit they were
+coverage. ``.ci/run`` runs ``make lint``, ``make elab``, ``make formal``, ``make test``,
+``make coverage`` and ``make mutants`` in that order. The figures here name the commit they were
 measured on.
 
 CI run time
 -----------
 
 CI must finish within 120 minutes and should take about half an hour, on a machine that may
-have only two cores. The builds take their job count from the machine (``JOBS``, by default
-``nproc``), Verilator splits the top's C++ into as many groups, the harness files compile one
-object each beside the model, and every Verilated build goes through ccache (``build/ccache``,
-installed by ``.ci/run``). No test, seed or check was dropped to save time, and coverage is still
-counted in the runs of ``make test``.
+have only two cores and has 24 GiB. ``.ci/run`` sets every job count from the cores and the free
+memory:
 
-We measured the expensive steps pinned to two cores of a machine that other builds kept busy, so
-the table gives CPU seconds. The top-level suite was then 147 runs.
+- ``make test`` starts at most one job per 3 GiB free, and never more than the cores. ``JOBS``,
+  the compile jobs of the top and the default of other make runs, follows the same rule in the
+  ``Makefile``. The top-level runs (``TOP_JOBS``) take every core, because one run is small.
+- ``make coverage`` is one merge, run alone.
+- ``make mutants`` runs ``MUTANT_JOBS`` jobs, one per core, and places them by their peak
+  memory itself (see Planted faults).
+
+Every Verilated build goes through ccache (``build/ccache``, installed by ``.ci/run``). A planted
+fault's copy hits it for the simulator's run-time library only. The simulator flattens the design
+into one class, whose header every file of the model includes, so one changed line of RTL changes
+every file. No test, seed or check was dropped to save time, and coverage is still counted in the
+runs of ``make test``.
+
+We measured the peak resident memory of each large job as the sum over its process group,
+sampled every half second, which counts shared pages once per process and so errs high. The
+machine had eight cores and 24 GiB and other engineers' builds kept it busy, so the CPU times are
+the better guide. The unit jobs were measured by ``make mutants`` pinned to two cores
+(``taskset -c 0,1``, ``MUTANT_JOBS=2``) on a copy of bc8bd21 with the crossbar testbench of
+476840f, without coverage, and ``dv/mutants/budget.tsv`` holds the same figures.
 
 .. list-table::
    :header-rows: 1
 
-   * - step (make target)
-     - CPU on two cores
-     - on a quiet two-core machine
-   * - Verilated top with coverage (``make test``)
-     - Verilator 65 s, then C++ of 1,183 s
-     - about 12 minutes
-   * - top-level runs (``make test-top``, ``TOP_JOBS=2``)
-     - 1,506 s
-     - about 12.5 minutes
-   * - ``make lint`` and ``make elab``
-     - 62 s and 10 s
-     - about 1 minute
-   * - ``make formal``
-     - 155 s
-     - under 3 minutes
-   * - ``make mutants``, ``MUTANT_JOBS=2``
-     - about 3,050 s, unchanged copies included
-     - about 25 minutes
+   * - job (make target)
+     - peak memory
+     - CPU
+   * - crossbar testbench before 476840f, build with ``-j 2`` (``test-slice-xbar``)
+     - 2.6 GiB in Verilator, then 9.7 GiB in C++
+     - 114 s and 695 s
+   * - crossbar testbench, build and three seeds with coverage (``test-slice-xbar``)
+     - 1.3 GiB
+     - 86 s
+   * - unit testbenches, build and every seed (``make mutants``, unchanged copies)
+     - 0.5 GiB to 1.2 GiB, 2.8 GiB for ``test-dir-slice``
+     - 17 s to 151 s, 597 s for all eleven
+   * - top-level build with coverage, ``JOBS=2`` (``build/top/Vrpf_top``)
+     - 4.6 GiB, 2.2 GiB in each C++ job
+     - 939 s
+   * - one top-level run (``random_all``, seed 1)
+     - 0.04 GiB
+     - 10 s
+   * - proof of M13, M26, M27 (``make mutants``)
+     - 1.3 GiB, 0.8 GiB, 0.8 GiB
+     - 38 s, 128 s, 107 s
+   * - proof of M16, M33 (``make mutants``)
+     - 5.2 GiB, 6.2 GiB
+     - 114 s, 165 s
+   * - proof of M24 with 16 and with 4 recall entries (``make mutants``)
+     - 2.9 GiB and 1.9 GiB
+     - 1,072 s and 335 s
 
+The crossbar testbench's build was most of the planted-fault step's time. Its test sequence
+called the per-cycle models at every step, and the simulator inlines a task at each call, so the
+testbench came to 336 MB of C++. One process now runs the models at each clock edge, the sequence
+waits for an event that it fires before the edge's nonblocking updates, and the C++ is 17 MB. On
+the crossbar RTL before its atomic codes changed, the old and the new testbench printed the same
+cycle, check and event counts for seeds 1 to 3.
 
-The last ``.ci/run``, on a fresh clone of commit 2554879 (this release's RTL) with an empty
-``HOME``, on eight cores that layout and synthesis jobs shared, passed every step in 71 minutes:
-lint 58 s, elab 7 s, formal 178 s (13 tasks proved), mutants 3,387 s (42 of 42, unchanged copies
-and six proofs included, the proof of M24 alone 1,131 s of one core), test 584 s (21 targets, all
-188 top-level runs passing) and coverage 47 s. The mutants step is most of the time, far more
-than the half hour aimed at. On two cores we estimate well over the 70 minutes of the table's
-era, inside the 120-minute limit, but ``.ci/run`` was not run on two cores.
+The last full ``.ci/run``, on eight cores, failed only ``make mutants``. M01, M05 and M11 ran into
+the 1,800 s wall-clock limit while their crossbar testbench built, and the kernel killed the proof
+of M16 when memory ran out. The time-out had ended only the ``make`` of each test, and its
+compilers went on beside the proofs.
+``.ci/run`` has not been run on the changes since. ``make mutants`` pinned to two cores, on a
+copy of bc8bd21 with the crossbar testbench of 476840f, took 1,530 s of wall time, the unchanged
+copies and the proof of M24 at 16 entries included (2,972 s of CPU: 597 s for the unchanged
+copies, 751 s for the 31 faults, 1,624 s for the proofs). Without the unchanged copies, which CI
+now takes from ``make test``, and with M24 at 4 entries, the step needs about 1,640 s of CPU.
 
 Planted faults
 --------------
 
 The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 31 across eleven unit folders, and
 ``make mutants`` runs every row in CI. A fault counts as caught only when its test fails at run
-time and the same test passes on an unchanged copy, which ``make mutants`` runs first. A row
-names the line its fault was drawn at. When edits move the code, the fault goes to the nearest
-line with the same text, and the report gives that line.
+time, a check or the testbench's cycle watchdog, and the same test passes on the unchanged
+design. A row names the line its fault was drawn at. When edits move the code, the fault goes to
+the nearest line with the same text, and the report gives that line. A build error or a
+wall-clock time-out (1,800 s for a test's build and run) is no kill.
+
+Each fault's copy builds and runs only the test its row names. The unchanged design's pass is
+taken from ``make test`` when it passed the test after the last change to ``Makefile``,
+``rtl/``, ``dv/`` and ``tools/``, and otherwise from an unchanged copy built and run first. The
+``make test`` build counts coverage and the copies do not, which changes no check.
+
+``dv/mutants/run.py`` runs every test and proof in a process group of its own and ends the whole
+group on a time-out, so no compiler, simulator or prover outlives its job. It starts the longest
+job first, but only when the peaks of the running jobs and its own, from
+``dv/mutants/budget.tsv``, fit in the memory that was free at its start less 1.5 GiB, and in what
+is free at that moment. A proof can therefore run beside the tests, never beside builds that
+would exhaust the memory. Each run writes every job's time and peak to ``build/mutants/jobs.tsv``
+and the table for ``budget.tsv`` to ``build/mutants/budget.tsv``.
 
 Six faults survive their tests and are listed as equivalent to the original design in
 ``dv/mutants/proved.tsv``, each with its reason and its proof script in ``dv/mutants/equiv``: M13
@@ -69,16 +114,27 @@ reads of existing lines only, because every line id a unit holds comes from an a
 makes every command to a recall entry set the held state of its granules to U. Only a release
 differs, and it frees the entry, so the proof is an induction over the relation that every
 register of the two copies is equal but the held states of free entries, with the unused command
-code 7 given as ``RCMD_TAKEN``. No fault is waived. M03 is caught by the snoop engine testbench's
-own checks from cycle 12, long before its cycle watchdog.
+code 7 given as ``RCMD_TAKEN``. The proof of M24 reads both copies with 4 recall entries instead
+of 16, because every entry is the same logic and the fault and the relation are per entry, which
+cut its CPU time from 1,072 s to 335 s. It is not a proof for 16 entries. No fault is waived.
+M03 is caught by the snoop engine testbench's own checks from cycle 12, long before its cycle
+watchdog.
+
+The crossbar testbench catches M01 and M11 in the first cycles after reset, by the RTL's own
+assertions (``read_wait_keeps_rsp`` of the egress and ``rpt_load_room`` of the snoop port). M05
+stops a broken writeback from being taken while a line is held, which stalls the port. The
+testbench now fails a flit that is offered to the crossbar and not taken for 1,000 cycles, which
+reported that stall at cycle 2,020 of seed 1, where before only the next drain did at cycle
+10,985. The longest wait of a passing seed is 110 cycles. Its cycle watchdog ends a run after
+40,000 clock edges, over three times a passing seed.
 
 The recall engine's proofs read the module that holds the row's line (the entry table for M26
 and M27, the engine for M24, whose command decode and entry table sit in two of its modules).
 They take every undefined value as 0 in both copies and hand the miter to ABC, while M13, M16
 and M33 use the sat of Yosys with undefined values. ``make mutants`` proves the listed survivors
-again, one at a time, so a proof older than the RTL is never accepted. With undefined values the
-sat of Yosys needed about 6 GB on the whole recall engine and was killed when the shared machine
-ran out of memory, which is why those three proofs take them as 0.
+again, so a proof older than the RTL is never accepted. With undefined values the sat of Yosys
+needed about 6 GB on the whole recall engine and was killed when the shared machine ran out of
+memory, which is why those three proofs take them as 0.
 
 Formal proofs
 -------------
