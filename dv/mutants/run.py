@@ -220,11 +220,15 @@ def run_group(command, cwd, limit, log_path, **options):
     return code, time.monotonic() - start, cpu, MONITOR.forget(proc.pid)
 
 
-def end_all(signum, frame):
+def end_groups():
     with ACTIVE_LOCK:
         groups = list(ACTIVE)
     for group in groups:
         kill_group(group)
+
+
+def end_all(signum, frame):
+    end_groups()
     sys.exit(128 + signum)
 
 
@@ -271,7 +275,7 @@ class Pool:
         def work():
             try:
                 result = job.action()
-            except Exception as error:  # a crash of one job must not stop the others
+            except Exception as error:  # raised again in the main thread
                 result = error
             self.finished.put((job, result))
 
@@ -280,6 +284,13 @@ class Pool:
         thread.start()
 
     def run(self):
+        try:
+            self.dispatch()
+        finally:
+            # A job that crashed leaves the others' groups behind otherwise.
+            end_groups()
+
+    def dispatch(self):
         while self.pending or self.running:
             self.pending.sort(key=lambda job: -job.cpu)
             for job in list(self.pending):
