@@ -48,8 +48,8 @@ Units
        dirty data
    * - ``rpf_atomic_unit``
      - 1
-     - 64 unique lines, per-line queues of atomics, the ALU with result
-       forwarding, acquisitions through the tracker
+     - 64 unique lines, per-line queues of atomics, the ALU and float adder
+       with result forwarding, acquisitions through the tracker
    * - ``rpf_fence_engine``
      - 1
      - outstanding writes per stream and epoch, fences of 16 streams
@@ -222,26 +222,62 @@ flops the slots took 5,216 bits, over the 4,096-bit limit for arrays outside
 the RAM wrapper. Far results have a 64-bit register per slot of their own,
 so a Comp never competes with an enqueue for a RAM write port.
 
-Execution takes three stages. S0 picks a held line with a queued atomic in
-round robin and reads its row. S1 selects the word and runs the ALU. S2
-writes the new word back with a word mask. A row read in the cycle of a
+Execution takes four stages. S0 picks a held line with a queued atomic in
+round robin and reads its row. S1 selects the word and runs the ALU. S2 forms
+the new word, and S3 writes it back with a word mask. Every operation writes
+in S3, so the RAM keeps its one write port. A row read in the cycle of a
 write returns the old row, so S1 takes the word from S2 when the atomic just
-ahead wrote it, and from the register of the write before that one when the
-atomic two ahead did. With both forwards a line runs one atomic every cycle.
-Results go into a four-entry queue toward the crossbar, and S0 issues only
-while the queue and the atomic in S1 leave room.
+ahead changed it, from S3 when the atomic two ahead did, and from the
+register of the last write when the atomic three ahead did. With these
+forwards a line runs one integer atomic every cycle.
+
+Float minimum and maximum run in the ALU in S1, like the integer operations.
+A float add runs in the two-stage adder ``rpf_atm_fpadd``. Its first stage
+starts in S1 from the same word as the ALU, and its second stage ends at the
+register of S3. For a float add S2 keeps the old word and puts the sum into
+the whole word or, for binary32, into the half the address names. Every
+stage from S2 on holds a whole 64-bit word, so a binary32 atomic and a 64-bit
+atomic on the halves and the whole of one word forward to each other in any
+order. The sum passes one multiplexer into the S3 register, because the merge
+selects are registered in S1, and the forwarded word is chosen among the stage
+registers before it meets the RAM data. On f6a7058 ``make synth-unit
+UNIT=rpf_atomic_unit`` gives +19 ps on the unbuffered netlist for the
+adder's first stage and +23 ps for its second, the unit's latest register
+paths, and +7 ps by the layout estimate on the port-to-port lookup path.
+
+The sum of a float add is complete only at the end of S2, too late to be
+forwarded into S1, so the atomic behind it on the same 64-bit word waits one
+cycle. Each slot records at its enqueue whether the atomic queued behind it
+is on the same word, and the pipeline reads that flag of the issued slot.
+When it is set, the line is masked from the issue choice for the next cycle,
+and other lines take that cycle. Reading the successor's word after the issue
+choice instead would have put two more slot multiplexers behind the arbiter.
+With every result taken at once, ``make test-atm-unit`` measures 0.500
+results per cycle for float adds to one word, of either size, and 0.996 to
+1.000 for integer adds and float maximum, against the specification's limit
+of 0.5. The top-level tests ``perf_atomic_rate_fadd32`` and
+``perf_atomic_rate_fadd64`` of ``make test-top`` measure 0.500 as well, so the
+float add meets the limit with no cycle to spare.
+
+Results go from S2 into a four-entry queue toward the crossbar, so a result
+leaves in the cycle of its write at the earliest. The fence stamp and the
+near event are reported in that cycle too, for the far results and timeouts
+as well. S0 issues only while the queue and the atomics in S1 and S2 leave
+room.
 
 Fill beats are taken from the fabric port's writes into the line buffer. The
 unit maps the fill line of each acquisition back to its own line and writes
-the beats into its RAM through a queue of six entries, because results own
-the write port. The queue stops issue while it holds any beat, which bounds
-its use at three and keeps a stream of back-to-back atomics from starving a fill. A
-line becomes held in the cycle after its second beat is in the RAM. The
-tracker frees the fill line at the fill, and sends CompAck once the unit
-reports the first atomic on the line.
+the beats into its RAM through a queue of six entries. Issue stops while the
+queue holds a beat, and the beat is written once the atomics already issued
+have left S3, so an operation's write never meets a fill's write and a
+stream of back-to-back atomics cannot starve a fill. The queue then holds at
+most four beats. A line becomes held in the cycle after its second beat is in
+the RAM. The tracker frees the fill line at the fill, and sends CompAck once
+the unit reports the first atomic on the line.
 
-A line that is given up drains its atomics from S1 and S2, and a copy engine
-then reads both rows into a line-buffer line, one line at a time.
+A line that is given up drains its atomics from S1 to S3, and a copy engine
+then reads both rows into a line-buffer line, one line at a time. Issue stops
+in the cycles of the copy's two reads.
 
 When no line is free, the unit writes back the least recently used held line
 with nothing queued. Each line carries a rank from 0 (used last) to 63, the
@@ -262,8 +298,10 @@ register and holds a far flit there for one cycle after it loads. Naming the
 line of the flit the register would load next put the unit's line states,
 the tracker's TXREQ choice and the operand RAM on one path, 557 ps over the
 clock on the netlist of the top. The Comp's old value goes into the head
-slot's result register, and the head then passes through S1 without touching
-the RAM, so far results leave in order with the near ones.
+slot's result register, and the head then passes through S1 and S2 without
+touching the RAM, so far results leave in order with the near ones. Float
+atomics go far with their own codes. The tracker and the fabric port copy
+``aop`` from the lookup into the flit and decode none of it.
 
 The offers leave from registers, the claimed writebacks' included. The
 offer register keeps the granule it was loaded with, and ``o_acq_pending``
@@ -283,7 +321,8 @@ could, which no performance target counts.
 
 The unit is split into ``rpf_atm_queue`` (admission register, line tags,
 slots and per-line queues), ``rpf_atm_pipe`` (issue, the pipeline, the RAM,
-results and the copy engine, with the ALU in ``rpf_atm_alu``),
+results and the copy engine, with the ALU in ``rpf_atm_alu`` and the float
+adder in ``rpf_atm_fpadd``),
 ``rpf_atm_acq`` (acquisition and far offers, fill capture and claimed
 writebacks) and ``rpf_atomic_unit`` itself, which keeps the line states, the
 lookups and commands of the directory slices and the choice of a line to

@@ -460,7 +460,10 @@ acquires with a ReadUnique through the tracker. A line is held from the
 cycle its second fill beat is in the RAM until it is given up. Queued
 atomics of held lines execute one per cycle over all lines, each line in
 admission order, and the result of one atomic is forwarded to the next on
-the same word, so a line can run an atomic every cycle.
+the same word, so a line can run an atomic every cycle. The exception is an
+atomic on the 64-bit word of a float add issued in the cycle before, which
+waits one cycle while other words and lines go on issuing. A float add on one
+word therefore runs every second cycle at best.
 
 The ports below are grouped by the unit they face. "Always accepted" means
 the unit has no ready for the channel and takes one transfer per cycle in
@@ -488,8 +491,9 @@ every state. On every valid/ready output, valid does not depend on ready.
      - valid/ready
      - one ``SRSP_ATOMIC`` per atomic. Results of one granule leave in
        admission order. Results of different granules leave in any order.
-       The earliest result is three cycles after the admission of an atomic
-       whose line is held and idle
+       A result leaves no earlier than the cycle of its atomic's RAM write.
+       The earliest result is five cycles after the admission handshake of
+       an atomic whose line is held and idle (``make test-atm-unit``)
    * - ``o_acq_valid``, ``i_acq_ready``, ``o_acq``
      - out
      - ``atm_acq_t``
@@ -590,23 +594,25 @@ every state. On every valid/ready output, valid does not depend on ready.
      - out
      - ``fence_stamp_t``
      - always accepted
-     - the stamp of an atomic once it is performed: at execution, when the
-       result of its far Comp leaves for the crossbar, or when a timeout or
-       poisoned operand answers it
+     - the stamp of an atomic once it is performed: in the cycle of its RAM
+       write for a near atomic, and in the same pipeline stage for an atomic
+       answered by its far Comp, a timeout or a poisoned operand. Never
+       later than the first cycle in which its ``SRSP_ATOMIC`` can leave
    * - ``o_evt_near``
      - out
      - pulse
      -
-     - one cycle per atomic executed in the unit. The tracker reports the
+     - one cycle per atomic executed in the unit, with its stamp on
+       ``o_fence_perf``. The tracker reports the
        first send of each far atomic's TXREQ flit for ``PERF_ATOMIC_FAR``
 
 Giving up a line
 ~~~~~~~~~~~~~~~~
 
 A line is given up to a snoop, to a slice request, or to make room. In each
-case the unit stops issuing atomics on the line, waits for the ones already
-in its pipeline, allocates a line-buffer line and writes the two beats into
-it.
+case the unit stops issuing atomics on the line, waits until the ones
+already in its pipeline have written the RAM, allocates a line-buffer line
+and writes the two beats into it.
 
 - **Snoop.** A snoop lookup that finds the line held gets ``DRES_WAIT`` and
   sends ``ACMD_SNOOP``. Once the beats are written, ``o_cam`` shows the line
