@@ -5,39 +5,87 @@
 namespace tb {
 
 // RECALL AUDIT
+int RecallAudit::reached(const std::vector<Sent>& sent) {
+  std::set<int> indices;
+  for (const Sent& message : sent) indices.insert(gidx_of(message.granule));
+  return int(indices.size());
+}
+
 void RecallAudit::message(int slice, const SSnp& flit, bool unexpected) {
   int entry = flit.id >= 512 ? (flit.id - 512) / 32 : -1;
   u64 region = region_of(flit.granule);
-  int index = gidx_of(flit.granule);
-
-  // A recall sends one message per granule, so a repeated index starts the entry's next recall.
   auto found = recalls_.find(entry);
-  if (found != recalls_.end() && (found->second.region != region || found->second.indices.count(index))) {
-    close(found->second);
-    recalls_.erase(found);
+  if (found != recalls_.end()) {
+    if (found->second.region != region) {
+      close(found->second);
+      recalls_.erase(found);
+    } else {
+      split(found->second, gidx_of(flit.granule));
+    }
   }
   Recall& recall = recalls_[entry];
   recall.region = region;
-  recall.indices.insert(index);
+  Sent sent{slice, flit.id, flit.granule, env_.cycle, 0, unexpected && recovery_possible};
+  recall.sent.push_back(sent);
 
   if (unexpected && !recovery_possible)
     env_.error("slice %d: recall message id %d for granule %" PRIx64 ", which it holds I with nothing in flight", slice,
                flit.id, flit.granule);
-  else if (unexpected)
-    recall.suspects.push_back({slice, flit.id, flit.granule, env_.cycle});
-  if (int(recall.indices.size()) >= RECOVERY_MESSAGES && !recall.suspects.empty()) {
-    env_.note("recall entry %d covered region %" PRIx64 ", %zu messages to granules held I were recovery messages", entry,
-              region, recall.suspects.size());
-    recall.suspects.clear();
+  if (!recall.recovery && reached(recall.sent) >= RECOVERY_MESSAGES) {
+    recall.recovery = true;
+    env_.note("recall entry %d reached region %" PRIx64 " in full, its messages to granules held I are recovery messages",
+              entry, region);
   }
 }
 
-void RecallAudit::close(Recall& recall) {
-  if (int(recall.indices.size()) >= RECOVERY_MESSAGES) return;
-  for (const Suspect& suspect : recall.suspects)
-    env_.error("slice %d: recall message id %d for granule %" PRIx64 " in cycle %" PRIu64
-               ", which it held I with nothing in flight, and its recall reached only %zu granules of the region",
-               suspect.slice, suspect.id, suspect.granule, suspect.cycle, recall.indices.size());
+// A repeated granule means that the entry's next recall has begun. It began
+// after every message of the one before was answered, so the messages from the
+// earliest such point on, without a repeat, form the new recall.
+void RecallAudit::split(Recall& recall, int index) {
+  std::vector<Sent>& sent = recall.sent;
+  size_t count = sent.size();
+  size_t start = count;
+  for (size_t first = 0; first <= count; first++) {
+    u64 begin = first < count ? sent[first].cycle : env_.cycle;
+    bool answered = true;
+    for (size_t older = 0; older < first && answered; older++)
+      answered = sent[older].answered && sent[older].answered < begin;
+    std::set<int> indices{index};
+    bool distinct = true;
+    for (size_t later = first; later < count && distinct; later++)
+      distinct = indices.insert(gidx_of(sent[later].granule)).second;
+    if (answered && distinct) {
+      start = first;
+      break;
+    }
+  }
+  if (start == 0) return;
+  Recall ended;
+  ended.region = recall.region;
+  ended.sent.assign(sent.begin(), sent.begin() + long(start));
+  ended.recovery = recall.recovery && reached(ended.sent) >= RECOVERY_MESSAGES;
+  close(ended);
+  sent.erase(sent.begin(), sent.begin() + long(start));
+  recall.recovery = reached(sent) >= RECOVERY_MESSAGES;
+}
+
+void RecallAudit::answered(int slice, int id) {
+  auto found = recalls_.find(id >= 512 ? (id - 512) / 32 : -1);
+  if (found == recalls_.end()) return;
+  for (auto message = found->second.sent.rbegin(); message != found->second.sent.rend(); ++message)
+    if (message->slice == slice && message->id == id && !message->answered) {
+      message->answered = env_.cycle;
+      return;
+    }
+}
+
+void RecallAudit::close(const Recall& recall) {
+  if (recall.recovery) return;
+  for (const Sent& message : recall.sent)
+    if (message.suspect)
+      env_.error("slice %d: recall message id %d for granule %" PRIx64 " in cycle %" PRIu64
+                 ", which it held I with nothing in flight, and its recall reached only %d granules of the region",
+                 message.slice, message.id, message.granule, message.cycle, reached(recall.sent));
 }
 
 void RecallAudit::finish() {
@@ -49,7 +97,7 @@ void RecallAudit::finish() {
 void RecallAudit::reset() {
   int undecided = 0;
   for (const auto& [entry, recall] : recalls_)
-    if (int(recall.indices.size()) < RECOVERY_MESSAGES) undecided += int(recall.suspects.size());
+    for (const Sent& message : recall.sent) undecided += message.suspect && !recall.recovery;
   if (undecided)
     printf("recall audit: %d messages to granules held I left undecided by a reset in cycle %" PRIu64 "\n", undecided,
            env_.cycle);
@@ -355,6 +403,7 @@ void Slice::observe(const AgentIn& in, const AgentOut& out) {
   }
   if (in.ssnp_rsp_valid[id_] && out.ssnp_rsp_ready[id_]) {
     ref_.ssnp_rsp(id_, in.ssnp_rsp[id_]);
+    if (audit && in.ssnp_rsp[id_].id >= 512) audit->answered(id_, in.ssnp_rsp[id_].id);
     if (++answer_beat_ >= answers_.front().beats) {
       answers_.pop_front();
       answer_beat_ = 0;

@@ -24,24 +24,29 @@ class RecallAudit {
   bool recovery_possible = false;  // an injection was armed since the last reset
 
   void message(int slice, const SSnp& flit, bool unexpected);
+  void answered(int slice, int id);
   void finish();  // every recall has ended
   void reset();
 
  private:
-  struct Suspect {
+  struct Sent {
     int slice = 0;
     int id = 0;
     u64 granule = 0;
     u64 cycle = 0;
+    u64 answered = 0;       // 0 while the answer is outstanding
+    bool suspect = false;   // to a granule held I, kept for the recall's count
   };
   struct Recall {
     u64 region = 0;
-    std::set<int> indices;
-    std::vector<Suspect> suspects;
+    std::vector<Sent> sent;
+    bool recovery = false;  // reached more than half of the region
   };
   Env& env_;
   std::map<int, Recall> recalls_;  // by recall entry
-  void close(Recall& recall);
+  void close(const Recall& recall);
+  void split(Recall& recall, int index);
+  static int reached(const std::vector<Sent>& sent);  // granules of the region with a message
 };
 
 // One GPU L2 slice as the agent sees it: a finite set of coherent granules,
