@@ -1,5 +1,6 @@
 #include "bench.h"
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstring>
 
@@ -213,6 +214,19 @@ void Bench::reset(int cycles) {
   audit.reset();
   run(cycles);
   force_reset_ = false;
+}
+
+// R counts four two-beat answers ahead of the message's own in the slice
+// model's queue, as a recovery sends four messages to each slice.
+void Bench::snoop_bound(Recalls recalls) {
+  int delay = 0;
+  for (auto& slice : slices) delay = std::max(delay, slice->cfg.answer_delay_max);
+  int r = delay + 1 + 8;
+  switch (recalls) {
+    case Recalls::NONE: ref.cfg.snoop_bound = 2 * r + 1032; break;
+    case Recalls::VICTIM: ref.cfg.snoop_bound = 2 * r + 3880; break;
+    case Recalls::UNCORRECTABLE: ref.cfg.snoop_bound = 4 * r + 4008; break;
+  }
 }
 
 void Bench::stop_traffic() {

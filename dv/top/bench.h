@@ -35,6 +35,11 @@ class Bench {
   bool in_service() const { return init_end_ >= 0 && current_ >= init_end_; }
   long current() const { return current_; }  // cycle number after the reset release
   long init_end() const { return init_end_; }  // cycle E of the last reset, -1 until seen
+  // Snoop answer bound of the specification for the recalls a test causes, from
+  // the slices' largest answer delay
+  enum class Recalls { NONE, VICTIM, UNCORRECTABLE };
+  void snoop_bound(Recalls recalls);
+
   void stop_traffic();
   bool drain(int limit = 20000);
   void flush_and_check(int limit = 40000);

@@ -747,7 +747,6 @@ static TestRegistration ras_repeat_after_refusal("ras_repeat_after_refusal", [](
 // snoop is forwarded, so the recall may leave out its granule.
 static TestRegistration ras_ue_queue_full("ras_ue_queue_full", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
   b.home.cfg.extra_snoop_prob = 0;
   CornerTap seen;
   watch_corner(b, seen);
@@ -765,6 +764,7 @@ static TestRegistration ras_ue_queue_full("ras_ue_queue_full", [](Bench& b) {
   }
   settle(b);
   for (auto& slice : b.slices) slice->cfg.answer_delay_min = slice->cfg.answer_delay_max = 400;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   for (u64 region : regions) inject_error(b, region, 0, 0, 0x11);
   u32 counted = b.apb_read(reg::CNT_DIR_UE);
   bool busy = b.apb_read(reg::STATUS) & reg::STATUS_UE_BUSY;

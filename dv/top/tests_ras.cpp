@@ -361,7 +361,6 @@ static TestRegistration apb_registers("apb_registers", [](Bench& b) {
 // enable and clear writes, and the counter clears.
 static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;  // error events void the bound
   b.ref.cfg.atomics = true;   // reserved opcodes are expected to get SRSP_ERROR
   ErrorLog log;
   log.check(b, "after reset");
@@ -472,7 +471,6 @@ static TestRegistration ras_first_error("ras_first_error", [](Bench& b) {
 // flit, and the header parity error that makes the agent fatal.
 static TestRegistration ras_error_sources("ras_error_sources", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;  // error events void the bound
   ErrorLog log;
 
   // Unexpected home response
@@ -519,6 +517,7 @@ static TestRegistration ras_error_sources("ras_error_sources", [](Bench& b) {
   log.enable = 0;
   b.apb_write(REG_IRQ_STATUS, 0x3FF);
   log.clear_irq(0x3FF);
+  b.ref.cfg.snoop_bound = 0;  // RX header parity error
   b.home.corrupt_next(0, true);
   b.home.raw_snoop(FSNP_SHARED, granule_on(4, 67));
   b.run(100);
@@ -647,7 +646,6 @@ static TestRegistration ras_perf_counters("ras_perf_counters", [](Bench& b) {
 // PENDING TESTS OF THE RAS UNIT
 static TestRegistration error_log_parity("error_log_parity", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;  // error events void the bound
   ErrorLog log;
   log.check(b, "after reset");
 
@@ -688,6 +686,7 @@ static TestRegistration error_log_parity("error_log_parity", [](Bench& b) {
   log.check(b, "after the clears");
   b.run(3);
   if (b.out.irq) b.env.error("test: o_irq still high after every bit was cleared");
+  b.ref.cfg.snoop_bound = 0;  // RX header parity error
   b.home.corrupt_next(0, true);
   b.home.raw_snoop(FSNP_SHARED, granule_on(4, 55));
   b.run(200);
@@ -715,12 +714,12 @@ static TestRegistration ue_recovery_target("ue_recovery_target", [](Bench& b) {
   start(b);
   Tap record;
   tap(b, record);
-  b.ref.cfg.snoop_bound = 0;
   u64 region = region_number(56);
   for (int slice = 0; slice < NUM_SLICES; slice++) {
     b.slices[slice]->cfg.answer_delay_max = 6;
     for (int index = 0; index < 4; index++) issue(b, slice, SREQ_READ_UNIQUE, granule_in(region, slice, index));
   }
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   settle(b);
   for (int slice = 0; slice < NUM_SLICES; slice++)
     for (int index = 0; index < 4; index++) b.slices[slice]->store(granule_in(region, slice, index));
@@ -1057,7 +1056,7 @@ static TestRegistration ras_ue_dirty("ras_ue_dirty", [](Bench& b) {
   start(b);
   Tap record;
   tap(b, record);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   b.home.cfg.unique_on_shared_prob = 0;
   u64 region = region_number(90);
   std::set<u64> dirty;
@@ -1143,7 +1142,7 @@ static void ue_meets_upgrade(Bench& b, bool at_home) {
   tap(b, record);
   ResponseTap responses;
   tap_responses(b, responses);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   b.home.cfg.unique_on_shared_prob = 0;
   u64 region = region_number(at_home ? 91 : 92);
   u64 granule = granule_in(region, 3, 0);
@@ -1217,7 +1216,6 @@ static TestRegistration ras_ue_during_recall("ras_ue_during_recall", [](Bench& b
   tap(b, record);
   ResponseTap responses;
   tap_responses(b, responses);
-  b.ref.cfg.snoop_bound = 0;
   std::vector<u64> regions = conflict_regions(52, 9);
   u64 granule = granule_in(regions[0], 0, 0);
   issue(b, 0, SREQ_READ_UNIQUE, granule);
@@ -1225,6 +1223,7 @@ static TestRegistration ras_ue_during_recall("ras_ue_during_recall", [](Bench& b
   b.slices[0]->store(granule);
   fill_set(b, regions);
   b.slices[0]->cfg.answer_delay_min = b.slices[0]->cfg.answer_delay_max = 60;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   bool recalled = false;
   on_message(b, granule, SSNP_RECALL, [&] { recalled = true; });
   take_victim(b, regions);
@@ -1256,7 +1255,7 @@ static TestRegistration ras_tracker_timeout("ras_tracker_timeout", [](Bench& b) 
   tap(b, record);
   ResponseTap responses;
   tap_responses(b, responses);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // tracker timeout
   b.home.cfg.unique_on_shared_prob = 0;
   b.apb_write(REG_TRK_TIMEOUT, 8);
   if (b.apb_read(REG_TRK_TIMEOUT) != 8) b.env.error("test: TRK_TIMEOUT not written");
@@ -1317,7 +1316,6 @@ static TestRegistration ras_tracker_timeout("ras_tracker_timeout", [](Bench& b) 
 // cycles late time nothing out.
 static TestRegistration ras_timeout_disabled("ras_timeout_disabled", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
   b.home.cfg.unique_on_shared_prob = 0;
   b.apb_write(REG_TRK_TIMEOUT, 0);
   b.apb_write(REG_SNP_TIMEOUT, 0);
@@ -1326,6 +1324,7 @@ static TestRegistration ras_timeout_disabled("ras_timeout_disabled", [](Bench& b
   settle(b);
   b.slices[6]->store(dirty);
   b.slices[6]->cfg.answer_delay_min = b.slices[6]->cfg.answer_delay_max = 5000;
+  b.snoop_bound(Bench::Recalls::NONE);
   b.home.cfg.latency = 5000;
   u64 read = granule_on(3, 77);
   issue(b, 3, SREQ_READ_SHARED, read);
@@ -1344,7 +1343,7 @@ static TestRegistration ras_snoop_timeout("ras_snoop_timeout", [](Bench& b) {
   start(b);
   Tap record;
   tap(b, record);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // snoop timeout
   b.apb_write(REG_SNP_TIMEOUT, 4);
   u64 granule = granule_on(6, 74);
   issue(b, 6, SREQ_READ_UNIQUE, granule);
@@ -1410,7 +1409,7 @@ static TestRegistration ras_recall_timeout("ras_recall_timeout", [](Bench& b) {
   tap(b, record);
   ResponseTap responses;
   tap_responses(b, responses);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // recall timeout
   b.apb_write(REG_SNP_TIMEOUT, 4);
   std::vector<u64> regions = conflict_regions(53, 9);
   u64 granule = granule_in(regions[0], 0, 0);
@@ -1478,7 +1477,7 @@ static TestRegistration ras_recall_timeout("ras_recall_timeout", [](Bench& b) {
 // through initialisation transfers in cycle E and completes.
 static TestRegistration ras_reset_mid("ras_reset_mid", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   b.ref.cfg.atomics = true;
   u64 region = region_number(93);
   std::vector<u64> others = regions_apart(130, 6, {region});
@@ -1606,7 +1605,7 @@ static TestRegistration ras_scrub_snoop_latency("ras_scrub_snoop_latency", [](Be
 // before the corrupting write.
 static TestRegistration random_inject("random_inject", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   std::vector<u64> regions;
   for (int region = 0; region < 6; region++) regions.push_back(region_number(100 + region));
   random_load(b, regions, 0.02);
@@ -1709,7 +1708,7 @@ static TestRegistration random_inject("random_inject", [](Bench& b) {
 // atomics to one of its granules are outstanding.
 static TestRegistration ras_ue_atomic_snoop("ras_ue_atomic_snoop", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   b.ref.cfg.atomics = true;
   b.ref.cfg.allow_far_atomics = true;
   u64 region = region_number(94);

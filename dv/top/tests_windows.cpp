@@ -113,7 +113,7 @@ std::vector<u64> regions_outside(int first, int count, const std::vector<u64>& e
 // carry the data (SnpRespData I), and the dirty data leaves the agent once.
 void recall_answer_snoop(Bench& b, bool uncorrectable) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.snoop_bound(uncorrectable ? Bench::Recalls::UNCORRECTABLE : Bench::Recalls::VICTIM);
   b.home.cfg.unique_on_shared_prob = 0;
   const int snoop_ops[2] = {FSNP_UNIQUE, FSNP_SHARED};
   int iteration = 0;
@@ -207,7 +207,7 @@ TestRegistration recall_answer_snoop_victim("recall_answer_snoop_victim", [](Ben
 TestRegistration fence_wb_after_claim_dbid("fence_wb_after_claim_dbid", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // slice 2 holds its snoop channel
   b.home.cfg.unique_on_shared_prob = 0;
   std::vector<u64> regions = conflict_regions(40, 9);
   GranuleWatch watch;
@@ -463,7 +463,7 @@ TestRegistration fence_stamp_line_reuse("fence_stamp_line_reuse", [](Bench& b) {
 // cycles and the write to 2,000 cycles after the message.
 TestRegistration recall_timeout_wb_traffic("recall_timeout_wb_traffic", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // recall timeout
   b.ref.cfg.atomics = true;
   b.ref.cfg.allow_far_atomics = true;
   b.home.cfg.unique_on_shared_prob = 0;
@@ -689,7 +689,6 @@ TestRegistration ras_ue_both_tags("ras_ue_both_tags", [](Bench& b) {
 // follow.
 TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
   b.home.cfg.extra_snoop_prob = 0;
   b.home.cfg.unique_on_shared_prob = 0;
   constexpr int OWNER = 6;
@@ -742,6 +741,7 @@ TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b)
   b.run_until([&] { return snoop_answered != 0; }, 500, "SnpRespData for G");
 
   for (auto& slice : b.slices) slice->cfg.answer_delay_min = slice->cfg.answer_delay_max = 800;
+  b.snoop_bound(Bench::Recalls::UNCORRECTABLE);
   inject_error(b, region, 0, 0, 0x11);
   b.run_until([&] { return read_sent != 0; }, 3000, "slice 6's queued read sent");
   printf("writeback accepted in cycle %" PRIu64 ", SnpRespData in %" PRIu64 ", queued read sent in %" PRIu64
@@ -776,7 +776,7 @@ TestRegistration ras_ue_queued_writeback("ras_ue_queued_writeback", [](Bench& b)
 TestRegistration fence_wb_claim_snooped("fence_wb_claim_snooped", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // slice 2 holds its snoop channel
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
   for (int step = 0; step < 16; step++) {
@@ -871,7 +871,7 @@ TestRegistration fence_wb_claim_timeout("fence_wb_claim_timeout", [](Bench& b) {
   start(b);
   b.ref.cfg.atomics = true;
   b.ref.cfg.timeouts = true;
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // tracker timeout
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
   std::vector<u64> regions = conflict_regions(41, 9);
@@ -977,7 +977,7 @@ TestRegistration fence_wb_claim_timeout("fence_wb_claim_timeout", [](Bench& b) {
 // variant, and takes the message 20 cycles before the response in the second.
 TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // slice 1 holds both ready signals
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
   constexpr int PORT = 1;
@@ -1045,7 +1045,7 @@ TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench
 // data. No valid WriteData of G may follow.
 TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
   start(b);
-  b.ref.cfg.snoop_bound = 0;
+  b.ref.cfg.snoop_bound = 0;  // slice 2 holds its response channel
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
   b.home.cfg.cpu_latency = 4;
