@@ -607,7 +607,7 @@ Recalls
 
 A recall takes every present granule of a region back from the slices. Recalls start for a valid victim, for a region with an uncorrectable state error, and, for a single granule, for an atomic or acquisition whose owning slice holds the granule.
 
-- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice.
+- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, and one whose forwarded snoop leaves the slice with I before its message is issued (see below).
 - A recall message is held while its granule has a response to the slice still waiting to be accepted.
 - A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message, and after SnpShared answered S the message follows the outcome.
 - A recall message is held while the granule has an upgrade at the home (see `Recall and upgrade`_). It waits for nothing else of the request channel.
