@@ -628,12 +628,13 @@ module tb_dir_slice;
           line = rcl_line;
           e.rcl_cmd_valid = 1;
           e.rcl_cmd = '{cmd: RCMD_TAKEN, entry: rcl_entry, granule: op.granule};
-        end else if (rcl_hit && (rcl_ue ? rcl_msg : rcl_gs != GS_I)) begin
+        end else if (rcl_hit && rcl_msg) begin
           code = DRES_WAIT;
-        end else if ((unknown || quarantined || rcl_ue || (normal_hit && dir_gs != GS_I))
-            && trk.rsp_held) begin
+        end else if ((unknown || quarantined || rcl_ue || (rcl_live && rcl_gs != GS_I)
+            || (normal_hit && dir_gs != GS_I)) && trk.rsp_held) begin
           code = DRES_HOLD_RSP;
-        end else if (unknown || quarantined || rcl_ue || (normal_hit && dir_gs != GS_I)) begin
+        end else if (unknown || quarantined || rcl_ue || (rcl_live && rcl_gs != GS_I)
+            || (normal_hit && dir_gs != GS_I)) begin
           code = DRES_FORWARD;
           fwd = (op.snp_op == FSNP_UNIQUE) ? SSNP_UNIQUE
               : (op.snp_op == FSNP_CLEAN_INVALID) ? SSNP_CLEAN_INVALID : SSNP_SHARED;
@@ -2729,6 +2730,81 @@ module tb_dir_slice;
     slot_always = 0;
   endtask
 
+  // A victim recall holds granule 4 S behind an upgrade at the home and granule 6 S with nothing
+  // in the way, and neither message has been issued. SnpUnique of 4 and SnpShared of 6 are
+  // forwarded, the first marking the upgrade lost. The SnpUnique's outcome ends 4 in the recall
+  // entry, and 6 stays S, so its snoop waits once the message is issued.
+  task automatic test_snoop_meets_unsent_recall();
+    int unsigned set;
+    region_t     old;
+    int          entry;
+    granule_t    upgraded;
+    phase = "snoop meets unsent recall";
+    quiet_config();
+    set = 97;
+    slot_always = 1;
+
+    for (int tag = 0; tag < NUM_WAYS; tag++) begin
+      region_t filler;
+      filler = make_region(640 + tag, set);
+      push(complete_op(filler, 4, GS_S), 0);
+      push(complete_op(filler, 6, GS_S), 0);
+    end
+    drain(300);
+    old = make_region(m_tag[set][choose_victim(set)], set);
+    push(complete_op(make_region(650, set), 3, GS_U), 0);
+    drain(100);
+    entry = find_recall(old);
+    check(entry >= 0, "victim not recalled");
+
+    if (entry >= 0) begin
+      upgraded = granule_join(old, 5'd4);
+      m_trk[upgraded] = '{
+          wb_claimed: 0,
+          wb_entry: '0,
+          wb_line: '0,
+          wb_unacked: 0,
+          up_unsent: 0,
+          up_home: 1,
+          up_entry: trk_id_t'(23),
+          rsp_held: 0
+      };
+      push(lookup_op(old, 4, FSNP_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_FORWARD, "SnpUnique of a victim granule held by an upgrade");
+      check(last_trk_cmd_valid && last_trk_cmd.cmd == TCMD_MARK_LOST
+            && last_trk_cmd.entry == trk_id_t'(23), "forwarded SnpUnique marks the upgrade lost");
+      push(outcome_op(old, 4, GS_I), 0);
+      drain(100);
+      check(last_rcl_cmd_valid && last_rcl_cmd.cmd == RCMD_GONE_CLEAN
+            && last_rcl_cmd.entry == rcl_id_t'(entry), "SnpUnique outcome ends the recall's granule");
+      check(m_rcl_gs[entry][4] == GS_I, "recall entry still holds the snooped granule");
+      m_trk.delete(upgraded);
+      push(lookup_op(old, 4, FSNP_SHARED), 0);
+      drain(100);
+      expect_last(DRES_ANSWER_DIR, "snoop after the recall's granule ended");
+
+      push(lookup_op(old, 6, FSNP_SHARED), 0);
+      drain(100);
+      expect_last(DRES_FORWARD, "SnpShared of a victim granule before its message");
+      push(outcome_op(old, 6, GS_S), 0);
+      drain(100);
+      check(m_rcl_gs[entry][6] == GS_S, "SnpShared outcome changed the recall's granule");
+      m_rcl_msg[entry][6] = 1;
+      push(lookup_op(old, 6, FSNP_UNIQUE), 0);
+      drain(100);
+      expect_last(DRES_WAIT, "snoop with the recall message issued");
+
+      recall_active = 1;
+      for (int spin = 0; spin < 2000 && find_recall(old) >= 0; spin++) step();
+      recall_active = 0;
+      drain(100);
+      check(find_recall(old) < 0, "recall of the victim did not end");
+    end
+    m_trk.delete(granule_join(old, 5'd4));
+    slot_always = 0;
+  endtask
+
   // Outcomes for every granule an entry still holds, then its release, each op at the given
   // distance behind the last and followed by a lookup of the given granule.
   task automatic finish_entry(int entry, region_t region, int unsigned probe, int unsigned distance);
@@ -3581,6 +3657,7 @@ module tb_dir_slice;
     test_scrub_pairs();
     test_upgrade_lost();
     test_read_waits_recall();
+    test_snoop_meets_unsent_recall();
     test_orphan_claim();
     test_granule_recall();
     test_outcome_meets_fresh_recall();

@@ -93,9 +93,11 @@ module rpf_dir_decide
   assign invalidating = (op.snp_op == FSNP_UNIQUE) || (op.snp_op == FSNP_CLEAN_INVALID);
   assign set_dirty = (i_lookup.ce != '0) || (i_lookup.ue != '0) || i_lookup.corrected_ahead;
 
-  // A quarantined set forwards every snoop, a hit in a sound way included.
+  // A quarantined set forwards every snoop, a hit in a sound way included. A recall entry that
+  // still holds the granule forwards too, because a snoop that found its message issued waits
+  // above. The recall engine holds the message until the snoop's outcome is applied.
   assign snoop_forward = unknown || i_quarantined || (recall && i_lookup.rcl.ue)
-      || (normal_hit && dir_gs != GS_I);
+      || (recall_live && recall_gs != GS_I) || (normal_hit && dir_gs != GS_I);
 
   // VICTIM
   dir_entry_t victim_entry;
@@ -163,8 +165,7 @@ module rpf_dir_decide
           line = i_lookup.rcl.claim_line;
           rcl_cmd_valid = 1'b1;
           rcl_cmd = RCMD_TAKEN;
-        end else if (recall && (i_lookup.rcl.orphan
-            || (i_lookup.rcl.ue ? i_lookup.rcl.msg_sent : recall_gs != GS_I))) begin
+        end else if (recall && (i_lookup.rcl.orphan || i_lookup.rcl.msg_sent)) begin
           res = DRES_WAIT;
         end else if (snoop_forward && i_lookup.trk.rsp_unaccepted) begin
           // CompAck leaves at the hand-off of the response, so the home may snoop before the slice
