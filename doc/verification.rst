@@ -29,11 +29,12 @@ every file. No test, seed or check was dropped to save time, and coverage is sti
 runs of ``make test``.
 
 We measured the peak resident memory of each large job as the sum over its process group,
-sampled every half second, which counts shared pages once per process and so errs high. The
-machine had eight cores and 24 GiB and other engineers' builds kept it busy, so the CPU times are
-the better guide. The unit jobs were measured by ``make mutants`` pinned to two cores
-(``taskset -c 0,1``, ``MUTANT_JOBS=2``) on a copy of bc8bd21 with the crossbar testbench of
-476840f, without coverage, and ``dv/mutants/budget.tsv`` holds the same figures.
+sampled every half second, which counts shared pages once per process and so errs high.
+``dv/mutants/budget.tsv`` rounds it up to the next 0.1 GiB. The machine had eight cores and
+24 GiB and other engineers' builds kept it busy, so the CPU times are the better guide. The unit
+jobs were measured by ``make mutants`` pinned to two cores (``taskset -c 0,1``,
+``MUTANT_JOBS=2``) on a copy of bc8bd21 with the crossbar testbench of 476840f, on their
+unchanged copies. Together they took 597 s of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -47,13 +48,43 @@ the better guide. The unit jobs were measured by ``make mutants`` pinned to two 
    * - crossbar testbench, build and three seeds with coverage (``test-slice-xbar``)
      - 1.3 GiB
      - 86 s
-   * - unit testbenches, build and every seed (``make mutants``, unchanged copies)
-     - 0.5 GiB to 1.2 GiB, 2.8 GiB for ``test-dir-slice``
-     - 17 s to 151 s, 597 s for all eleven
+   * - ``test-atm-unit``, build and every seed without coverage (``make mutants``)
+     - 1.02 GiB
+     - 51 s
+   * - ``test-dir-slice``, build and every seed without coverage (``make mutants``)
+     - 2.71 GiB
+     - 151 s
+   * - ``test-fabric-port``, build and every seed without coverage (``make mutants``)
+     - 0.58 GiB
+     - 28 s
+   * - ``test-fence-engine``, build and every seed without coverage (``make mutants``)
+     - 1.03 GiB
+     - 50 s
+   * - ``test-line-buffer``, build and every seed without coverage (``make mutants``)
+     - 0.53 GiB
+     - 17 s
+   * - ``test-ras``, build and every seed without coverage (``make mutants``)
+     - 0.49 GiB
+     - 19 s
+   * - ``test-recall-engine``, build and every seed without coverage (``make mutants``)
+     - 0.73 GiB
+     - 51 s
+   * - ``test-regs``, build and every seed without coverage (``make mutants``)
+     - 0.53 GiB
+     - 21 s
+   * - ``test-req-tracker``, build and every seed without coverage (``make mutants``)
+     - 1.01 GiB
+     - 137 s
+   * - ``test-slice-xbar``, build and every seed without coverage (``make mutants``)
+     - 1.20 GiB
+     - 53 s
+   * - ``test-snoop-engine``, build and every seed without coverage (``make mutants``)
+     - 0.46 GiB
+     - 19 s
    * - top-level build with coverage, ``JOBS=2`` (``build/top/Vrpf_top``)
      - 4.6 GiB, 2.2 GiB in each C++ job
      - 939 s
-   * - one top-level run (``random_all``, seed 1)
+   * - one top-level run (``random_all``, seed 1, which failed after 16,841 cycles on bc8bd21)
      - 0.04 GiB
      - 10 s
    * - proof of M13, M26, M27 (``make mutants``)
@@ -77,11 +108,19 @@ The last full ``.ci/run``, on eight cores, failed only ``make mutants``. M01, M0
 the 1,800 s wall-clock limit while their crossbar testbench built, and the kernel killed the proof
 of M16 when memory ran out. The time-out had ended only the ``make`` of each test, and its
 compilers went on beside the proofs.
-``.ci/run`` has not been run on the changes since. ``make mutants`` pinned to two cores, on a
-copy of bc8bd21 with the crossbar testbench of 476840f, took 1,530 s of wall time, the unchanged
-copies and the proof of M24 at 16 entries included (2,972 s of CPU: 597 s for the unchanged
-copies, 751 s for the 31 faults, 1,624 s for the proofs). Without the unchanged copies, which CI
-now takes from ``make test``, and with M24 at 4 entries, the step needs about 1,640 s of CPU.
+
+``.ci/run`` has not been run on the changes since. We ran ``make mutants`` pinned to two cores
+twice, beside other engineers' builds:
+
+- On a copy of bc8bd21 with the crossbar testbench of 476840f, before M24's proof was reduced and
+  before the longest jobs started first, it passed all 42 rows and tests in 1,530 s (2,972 s of
+  CPU: 597 s for the unchanged copies, 751 s for the 31 faults, 1,624 s for the proofs).
+- On 31e0277 it took 1,107 s (2,137 s of CPU: 652 s for the unchanged copies, 659 s for the
+  faults, 826 s for the proofs). ``test-recall-engine`` failed seed 2 on the unchanged design
+  there (traffic not drained), so the recall engine's five rows were not run and the step failed.
+
+In CI the unchanged copies come from ``make test``, which leaves about 1,600 s of CPU for the
+step, the recall engine's rows included, or about 14 minutes on two cores.
 
 Planted faults
 --------------
