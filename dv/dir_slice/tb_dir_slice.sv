@@ -1693,6 +1693,8 @@ module tb_dir_slice;
     check(!(want && !starve), "source starved without o_starve");
   endtask
 
+  bit retry_refused;  // a retried lookup gave up the last slot
+
   task automatic sample ();
     bit one;
     check_starvation();
@@ -1718,7 +1720,10 @@ module tb_dir_slice;
         check(wait_cycles[src] < OP_WAIT_LIMIT, $sformatf("source %0d waits forever", src));
       end
     end
-    check(!(src_valid[0] && !src_ready[0] && init_done), "snoop lookup not taken first");
+    // A retried lookup may leave one slot to another source, never two in a row.
+    check(!(src_valid[0] && !src_ready[0] && init_done && (!src_op[0].retry || retry_refused)),
+          "snoop lookup not taken first");
+    retry_refused = src_valid[0] && !src_ready[0] && init_done;
     if (!src_valid[0] && init_done) begin
       bit any_valid;
       any_valid = 0;
@@ -2313,6 +2318,50 @@ module tb_dir_slice;
       check(spent >= 6 && spent < 12, $sformatf("check served after %0d cycles", spent));
     end
     drain(200);
+  endtask
+
+  // Retried snoop lookups at one slice, presented every cycle and never withheld, must leave
+  // every other slot to the waiting updates and check. First lookups still go ahead of them.
+  task automatic test_retry_yield();
+    int unsigned spent;
+    int unsigned others;
+    int unsigned lookups_before;
+    phase = "retry yield";
+    quiet_config();
+    for (int index = 0; index < 60; index++) begin
+      dir_op_t op;
+      op = lookup_op(make_region(90 + index % 5, 40), index % 4, FSNP_SHARED);
+      op.retry = 1'b1;
+      push(op, 0);
+    end
+    push(complete_op(make_region(91, 41), 2, GS_S), 0);
+    push(outcome_op(make_region(92, 42), 3, GS_I), 0);
+    push(check_op(make_region(93, 43), 0, DREQ_READ_SHARED), 0);
+    others = queued() - queue_op[0].size();
+    lookups_before = queue_op[0].size();
+    spent = 0;
+    while (queued() - queue_op[0].size() > 0 && spent < 200) begin
+      step();
+      spent++;
+    end
+    check(queued() - queue_op[0].size() == 0, "updates and check never served beside retries");
+    check(spent <= 2 * others + 2, $sformatf("%0d ops beside retries took %0d cycles", others,
+                                             spent));
+    check(lookups_before - queue_op[0].size() + 2 >= spent / 2, $sformatf(
+          "retries took %0d of %0d slots", lookups_before - queue_op[0].size(), spent));
+    drain(300);
+
+    // the same with first lookups, which keep every slot until the port withholds them
+    for (int index = 0; index < 30; index++) begin
+      push(lookup_op(make_region(90 + index % 5, 40), index % 4, FSNP_SHARED), 0);
+    end
+    push(complete_op(make_region(91, 41), 4, GS_S), 0);
+    for (int wait_cycle = 0; wait_cycle < 20; wait_cycle++) begin
+      step();
+      check(queue_op[0].size() == 0 || queued() - queue_op[0].size() == 1,
+            "an update went ahead of a first lookup");
+    end
+    drain(300);
   endtask
 
   task automatic test_scrub_walk();
@@ -3658,6 +3707,7 @@ module tb_dir_slice;
     test_upgrade_lost();
     test_read_waits_recall();
     test_snoop_meets_unsent_recall();
+    test_retry_yield();
     test_orphan_claim();
     test_granule_recall();
     test_outcome_meets_fresh_recall();

@@ -1,4 +1,5 @@
-// Directory slice arbiter: a held non-snoop request is served within a bound once snoops yield
+// Directory slice arbiter: a held non-snoop request is served within a bound once snoops yield,
+// and a retried lookup gives every other slot to a waiting source
 module rpf_dir_arb_formal
   import rpf_pkg::*;
   import rpf_core_pkg::*;
@@ -12,6 +13,7 @@ module rpf_dir_arb_formal
     input logic                i_rst_n,
     input logic [STARVE_W-1:0] i_starve_limit,
     input logic                i_snp_lookup_valid,
+    input logic                i_snp_lookup_retry,
     input logic [         5:0] i_valid
 );
 
@@ -24,6 +26,12 @@ module rpf_dir_arb_formal
   logic          snp_lookup_ready;
   stage_t        issue;
   logic          starve;
+  dir_op_t       lookup;
+
+  always_comb begin
+    lookup = '0;
+    lookup.retry = i_snp_lookup_retry;
+  end
 
   rpf_dir_arb u_arb (
       .i_clk             (i_clk),
@@ -32,7 +40,7 @@ module rpf_dir_arb_formal
       .i_starve_limit    (i_starve_limit),
       .i_snp_lookup_valid(i_snp_lookup_valid),
       .o_snp_lookup_ready(snp_lookup_ready),
-      .i_snp_lookup      ('0),
+      .i_snp_lookup      (lookup),
       .i_snp_update_valid(i_valid[WAIT_SNP_UPDATE]),
       .o_snp_update_ready(ready[WAIT_SNP_UPDATE]),
       .i_snp_update      ('0),
@@ -62,11 +70,13 @@ module rpf_dir_arb_formal
   logic [5:0] held_r;
   logic [STARVE_W-1:0] limit_r;
   logic [$clog2(SNOOP_RUN+2)-1:0] snoops_r;
+  logic refused_r;  // the snoop lookup of the last cycle was not taken
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     held_r    <= i_valid & ~ready;
     limit_r   <= i_starve_limit;
+    refused_r <= i_rst_n && i_snp_lookup_valid && !snp_lookup_ready;
     if (!i_rst_n || !starve) begin
       snoops_r <= '0;
     end else if (snp_lookup_ready && snoops_r <= SNOOP_RUN) begin
@@ -156,6 +166,11 @@ module rpf_dir_arb_formal
   always_ff @(posedge i_clk) begin
     if (i_rst_n && started_r) begin
       f_served : assert (&in_bound);
+      f_first_lookup : assert (!(i_snp_lookup_valid && !i_snp_lookup_retry) || snp_lookup_ready);
+      f_retry_yields :
+      assert (!(i_snp_lookup_valid && i_snp_lookup_retry && ((|i_valid[4:0]) || starve)
+                && !refused_r) || (!snp_lookup_ready && (|ready)));
+      f_retry_taken : assert (!(refused_r && i_snp_lookup_valid) || snp_lookup_ready);
 `ifdef FORMAL
       f_count : assert (&count_ok);
       f_order : assert (&order_ok);

@@ -9,6 +9,7 @@ module tb_formal_dir_arb;
   logic                rst_n;
   logic [STARVE_W-1:0] starve_limit;
   logic                snp_lookup_valid;
+  logic                snp_lookup_retry;
   logic [         5:0] valid;
   int unsigned         longest;
   int unsigned         longest_over;  // longest wait past the limit in force
@@ -19,6 +20,7 @@ module tb_formal_dir_arb;
       .i_rst_n           (rst_n),
       .i_starve_limit    (starve_limit),
       .i_snp_lookup_valid(snp_lookup_valid),
+      .i_snp_lookup_retry(snp_lookup_retry),
       .i_valid           (valid)
   );
 
@@ -38,6 +40,7 @@ module tb_formal_dir_arb;
     rst_n = 1'b0;
     valid = '0;
     snp_lookup_valid = 1'b0;
+    snp_lookup_retry = 1'b0;
     starve_limit = 3;
     snoop_pct = 50;
     request_pct = 50;
@@ -57,6 +60,7 @@ module tb_formal_dir_arb;
       #1;
       snp_lookup_valid = ($urandom_range(99) < snoop_pct)
           && !(u_arb.starve && u_arb.snoops_r >= u_arb.SNOOP_RUN);
+      snp_lookup_retry = ($urandom_range(99) < 40);
       for (int unsigned source = 0; source < 6; source++) begin
         if (!u_arb.held_r[source] || !rst_n) begin
           valid[source] = rst_n && ($urandom_range(99) < request_pct);

@@ -158,6 +158,7 @@ module tb_snoop_engine;
     int       waits_left;
     int       holds_left;
     bit       lk_open;  // lookup valid toward its directory slice or in the pipeline
+    int       lookups;  // lookups taken by the directory
     int       lk_close_cyc;
     int       tag;
     bit       forwarded;
@@ -301,6 +302,7 @@ module tb_snoop_engine;
     sn[id].acc_cyc = 0;
     sn[id].forwarded = 0;
     sn[id].lk_open = 0;
+    sn[id].lookups = 0;
     sn[id].lk_close_cyc = -10;
     sn[id].fwd_cyc = 0;
     sn[id].msg_seen = 0;
@@ -422,6 +424,12 @@ module tb_snoop_engine;
             fail($sformatf("lookup for unknown granule %h", lookup[d].granule));
           end else begin
             if (lookup[d].snp_op != sn[id].op) fail("lookup snoop op");
+            // Only a lookup after WAIT or HOLD_RSP may yield its slot at the directory.
+            if (lookup[d].retry != (sn[id].lookups > 0)) begin
+              fail($sformatf("lookup retry mark %0d after %0d lookups", lookup[d].retry,
+                             sn[id].lookups));
+            end
+            sn[id].lookups++;
             if (sn[id].tag >= 0 && sn[id].tag != tag) fail("lookup tag changed");
             // A tracker is free again once its answer sits in the output register.
             if (sn[id].tag < 0 && tag_owner.exists(

@@ -125,6 +125,27 @@ module rpf_dir_arb
     end
   end
 
+  // RETRY YIELD
+  // A snoop that waited on a recall retries every 22 cycles, and 21 or more of them at one slice
+  // would take every slot and keep back the recall outcomes they wait for. A retried lookup
+  // therefore gives its slot to a waiting update, check or recall operation, or to a starving
+  // source, but never twice in a row, so retries still take every other slot. A first lookup
+  // keeps its priority.
+  logic yield;
+  logic yielded_r;
+  logic others_wait;
+
+  assign others_wait = (|waiting[WAIT_RCL_OP:WAIT_SNP_UPDATE]) || o_starve;
+  assign yield = i_enable && i_snp_lookup_valid && i_snp_lookup.retry && others_wait && !yielded_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      yielded_r <= 1'b0;
+    end else begin
+      yielded_r <= yield;
+    end
+  end
+
   // UPDATE ROUND ROBIN
   logic [2:0] update_grant;
   logic       update_valid;
@@ -132,8 +153,8 @@ module rpf_dir_arb
   logic       snoop_pick;
   logic       slot_free;
 
-  assign snoop_pick  = i_enable && i_snp_lookup_valid;
-  assign slot_free   = i_enable && !i_snp_lookup_valid;
+  assign snoop_pick  = i_enable && i_snp_lookup_valid && !yield;
+  assign slot_free   = i_enable && !snoop_pick;
   assign update_pick = slot_free && !o_starve && update_valid;
 
   rpf_rr_arb #(
@@ -232,11 +253,20 @@ module rpf_dir_arb
 
   a_snoop_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enable && i_snp_lookup_valid |-> granted == '0);
+    i_enable && i_snp_lookup_valid && !i_snp_lookup.retry |-> snoop_pick && granted == '0);
+
+  a_retry_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_enable && i_snp_lookup_valid && i_snp_lookup.retry && others_wait && !yielded_r
+    |-> !snoop_pick && |granted);
+
+  a_retry_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    yielded_r && i_enable && i_snp_lookup_valid |-> snoop_pick);
 
   a_slot_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_enable && !i_snp_lookup_valid && (|waiting) |-> |granted);
+    i_enable && !snoop_pick && (|waiting) |-> |granted);
 
   a_starving_served_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

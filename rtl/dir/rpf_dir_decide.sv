@@ -15,7 +15,10 @@ module rpf_dir_decide
 );
 
   // OPERATION FIELDS
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The retry mark of a snoop lookup only ranks it at P0.
   dir_op_t op;
+  /* verilator lint_on UNUSEDSIGNAL */
   gidx_t   gidx;
   set_t    set;
   tag_t    tag;

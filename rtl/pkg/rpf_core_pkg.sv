@@ -207,6 +207,7 @@ package rpf_core_pkg;
     gstate_e state;  // COMPLETE: granted; outcomes: what the slice keeps
     logic dirty;  // RCL_OUTCOME: dirty data in line
     line_id_t line;  // RCL_OUTCOME
+    logic retry;  // SNP_LOOKUP: the snoop looked up before and waited
   } dir_op_t;
 
   typedef enum logic [3:0] {

@@ -109,6 +109,8 @@ module rpf_snoop_engine
   logic [T-1:0] dat_poison_nxt;
   logic [T-1:0] free_pend_r;
   logic [T-1:0] free_pend_nxt;
+  logic [T-1:0] waited_r;  // a lookup came back to retry
+  logic [T-1:0] waited_nxt;
 
   // ACCEPTANCE
   logic [T-1:0] free_vec;
@@ -187,6 +189,7 @@ module rpf_snoop_engine
         lk_r[d].granule <= granule_r[queued_idx[d]];
         lk_r[d].tag <= OP_TAG_W'(queued_idx[d]);
         lk_r[d].snp_op <= op_r[queued_idx[d]];
+        lk_r[d].retry <= waited_r[queued_idx[d]];
       end
     end
   end
@@ -469,6 +472,7 @@ module rpf_snoop_engine
       dat_pend_nxt[t] = dat_pend_r[t];
       dat_poison_nxt[t] = dat_poison_r[t];
       free_pend_nxt[t] = free_pend_r[t];
+      waited_nxt[t] = waited_r[t];
 
       // Acceptance
       if (accept && (alloc_idx == SNP_ID_W'(t))) begin
@@ -482,6 +486,7 @@ module rpf_snoop_engine
         rsp_pend_nxt[t] = 1'b0;
         dat_pend_nxt[t] = 1'b0;
         free_pend_nxt[t] = 1'b0;
+        waited_nxt[t] = 1'b0;
       end
 
       // Lookup retries
@@ -533,6 +538,7 @@ module rpf_snoop_engine
             end else begin
               state_nxt[t] = SNP_RETRY;
               retry_nxt[t] = RETRY_W'(RETRY_DELAY - 1);
+              waited_nxt[t] = 1'b1;
             end
           end
         endcase
@@ -645,6 +651,7 @@ module rpf_snoop_engine
       rsp_pend_r <= '0;
       dat_pend_r <= '0;
       free_pend_r <= '0;
+      waited_r <= '0;
       open_r <= 1'b1;
     end else begin
       for (int unsigned t = 0; t < T; t++) begin
@@ -659,6 +666,7 @@ module rpf_snoop_engine
       rsp_pend_r <= rsp_pend_nxt;
       dat_pend_r <= dat_pend_nxt;
       free_pend_r <= free_pend_nxt;
+      waited_r <= waited_nxt;
       open_r <= open_nxt;
     end
   end
@@ -782,6 +790,11 @@ module rpf_snoop_engine
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dir_res_valid[d] |-> (i_dir_res[d].tag[OP_TAG_W-1:SNP_ID_W] == '0) &&
       res_hit[res_tag[d]] && (dslice_r[res_tag[d]] == DSLICE_W'(d)));
+
+    // The arbiter ranks only retries below waiting updates, so a first lookup never says retry.
+    a_first_lookup_ranked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      lk_load_new[d] |=> !o_dir_lookup[d].retry);
 
     a_result_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

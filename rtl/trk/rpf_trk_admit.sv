@@ -271,7 +271,8 @@ module rpf_trk_admit
         snp_op: FSNP_SHARED,
         state: GS_I,
         dirty: 1'b0,
-        line: i_adm.wb_line
+        line: i_adm.wb_line,
+        retry: 1'b0
     };
     for (int unsigned slice = 0; slice < D; slice++) begin
       adm_check_offer[slice] = adm_fire && !adm_tail_found && !same_granule && !i_slot_repeat

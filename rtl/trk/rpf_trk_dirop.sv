@@ -55,7 +55,8 @@ module rpf_trk_dirop
           snp_op: FSNP_SHARED,
           state: GS_I,
           dirty: 1'b0,
-          line: i_entry[index].line
+          line: i_entry[index].line,
+          retry: 1'b0
       };
       update_payload[index] = check_payload[index];
       update_payload[index].opc = DOP_COMPLETE;
