@@ -132,6 +132,14 @@ a source issues only when it can take the result. P0 serves snoop lookups
 first, then state updates in round robin, then request checks, recall
 operations and scrub. Scrub only uses free slots.
 
+A snoop that waits on a recall looks up again every 22 cycles, so 21 or
+more such snoops at one slice would take every slot and hold back the
+recall outcomes they wait for. The snoop engine therefore marks a lookup
+that follows a wait, and the arbiter lets a marked lookup give its slot to
+a waiting update, check or recall operation, or to a starving source, but
+never in two cycles running. A first lookup is never marked and keeps top
+priority, which the directory-miss latency needs.
+
 Back-to-back operations on one set see each other through the bypass,
 victim counts included. We moved the popcount to P1 and the minimum to P2
 because the count, the 8-way minimum and the P3 write did not fit one
@@ -185,8 +193,16 @@ the granule waits for the outcome, and so does a snoop in a region under
 uncorrectable-error recovery, which would otherwise be forwarded to a slice
 that already holds I. The snoop then takes the claimed data from the line
 (SnpRespData I), and the read goes to the home behind the claimed writeback.
-Snoops of a victim region wait on the granule state that the recall entry
-holds, which stays S or U until the outcome.
+A snoop of a victim region or of a granule entry waits only once the
+message for its granule is issued. Before that it is forwarded like a snoop
+of a present granule, and its outcome is applied to the recall entry. The
+recall engine holds the message from the snoop's lookup until that outcome,
+so an invalidating snoop ends the granule without a message, and after
+SnpShared kept S the message follows. The first slice made such a snoop wait
+for any granule still S or U, because the recall engine did not yet ask the
+snoop engine before committing a message. That wait deadlocked with a
+message held behind an upgrade at the home whose completion the home gave
+only after the snoop's answer.
 
 An atomic acquisition or far atomic that finds the owning slice holding its
 granule recalls that granule alone. The check writes the granule I in its

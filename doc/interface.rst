@@ -754,7 +754,7 @@ These limits show at TXREQ as the number of transactions of each class outstandi
 Resources of the snoop path
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The snoop virtual channel never waits on the home, apart from TX link credits, and waits on the request virtual channel only for a slice's acceptance of a response for the snoop's granule. Otherwise a snoop waits only on slice answers, on the operation in progress in an atomic line, and on arbitration. Snoop lookups have top priority at the directory slices. Directory-answered SnpResp flits have top priority on TXRSP. Other TXRSP flits leave oldest first. TXDAT alternates granule by granule between snoop data and write data when both wait.
+The snoop virtual channel never waits on the home, apart from TX link credits, and waits on the request virtual channel only for a slice's acceptance of a response for the snoop's granule. Otherwise a snoop waits only on slice answers, on the operation in progress in an atomic line, and on arbitration. The first lookup of a snoop has top priority at its directory slice, and a repeated lookup of a waiting snoop gives every other slot to a waiting operation. Directory-answered SnpResp flits have top priority on TXRSP. Other TXRSP flits leave oldest first. TXDAT alternates granule by granule between snoop data and write data when both wait.
 
 Withholding RXSNP credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -799,8 +799,9 @@ Recalls and error events
 A snoop whose granule is recalled waits for the outcome of its granule's recall, so the bound above does not hold for it. The table below gives the longer lifetimes for a correctable directory error, a victim recall and an uncorrectable-error recall, with the region's other 31 granules recalled too. They hold under the first two assumptions above, with ``STARVE_LIMIT`` 16, and these:
 
 - no other recall has messages still to send, or outcomes waiting at the snoop's directory slice;
-- at most 8 snoops wait at one directory slice at a time for a recall, an atomic line or a slice's acceptance of a response. With 21 or more, their retries alone would take every P0 slot of the slice, and no update would be served;
-- under a victim recall, the recall message for the snoop's granule is not held by an upgrade at the home, and a recall-class line is free when the message needs one.
+- at most 8 snoops wait at one directory slice at a time for a recall, an atomic line or a slice's acceptance of a response. More waiting snoops can no longer keep an update from being served, because their retries give every other slot to a waiting operation, but the terms below are not derived for them.
+
+A snoop looked up before the recall message for its granule is issued is forwarded, so a message held by an upgrade at the home or waiting for a recall-class line does not hold the snoop.
 
 A snoop that waits retries its lookup every 22 cycles (16 cycles of retry delay, the queued lookup and P0 to P3). At most 8 such lookups take P0 slots, so one update of a directory slice waits at most the 36 cycles of the outcome update plus 8, 44 cycles in all.
 
@@ -817,7 +818,7 @@ Wait for the recall outcome ``W``                      1542 + R       Sum of the
 Uncorrectable-error recall, tracker lifetime ``T_UE``  2064 + 2R      ``T + W`` and 8 more for the retries in the outcome update of ``T``, rounded up. A snoop that finds the message issued waits ``W`` and then takes the claimed data or is forwarded as usual. One looked up before the message is issued is forwarded, and the message waits for its outcome
 Response to the slice not yet accepted                 256            As in the first table. The recall message waits for it, and the snoop waits for the message
 Commit of the granule's message                        72             At most 31 other granules of the entry ahead, one a cycle, and 40 cycles for the ports to take the messages ahead
-Victim recall, tracker lifetime ``T_V``                2016 + R       First lookup (5), the two terms above, ``W``, and the answer on TXRSP or TXDAT (128), rounded up. The snoop waits while the entry holds the granule S or U, whether or not the message has been issued, and then takes the claimed data or is answered I from the directory
+Victim recall, tracker lifetime ``T_V``                2016 + R       First lookup (5), the two terms above, ``W``, and the answer on TXRSP or TXDAT (128), rounded up. A snoop that finds the message issued waits ``W`` and then takes the claimed data or is answered I from the directory. One looked up before the message is issued is forwarded, and the message waits for its outcome
 Bound with an uncorrectable-error recall in progress   2T_UE + 8      ``4R + 4136``
 Bound with victim recalls and corrections only         2T_V + 8       ``2R + 4040``
 =====================================================  =============  ============================================================
@@ -833,7 +834,6 @@ The bound covers neither the error events that the specification marks as breaki
 - recall timeouts, after which a later recall message that would reuse the timed-out message's ID waits for the slice's late answer, which may never come;
 - errors of three or more bits in one codeword, which are outside the fault model.
 
-A victim recall whose message waits for an upgrade at the home is not covered, because the wait ends only with the home's completion of the CleanUnique. The same holds when the message waits for a recall-class line, which frees only after the home has taken a claimed writeback's data.
 
 Invariants
 ----------
