@@ -109,15 +109,19 @@ the 1,800 s wall-clock limit while their crossbar testbench built, and the kerne
 of M16 when memory ran out. The time-out had ended only the ``make`` of each test, and its
 compilers went on beside the proofs.
 
-``.ci/run`` has not been run on the changes since. We ran ``make mutants`` pinned to two cores
-twice, beside other engineers' builds:
+``.ci/run`` has not been run on the changes since. We ran ``make mutants`` three times, beside
+other engineers' builds:
 
-- On a copy of bc8bd21 with the crossbar testbench of 476840f, before M24's proof was reduced and
-  before the longest jobs started first, it passed all 42 rows and tests in 1,530 s (2,972 s of
-  CPU: 597 s for the unchanged copies, 751 s for the 31 faults, 1,624 s for the proofs).
-- On 31e0277 it took 1,107 s (2,137 s of CPU: 652 s for the unchanged copies, 659 s for the
-  faults, 826 s for the proofs). ``test-recall-engine`` failed seed 2 on the unchanged design
-  there (traffic not drained), so the recall engine's five rows were not run and the step failed.
+- Pinned to two cores, on a copy of bc8bd21 with the crossbar testbench of 476840f, before M24's
+  proof was reduced and before the longest jobs started first, it passed all 42 rows and tests
+  in 1,530 s (2,972 s of CPU: 597 s for the unchanged copies, 751 s for the 31 faults, 1,624 s
+  for the proofs).
+- Pinned to two cores, on 31e0277, it took 1,107 s (2,137 s of CPU: 652 s for the unchanged
+  copies, 659 s for the faults, 826 s for the proofs). ``test-recall-engine`` failed seed 2 on
+  the unchanged design there (traffic not drained), so the recall engine's five rows were not
+  run and the step failed.
+- On 31e0277 without pinning, where ``JOBS`` came to 4 from the 12.7 GiB then free, it took
+  426 s with the same result.
 
 In CI the unchanged copies come from ``make test``, which leaves about 1,600 s of CPU for the
 step, the recall engine's rows included, or about 14 minutes on two cores.
