@@ -124,12 +124,13 @@ other engineers' builds:
   426 s with the same result.
 
 In CI the unchanged copies come from ``make test``, which leaves about 1,600 s of CPU for the
-step, the recall engine's rows included, or about 14 minutes on two cores.
+31 rows of those commits, the recall engine's included, or about 14 minutes on two cores. The
+seven rows added since in the atomic unit were not run here.
 
 Planted faults
 --------------
 
-The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 31 across eleven unit folders, and
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 38 across eleven unit folders, and
 ``make mutants`` runs every row in CI. A fault counts as caught only when its test fails at run
 time, a check or the testbench's cycle watchdog, and the same test passes on the unchanged
 design. A row names the line its fault was drawn at. When edits move the code, the fault goes to
@@ -159,7 +160,8 @@ differs, and it frees the entry, so the proof is an induction over the relation 
 register of the two copies is equal but the held states of free entries, with the unused command
 code 7 given as ``RCMD_TAKEN``. The proof of M24 reads both copies with 4 recall entries instead
 of 16, because every entry is the same logic and the fault and the relation are per entry, which
-cut its CPU time from 1,072 s to 335 s. It is not a proof for 16 entries. No fault is waived.
+cut its CPU time from 1,072 s to 335 s. It is not a proof for 16 entries. M37 is waived as
+equivalent by reading, with its reason in ``dv/mutants/waivers.tsv``, and no proof was run for it.
 M03 is caught by the snoop engine testbench's own checks from cycle 12, long before its cycle
 watchdog.
 
