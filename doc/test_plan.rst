@@ -107,6 +107,12 @@ run.
    * - Recall meeting an upgrade at the home (Recall and upgrade)
      - ``test-dir-slice``, ``random_inject``, ``random_recall``, ``ras_ue_upgrade_at_home``
      - ``c_recall_meets_upgrade`` (directory slice)
+   * - Snoop meeting a victim recall whose message waits for an upgrade at the home, SnpUnique and SnpShared, and with the upgrade held under Retry (Snoop, recall and atomic line, Recall and upgrade)
+     - ``snoop_victim_recall_upgrade``, ``snoop_victim_recall_upgrade_shared``, ``snoop_victim_recall_upgrade_retry``
+     - None yet. Each round of the tests checks at the ports that the snoop met the recall and fails otherwise
+   * - 21 or more snoops waiting at one directory slice for an uncorrectable-error recall's outcomes (Snoop answer bound, Recalls and error events)
+     - ``snoop_retry_storm_recall``
+     - None yet. The test counts the waiting snoops at the ports and fails below 21
    * - Recall meeting a slice writeback, recall claiming dirty data (Recall, fills, writebacks and Evicts)
      - ``test-dir-slice``, ``atomic_after_read_unique``, ``atomic_far_mode``, ``atomic_line_then_read``, ``atomic_line_then_read_unique`` and 28 more top-level runs
      - ``c_recall_meets_writeback``, ``c_recall_claims_data``, ``c_recall_start`` (directory slice)

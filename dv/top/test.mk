@@ -2,7 +2,7 @@ TESTS += test-top-codec test-top-models test-top
 
 TOP_BUILD := build/top
 TOP_DV := dv/top
-TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_fence_snoop.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp tests_unexpected.cpp tests_float.cpp main.cpp)
+TOP_CPP := $(addprefix $(TOP_DV)/,flits.cpp ref.cpp home.cpp slice.cpp bench.cpp tests.cpp tests_ras.cpp tests_review.cpp tests_atomic.cpp tests_fence.cpp tests_fence_snoop.cpp tests_readlife.cpp tests_corner.cpp tests_windows.cpp tests_unexpected.cpp tests_float.cpp tests_hang.cpp main.cpp)
 TOP_HDR := $(wildcard $(TOP_DV)/*.h)
 TOP_CXXFLAGS := -std=c++17 -O2
 
@@ -56,7 +56,8 @@ TOP_DIRECTED := \
 	atomic_fadd32_far atomic_fadd64_far atomic_fmin32_far atomic_fmin64_far atomic_fmax32_far atomic_fmax64_far \
 	atomic_float_far_shared atomic_float_far_dirty atomic_float_halves atomic_float_add_then_others atomic_float_poison \
 	atomic_float_reset atomic_float_retry_snoop atomic_reserved_release \
-	perf_atomic_rate_fadd32 perf_atomic_rate_fadd64 perf_atomic_rate_fmin perf_atomic_rate_fmax
+	perf_atomic_rate_fadd32 perf_atomic_rate_fadd64 perf_atomic_rate_fmin perf_atomic_rate_fmax \
+	snoop_victim_recall_upgrade snoop_victim_recall_upgrade_shared snoop_victim_recall_upgrade_retry snoop_retry_storm_recall
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
@@ -105,7 +106,8 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	ras_repeat_request ras_repeat_after_refusal ras_ue_queued_writeback fence_wb_claim_snooped fence_wb_claim_timeout recall_message_then_evict recall_snoop_held_fill_writeback fence_stamp_line_reuse atomic_far_retry_storm \
 	recall_answer_snoop_ue recall_answer_snoop_victim fence_wb_after_claim_dbid recall_timeout_wb_traffic ras_ue_both_tags ras_ue_both_tags_fatal \
 	unexpected_snoop_opcode unexpected_pcrd_type unexpected_rxrsp_opcode poison_rxrsp_far_atomic \
-	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports
+	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports \
+	snoop_victim_recall_upgrade snoop_victim_recall_upgrade_shared snoop_victim_recall_upgrade_retry snoop_retry_storm_recall
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \
 	6:fence_release 7:snoop_miss \
