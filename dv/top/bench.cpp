@@ -224,8 +224,8 @@ void Bench::snoop_bound(Recalls recalls) {
   int r = delay + 1 + 8;
   switch (recalls) {
     case Recalls::NONE: ref.cfg.snoop_bound = 2 * r + 1032; break;
-    case Recalls::VICTIM: ref.cfg.snoop_bound = 2 * r + 3880; break;
-    case Recalls::UNCORRECTABLE: ref.cfg.snoop_bound = 4 * r + 4008; break;
+    case Recalls::VICTIM: ref.cfg.snoop_bound = 2 * r + 4040; break;
+    case Recalls::UNCORRECTABLE: ref.cfg.snoop_bound = 4 * r + 4136; break;
   }
 }
 
