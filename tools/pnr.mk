@@ -164,7 +164,8 @@ pnr-gates:
 # One seed of the unit's own testbench on the routed netlist. The copy drops parameter overrides
 # that equal the defaults, and fails on any other. A bench parameter named in PNR_TEST_SHIPPED is
 # set to the unit's default first, so the netlist is tested at the size that is shipped.
-# PNR_TEST_SOURCES names RTL that the bench itself instantiates beside the unit.
+# PNR_TEST_SOURCES names RTL that the bench itself instantiates beside the unit, and the C++ models
+# that it imports.
 PNR_TEST_PACKAGES := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv
 PNR_TEST_rpf_line_buffer := dv/line_buffer/rpf_line_buffer_tb.sv
 PNR_TEST_PACKAGES_rpf_line_buffer := rtl/lb/rpf_lb_pkg.sv
@@ -206,6 +207,7 @@ PNR_TEST_rpf_atomic_unit := dv/atomic_unit/tb_atomic_unit.sv
 PNR_TEST_PACKAGES_rpf_atomic_unit := rtl/xbar/rpf_xbar_pkg.sv
 PNR_TEST_TOP_rpf_atomic_unit := tb_atomic_unit
 PNR_TEST_ARGS_rpf_atomic_unit := +seed=1
+PNR_TEST_SOURCES_rpf_atomic_unit := dv/atm_fpu/atm_fpu_model.cpp
 
 pnr-gates-test:
 	@echo "pnr $(UNIT): $(PNR_TEST_TOP_$(UNIT)) on the routed netlist"

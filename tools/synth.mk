@@ -96,7 +96,7 @@ synth-gates:
 # only the harness checks. Outside CI.
 TOP_GATES_DIR := build/top/gates
 TOP_GATES_NETLIST = $(SYNTH_TOP_OUT)/$(SYNTH_TOP).v
-TOP_GATES_TESTS ?= read_flow snoop_miss writeback_flow atomic_near_add fence_release
+TOP_GATES_TESTS ?= read_flow snoop_miss writeback_flow atomic_near_add atomic_fadd64_near atomic_float_halves fence_release
 TOP_GATES_SEEDS ?= 1
 
 $(TOP_GATES_DIR)/Vrpf_top: $(TOP_GATES_NETLIST) $(TOP_CPP) $(TOP_DV)/dut_vl.cpp $(TOP_HDR)
