@@ -106,7 +106,8 @@ struct AtomicMix {
 void atomic_random(Bench& b, const AtomicMix& mix) {
   start(b);
   use_atomics(b);
-  b.ref.cfg.snoop_bound = 0;
+  // An atomic recalls its granule alone, so the victim bound applies
+  b.snoop_bound(Bench::Recalls::VICTIM);
   std::vector<u64> granules = {granule_on(1, 70), granule_on(4, 70), granule_on(6, 71)};
   std::vector<u64> addrs;
   for (u64 granule : granules)
@@ -190,7 +191,8 @@ static TestRegistration atomic_retry_snoop("atomic_retry_snoop", [](Bench& b) {
   use_atomics(b);
   AtomicTap tap;
   record(b, tap);
-  b.ref.cfg.snoop_bound = 0;
+  // An atomic recalls its granule alone, so the victim bound applies
+  b.snoop_bound(Bench::Recalls::VICTIM);
   b.home.cfg.retry_prob = 0.8;
   b.home.cfg.grant_delay_min = 1;
   b.home.cfg.grant_delay_max = 60;

@@ -143,7 +143,8 @@ struct FloatRun {
     start(b);
     b.ref.cfg.atomics = true;
     b.ref.cfg.allow_far_atomics = true;
-    b.ref.cfg.snoop_bound = 0;
+    // An atomic recalls its granule alone, so the victim bound applies
+    b.snoop_bound(Bench::Recalls::VICTIM);
     record(b, tap);
   }
 
@@ -185,7 +186,8 @@ struct FloatRun {
     epoch = tap.atomics.size();
     tap.open.clear();
     start(b);
-    b.ref.cfg.snoop_bound = 0;
+    // An atomic recalls its granule alone, so the victim bound applies
+    b.snoop_bound(Bench::Recalls::VICTIM);
     return open;
   }
 
