@@ -140,3 +140,33 @@ The last column names the tests and runs that cover each finding, and says where
      - medium
      - The recall engine asks the snoop engine in the cycle it commits a message and counts a snoop of the granule that is still being looked up as well as one forwarded. A lookup that starts after the commit reads the message as sent. The note's claim that no hold condition of a recall arises anew once its entry exists is corrected for regions under recovery.
      - Top-level ``review_ue_held_fill_snoop``: an uncorrectable error injected while a fill waits at its slice, and a snoop of the same granule. The window of the earlier RTL shows in ``ras_ue_dirty`` (known failure R8). The recall engine unit test passes with the check moved to the commit cycle, but its snoop model does not time the check.
+
+Floating-point atomics
+----------------------
+
+The plan's section on floating-point atomics was reviewed before its RTL by a reviewer who had no part in it and who had the requirements and the whole plan. The reviewer traced forwarding on one word across float and integer operations and both halves, the IEEE corner rules, the fence point, the atomic rate (one float add on a word every second cycle, met with no margin) and the adder's two stages, and found them sound. Three faults were shown. FP-1 and FP-3 were already handled by the RTL of release 1.0 but missing from the plan. FP-2 is new with the later write stage. No requirement was eased.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 32 6 32 24
+
+   * - ID
+     - Failing case
+     - Sev
+     - Fix
+     - Covering test or run
+   * - FP-1
+     - Word X of granule G has gone far. Slice 2 reads G shared between two far adds, the second add is sent while slice 2 keeps its copy, and its later load returns the value before the add. With slice 2 holding G dirty, the home adds to stale memory and the sum is lost at the writeback.
+     - high
+     - The check of a far atomic recalls the granule from its owning slice, as the check of an acquisition does. This was built in release 1.0 and is now stated for the float codes too.
+     - Top-level ``atomic_float_far_shared`` and ``atomic_float_far_dirty``: far float add, minimum and maximum to a granule that a slice holds shared and one it holds dirty, checked by the reference model and the final-memory compare.
+   * - FP-2
+     - Three held lines keep issue busy every cycle, so a fill of a fourth line never gets its two writes, CompAck is withheld, and a snoop waiting for a copy out of a held line waits on request work. If the fill wins instead, an issued operation loses its write.
+     - medium
+     - Fills and copies keep priority over issue at the line RAM. Issue stops early enough that no operation's write meets a fill's write, and the snoop answer bound counts those cycles.
+     - Atomic unit testbench (``test-atomic-unit``), its fill and copy case: a fill and a snoop copy while three other held lines issue every cycle with float adds in flight, the filled line held within 16 cycles of its second beat and the copy done within 32 cycles of the snoop. Top level: the snoop answer bound checked in ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``atomic_retry_snoop`` and the float tests.
+   * - FP-3
+     - A write that ends in a slice protocol error (an atomic with an unused code, a writeback on the wrong port) is never performed, so the next release of its stream hangs.
+     - medium
+     - Such a write leaves its epoch when the error is reported. This was built in release 1.0 and is now stated in the plan.
+     - Top-level ``atomic_reserved_release``: atomics with codes 13, 14 and 15 and a wrong-port writeback on one stream, then a system-scope release on that stream completes.
