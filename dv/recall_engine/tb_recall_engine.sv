@@ -302,6 +302,14 @@ module tb_recall_engine;
     return (r >= 0) && (rg_alloc_cyc[r] < when) && (rg_rel_cyc[r] >= when);
   endfunction
 
+  // The entry a lookup names for a live recall the model has not yet named
+  function automatic void name_entry(int r, int entry);
+    if (rg_entry[r] >= 0) return;
+    if (entry_owner.exists(entry)) fail("lookup names the entry of another recall");
+    rg_entry[r] = entry;
+    entry_owner[entry] = r;
+  endfunction
+
   // A live recall on a directory slice whose entry the model has not yet seen, or -1
   function automatic int unnamed_on(int d);
     for (int r = 0; r < nreg; r++) begin
@@ -480,6 +488,12 @@ module tb_recall_engine;
     if (c.live != (live_r || live_q)) fail($sformatf("beside: lookup live %0d", c.live));
     if (c.single.hit != live_r) fail("beside: granule hit");
     if (c.region.hit != live_q) fail("beside: region hit");
+
+    // A granule recall held for an upgrade at the home has sent no message, so its entry is
+    // learned here. Its SET_UNIQUE waits for the name.
+    if (live_r && c.single.hit) name_entry(r, int'(c.entry));
+    if (live_q && c.region.hit) name_entry(q, int'(c.region.entry));
+
     if (live_q && (c.region.gstate != GS_I || c.region.msg_sent))
       fail("beside: the region recall holds the granule recall's granule");
     if (live_q && rg_entry[q] >= 0 && c.region.entry != rcl_id_t'(rg_entry[q]))
@@ -586,11 +600,7 @@ module tb_recall_engine;
         fail($sformatf("lookup misses region %0d under recall", r));
         return;
       end
-      if (rg_entry[r] < 0) begin
-        if (entry_owner.exists(int'(c.entry))) fail("lookup names the entry of another recall");
-        rg_entry[r] = int'(c.entry);
-        entry_owner[int'(c.entry)] = r;
-      end
+      name_entry(r, int'(c.entry));
       if (int'(c.entry) != rg_entry[r]) fail("lookup entry");
       if (c.ue != rg_ue[r]) fail("lookup ue");
       held = (g_finish_cyc[r][g] < cyc) ? GS_I : g_state[r][g];
