@@ -136,9 +136,14 @@ A snoop that waits on a recall looks up again every 22 cycles, so 21 or
 more such snoops at one slice would take every slot and hold back the
 recall outcomes they wait for. The snoop engine therefore marks a lookup
 that follows a wait, and the arbiter lets a marked lookup give its slot to
-a waiting update, check or recall operation, or to a starving source, but
-never in two cycles running. A first lookup is never marked and keeps top
-priority, which the directory-miss latency needs.
+an update, check or recall operation that has waited since the cycle before,
+or to a starving source, but never in two cycles running. A first lookup is
+never marked and keeps top priority, which the directory-miss latency needs.
+The choice reads the wait counters rather than the request valids, and the
+grant for a free slot is formed apart from the snoop, whose valid and mark
+only select at the end. With the valids in the choice, ``make synth-unit
+UNIT=rpf_dir_slice`` gave -238 ps on the unbuffered netlist from the lookup
+port to P1.
 
 Back-to-back operations on one set see each other through the bypass,
 victim counts included. We moved the popcount to P1 and the minimum to P2

@@ -71,12 +71,14 @@ module rpf_dir_arb_formal
   logic [STARVE_W-1:0] limit_r;
   logic [$clog2(SNOOP_RUN+2)-1:0] snoops_r;
   logic refused_r;  // the snoop lookup of the last cycle was not taken
+  logic [5:0] waited_r;  // sources that waited out of reset in the last cycle
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
     held_r    <= i_valid & ~ready;
     limit_r   <= i_starve_limit;
     refused_r <= i_rst_n && i_snp_lookup_valid && !snp_lookup_ready;
+    waited_r  <= i_rst_n ? (i_valid & ~ready) : '0;
     if (!i_rst_n || !starve) begin
       snoops_r <= '0;
     end else if (snp_lookup_ready && snoops_r <= SNOOP_RUN) begin
@@ -168,8 +170,9 @@ module rpf_dir_arb_formal
       f_served : assert (&in_bound);
       f_first_lookup : assert (!(i_snp_lookup_valid && !i_snp_lookup_retry) || snp_lookup_ready);
       f_retry_yields :
-      assert (!(i_snp_lookup_valid && i_snp_lookup_retry && ((|i_valid[4:0]) || starve)
-                && !refused_r) || (!snp_lookup_ready && (|ready)));
+      assert (!(i_snp_lookup_valid && i_snp_lookup_retry && (|(waited_r[4:0] & i_valid[4:0]))
+                && !refused_r)
+              || (!snp_lookup_ready && (|ready)));
       f_retry_taken : assert (!(refused_r && i_snp_lookup_valid) || snp_lookup_ready);
 `ifdef FORMAL
       f_count : assert (&count_ok);

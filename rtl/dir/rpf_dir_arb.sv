@@ -130,12 +130,19 @@ module rpf_dir_arb
   // would take every slot and keep back the recall outcomes they wait for. A retried lookup
   // therefore gives its slot to a waiting update, check or recall operation, or to a starving
   // source, but never twice in a row, so retries still take every other slot. A first lookup
-  // keeps its priority.
-  logic yield;
-  logic yielded_r;
-  logic others_wait;
+  // keeps its priority. Only sources that already waited a cycle count, so the choice starts
+  // from the wait counters and stays off the path from the request valids to P1.
+  logic                   yield;
+  logic                   yielded_r;
+  logic                   others_wait;
+  logic [NUM_WAITERS-1:0] waited;
 
-  assign others_wait = (|waiting[WAIT_RCL_OP:WAIT_SNP_UPDATE]) || o_starve;
+  for (genvar waiter = 0; waiter < NUM_WAITERS; waiter++) begin : g_waited
+    assign waited[waiter] = (wait_count_r[waiter] != '0);
+  end
+
+  assign others_wait = (|waited[WAIT_RCL_OP:WAIT_SNP_UPDATE])
+      || (waited[WAIT_SCRUB] && reached_r[WAIT_SCRUB]);
   assign yield = i_enable && i_snp_lookup_valid && i_snp_lookup.retry && others_wait && !yielded_r;
 
   always_ff @(posedge i_clk) begin
@@ -187,6 +194,18 @@ module rpf_dir_arb
 
   assign granted = o_starve ? (slot_free ? oldest : '0) : normal_grant;
 
+  // The same choice for a free slot, which the snoop's valid and retry mark only select at the end
+  logic [NUM_WAITERS-1:0] free_grant;
+  logic [NUM_WAITERS-1:0] free_normal;
+
+  assign free_normal[WAIT_RCL_UPDATE:WAIT_SNP_UPDATE] = update_valid ? update_grant : 3'b000;
+  assign free_normal[WAIT_TRK_CHECK] = !update_valid && waiting[WAIT_TRK_CHECK];
+  assign free_normal[WAIT_RCL_OP] = !update_valid && !waiting[WAIT_TRK_CHECK]
+      && waiting[WAIT_RCL_OP];
+  assign free_normal[WAIT_SCRUB] = !update_valid && !waiting[WAIT_TRK_CHECK]
+      && !waiting[WAIT_RCL_OP] && waiting[WAIT_SCRUB];
+  assign free_grant = o_starve ? oldest : free_normal;
+
   assign o_snp_lookup_ready = snoop_pick;
   assign o_snp_update_ready = granted[WAIT_SNP_UPDATE];
   assign o_trk_update_ready = granted[WAIT_TRK_UPDATE];
@@ -204,22 +223,31 @@ module rpf_dir_arb
     scrub_op.granule = granule_join(region_join('0, i_scrub_set), '0);
   end
 
+  stage_t free_issue;
+
+  always_comb begin
+    free_issue = '0;
+    if (free_grant[WAIT_SNP_UPDATE]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_SNP_UPDATE, op: i_snp_update};
+    end else if (free_grant[WAIT_TRK_UPDATE]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_TRK_UPDATE, op: i_trk_update};
+    end else if (free_grant[WAIT_RCL_UPDATE]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_RCL_UPDATE, op: i_rcl_update};
+    end else if (free_grant[WAIT_TRK_CHECK]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_TRK_CHECK, op: i_trk_check};
+    end else if (free_grant[WAIT_RCL_OP]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_RCL_OP, op: i_rcl_op};
+    end else if (free_grant[WAIT_SCRUB]) begin
+      free_issue = '{valid: 1'b1, src: DSRC_SCRUB, op: scrub_op};
+    end
+  end
+
   always_comb begin
     o_issue = '0;
     if (snoop_pick) begin
       o_issue = '{valid: 1'b1, src: DSRC_SNP_LOOKUP, op: i_snp_lookup};
-    end else if (granted[WAIT_SNP_UPDATE]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_SNP_UPDATE, op: i_snp_update};
-    end else if (granted[WAIT_TRK_UPDATE]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_TRK_UPDATE, op: i_trk_update};
-    end else if (granted[WAIT_RCL_UPDATE]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_RCL_UPDATE, op: i_rcl_update};
-    end else if (granted[WAIT_TRK_CHECK]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_TRK_CHECK, op: i_trk_check};
-    end else if (granted[WAIT_RCL_OP]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_RCL_OP, op: i_rcl_op};
-    end else if (granted[WAIT_SCRUB]) begin
-      o_issue = '{valid: 1'b1, src: DSRC_SCRUB, op: scrub_op};
+    end else if (slot_free) begin
+      o_issue = free_issue;
     end
   end
 
@@ -258,7 +286,7 @@ module rpf_dir_arb
   a_retry_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_enable && i_snp_lookup_valid && i_snp_lookup.retry && others_wait && !yielded_r
-    |-> !snoop_pick && |granted);
+    |-> !snoop_pick);
 
   a_retry_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -278,6 +306,9 @@ module rpf_dir_arb
 
   a_one_oldest :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (|starving) |-> $onehot(oldest));
+
+  a_free_grant_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_free |-> granted == free_grant);
 
   a_idle_before_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_issue.valid);
