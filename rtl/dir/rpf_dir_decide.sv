@@ -100,7 +100,7 @@ module rpf_dir_decide
   // still holds the granule forwards too, because a snoop that found its message issued waits
   // above. The recall engine holds the message until the snoop's outcome is applied.
   assign snoop_forward = unknown || i_quarantined || (recall && i_lookup.rcl.ue)
-      || (recall_live && recall_gs != GS_I) || (normal_hit && dir_gs != GS_I);
+      || (recall && recall_gs != GS_I) || (normal_hit && dir_gs != GS_I);
 
   // VICTIM
   dir_entry_t victim_entry;
