@@ -7,7 +7,10 @@ granule, forwards them to the one slice that can, and carries the slices' cohere
 upgrades, writebacks and clean evictions to the home. It runs system-scope atomics in unique
 lines of its own, completes release fences once the home has acknowledged the writes they cover,
 and recovers from uncorrectable directory errors by recalling the region. One clock (320 MHz
-target on ASAP7) and one synchronous active-low reset drive the block. This is release 1.0 (tag `v1.0`).
+target on ASAP7) and one synchronous active-low reset drive the block. This is release 1.1,
+which adds IEEE 754 binary32 and binary64 atomic add, minimum and maximum to release 1.0.
+Release 1.0 is commit 90e303f, whose RTL is that of 2554879. No release tag is carried in the
+repository.
 
 ```
              8 L2 slice ports (request, response, snoop, snoop response)
@@ -96,7 +99,13 @@ than the RTL, so it must follow `make test`.
 - The recall engine: 16 recalls, each of a whole region or of one granule that an atomic
   needs, with claims of dirty data and hand-off of the claimed writebacks. The recall lookup
   reports a region entry and a granule entry side by side, and shows a recall message as
-  issued until its outcome is applied, so a snoop meeting a dirty answer takes its data.
+  issued until its outcome is applied, so a snoop meeting a dirty answer takes its data. A
+  recall message waits from a snoop's lookup of its granule until the snoop's outcome is
+  applied, and is dropped when the slice is left with I. A snoop that meets a recall before its
+  message is issued is forwarded to the slice, also when an upgrade at the home holds the
+  message.
+- At each directory slice a snoop lookup that retries gives every other P0 slot to a waiting
+  operation, so recall outcomes progress while many snoops wait.
 - The fabric port: link credits, RX parity checks, poison, the Retry credit bank with banked
   grants, TXRSP priority for directory answers and RXSNP credit withholding.
 - The RAS unit: scrub walks of the four directory slices at the programmed interval, error
@@ -118,9 +127,9 @@ than the RTL, so it must follow `make test`.
 - Slice protocol error 6 (a second coherent request for a granule from its port), checked at
   tracker admission against every earlier response of the port that its slice has not yet
   accepted, without false errors.
-- The atomic unit, near mode: 64 unique lines, all ten operations in both sizes with poison,
-  per-line queues in admission order, one atomic per cycle on a held line with result
-  forwarding, acquisition by ReadUnique through the tracker with CompAck after the first
+- The atomic unit, near mode: 64 unique lines, all thirteen operations in both sizes with
+  poison, per-line queues in admission order, one atomic per cycle on a held line with result
+  forwarding (a float add on one word every second cycle), acquisition by ReadUnique through the tracker with CompAck after the first
   atomic, a recall of that granule alone first when the owning slice holds it, snoops that take a
   held line with its data, slice requests that wait behind the line's writeback, and
   writeback of the least recently used idle line when all 64 are in use. Results reach the
@@ -130,6 +139,12 @@ than the RTL, so it must follow `make test`.
   recalled and its dirty data written back first, reissue after Retry, poisoned operands
   answered without a send, and `PERF_ATOMIC_FAR`. The granule returns to near mode once its
   queue is empty.
+- Floating-point atomics: add, minimumNumber and maximumNumber in binary32 and binary64
+  (`AOP_FADD`, `AOP_FMIN`, `AOP_FMAX`), near and far, with round to nearest even, subnormals
+  kept, canonical quiet NaNs and no flags. A two-stage dual-path adder (`rpf_atm_fpadd`) and a
+  one-stage compare in the ALU. Every operation writes the line RAM in the same stage, the
+  operation after a float add on the same word waits one cycle, and fills and copies keep
+  priority over issue. `HWCFG.FP_ATOMICS` is set and `VERSION` reads 1.1.
 - Tracker timeouts of atomic acquisitions and far atomics, reported to the atomic unit, which
   answers the atomics concerned with data zero and poison.
 - Both tag copies of a way uncorrectable: a fatal error with interrupt, and the set is
@@ -151,20 +166,16 @@ than the RTL, so it must follow `make test`.
 |---|---|---|
 | directory-miss snoop answered within 8 cycles, one snoop per cycle | 7 cycles alone, 8 cycles mixed with forwarded snoops and reads | `make test` (`perf_snoop_miss`, `perf_snoop_miss_mixed`) |
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% | `make test` (`perf_read_bw`) |
-| eight slices, one address, an atomic every two cycles | 1.00 `SRSP_ATOMIC` per cycle over 1,000 cycles against 0.5 | `make test` (`perf_atomic_rate`) |
+| eight slices, one address, an atomic every two cycles | 1.000 `SRSP_ATOMIC` per cycle for 64-bit integer add, 0.500 for binary32 and for binary64 float add, 1.000 for binary64 float minimum and binary32 float maximum, against 0.5 | `make test` (`perf_atomic_rate`, `perf_atomic_rate_fadd32`, `perf_atomic_rate_fadd64`, `perf_atomic_rate_fmin`, `perf_atomic_rate_fmax`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7, whole top | +5 ps by the layout estimate and -194 ps on the unbuffered netlist (miss, 112 endpoints: directory slice 0's lookup register, the tracker's TXREQ register and the atomic unit's queue counts, ALU stage and line states), on 49eb320, the RTL of 2554879. Eight of eleven units meet on both figures in their own runs, and the directory slice, atomic unit and recall engine miss by 116, 10 and 2 ps. Per unit, with the commit of each run, in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole on this release's RTL, with every net routed and no router DRC violation, and no negative setup or hold slack at WC or BC (worst setup +22.2 ps at WC in the tracker, worst hold +3.0 ps at BC in the register file). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. Per unit in `syn/README.rst` | one `make pnr PNR_JOBS=3 PNR_THREADS=3 PNR_EQUIV_WALL_rpf_req_tracker=2700` over all eleven units on 49eb320, the RTL of 2554879 (nine reused by their stamps from earlier runs of the same RTL) |
-| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add` and `fence_release` pass on the synthesized top of 49eb320 (the RTL of 2554879), and every control output is known after reset from X. `random_basic` seed 1 also passed on that netlist, run by hand | `make test-top-gates`, `make synth-gates` |
+| 320 MHz on ASAP7, whole top | +1 ps by the layout estimate and -562 ps on the unbuffered netlist (miss, 226 endpoints, total negative slack -37,210 ps), on 5b22d9a. The worst endpoints are the atomic unit's write register `s3_word` (64 endpoints), fed from the float adder's second stage, then its line states, the recall engine's granule states and the tracker's TXREQ register. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole on the RTL of 5b22d9a, with every net routed and no router DRC violation, and no negative setup or hold slack at WC or BC (worst setup +6.3 ps at WC in the recall engine, worst hold +2.6 ps at BC in the atomic unit). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. Per unit in `syn/README.rst` | `make pnr` unit by unit while the RTL settled, then one `make pnr PNR_JOBS=3` over all eleven units on 5b22d9a that reused every unit by its stamp |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add`, `atomic_fadd64_near`, `atomic_float_halves` and `fence_release` pass on the synthesized top of 5b22d9a, and every control output is known after reset from X | `make test-top-gates`, `make synth-gates` |
 
-The perf figures above come from seed 1 of each test on commit 2554879. `make test-top` has 188
-runs: 133 directed tests, 15 random tests on seeds 1 to 3, and ten fixed seeds from sweeps and
-directed tests (top-level testbench notes). Before this release, seeds 61 to 110 of the random
-tests passed all 750 runs, and seeds 111 to 140 passed 449 of 450. The failing run,
-`random_all` seed 111, was a design fault (S5 of the known-failures note): a release completed
-before the recall's claimed writeback that carried one of its writes. A run beyond that range
-found S6, a directory assertion that fired on the random state before reset. Both are fixed.
-The verification notes (`doc/verification.rst`) give the CI run times, the planted faults, the
+The perf figures above come from seed 1 of each test in the `make test` of `.ci/run` on commit
+5b22d9a. `make test-top` has 217 runs: 162 directed tests, 15 random tests on seeds 1 to 3,
+and ten fixed seeds from sweeps and directed tests (top-level testbench notes). The
+verification notes (`doc/verification.rst`) give the CI run times, the planted faults, the
 formal proofs and the coverage figures.
 
 ## Known issues
@@ -173,15 +184,13 @@ None of these is known to corrupt data or to hang the block.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top | `make synth` on 49eb320, whose RTL is that of 2554879 (this release), gives +5 ps by the layout estimate and -194 ps on the unbuffered netlist (total negative slack -6,593 ps). The 112 failing endpoints are directory slice 0's lookup register fed from itself (10, to -194 ps), the tracker's TXREQ register fed from its entries and its response slots (49, to -136 ps) and the atomic unit's queue counts, ALU stage and line states (53, to -130 ps). The same target gave -52 ps on e468086 and -80 ps on 94d71bb, whose RTL differs from this release's in a few lines of the fence stamps and the directory decision, so the unbuffered figures move between runs by more than the RTL changed. Every unit meets after layout. See `syn/README.rst` |
-| Unit runs that miss | The directory slice misses by 116 ps on the netlist from `i_snp_update_valid` into its P1 register (`make synth-unit` on 48bebdf, +5 ps by the estimate), an input that a register of the snoop engine drives at the top. The atomic unit misses by 10 ps by the estimate on its port-to-port lookup path `i_cam_granule` to `o_cam` (on 914065c, +95 ps on the netlist), and the recall engine by 2 ps on the netlist on `i_cam_gidx` to `o_cam` (on a21997d, +36 ps by the estimate). Their inputs come from registers of the directory slices at the top, and all three meet setup after layout |
-| The tracker's routed netlist needs a longer equivalence budget, and hold margins at BC are small | The proof took about 940 s on this release, but one run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so `make pnr` is called with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s. Hold slack at BC is under 7 ps in six units (register file +3.0 ps). The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
+| Clock missed on the unbuffered netlist of the whole top | `make synth` on 5b22d9a gives +1 ps by the layout estimate and -562 ps on the unbuffered netlist (total negative slack -37,210 ps, 226 endpoints). The worst are the atomic unit's write register `s3_word` fed from the float adder's second stage (to -562 ps), where one register of the adder's far path drives the select of every bit without buffers. The atomic unit's line states (35 endpoints), the recall engine's granule states (75, to -66 ps), the tracker's TXREQ register and response slots (43, to -97 ps) and the fence engine's response register (2, to -2 ps) follow. The atomic unit's own run on f6a7058 gives +7 ps by the estimate and +19 ps on the netlist, and its layout meets +74.9 ps at WC. Release 1.0's figure was -194 ps, and no attempt to fix the new paths in the RTL was made in this release. Every unit meets after layout. See `syn/README.rst` |
+| Unit runs that miss | The float adder alone (`make synth-unit UNIT=rpf_atm_fpadd` on 9636636) gives +28 ps by the estimate and -96 ps on the netlist from `i_double`, which drives 184 loads from an input buffer; in the atomic unit it comes from a register, and that unit meets. The recall engine misses by 2 ps on the netlist on `i_cam_gidx` to `o_cam` (on c05085a, +36 ps by the estimate), as in release 1.0. The directory slice gives +4 ps by the estimate and +30 ps on the netlist on 1b3996b, one term of the decision before this release's last change. All of them meet setup after layout |
+| The tracker's routed netlist needs a longer equivalence budget, and some layout margins are small | The proof took about 940 s on release 1.0, but one run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so the tracker's layout on this release was run with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s, and its proof held within it. Hold slack at BC is under 7 ps in six units (atomic unit +2.6 ps), and the recall engine's setup slack at WC is +6.3 ps. The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known |
 | Writeback and Evict checks wait for any data answer of their granule | A check waits while a snoop of its granule has a data answer that has not yet left on TXDAT, even when the writeback's data is not the one the snoop took. This costs latency only. The snoop engine keeps eight such answers, sized by reading the fabric port's TXDAT queue of four and its two stages, and stops loading answers while all eight are in flight. No cover point shows how often a check waits on it |
-| A recall message can reach a slice for a granule it has just given up to a forwarded snoop | The recall engine holds its message while a snoop of the granule is at the slice, but not from the slice's answer until the snoop's outcome is applied, so in those few cycles the message can still go. The outcome then marks the granule I in the recall entry, and the slice's clean answer is discarded, so no data leaves twice. `recall_snoop_held_fill_writeback` still sends the granule both a snoop and a recall message in 9 of its 50 cases. The specification sends the message only if the slice still holds the granule (Ordering where operations meet, Snoop, recall and atomic line) |
 | Parked fence stamps are checked in simulation only | A stamp handed to a recall claim that the tracker has not yet allocated waits under the claim's line, and it leaves only when a snoop takes the claim or the claim is allocated. By reading the recall engine, a claim's line leaves its claim states in no other way, and `a_parked_stamp_claimed` checks that in every simulation. No run was measured for how often a stamp parks |
-| S5 is reached only by a random seed at the top | A claimed writeback gives its line back when its data has gone and then waits for its Comp, and a fence stamp handed by line went to such an entry of another granule (known failure S5, fixed). `random_all` seed 111 reached it and passes now, and the tracker's fence unit bench has directed cases, but no directed top-level test reaches it |
-| The snoop answer bound was not derived again for snoops of a region under uncorrectable-error recovery | Such a snoop waits for the recall's outcome when the message is issued, as a snoop under a victim recall already did. `ue_recovery_target` and the window tests pass, and no run exceeded the bound, but the bound of the specification was not recomputed for this path |
+| The snoop answer bound under recalls is derived by reading, for at most 8 waiting snoops per directory slice | The specification (Snoop answer bound) now gives `2R + 4040` cycles with victim recalls and correctable errors and `4R + 4136` with an uncorrectable-error recall, derived from the RTL by reading, and the harness checks them in the recall, RAS and atomic tests. The terms assume at most 8 snoops waiting at one directory slice. Retrying snoops now leave every other P0 slot to waiting operations, so more waiting snoops cannot starve a recall outcome (`snoop_retry_storm_recall` passes with 32 waiting, slowest answer 1,241 cycles), but no bound is derived for them. Header parity errors, tracker, snoop and recall timeouts and both tag copies uncorrectable are outside the bound, and the harness switches the check off from such an event |
 | The granule recall's lookup is reached by few unit cases | An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
@@ -190,9 +199,16 @@ None of these is known to corrupt data or to hang the block.
 | After the first recall timeout one recall-class line is kept until reset | Late dirty answers are written into it, so the recall reserve is one line smaller until the reset that the specification expects after a timeout |
 | The tracker's hand-over of a fence stamp to a claimed writeback freed in the same cycle is not reached by a test | The tracker unit test moves no stamp into a claimed writeback in its runs, and no top-level run was checked for the case. The assertion `handover_at_free_performed` covers it where it occurs |
 | The orphan flag of the recall lookup is shown by a directed case for a held orphan claim only | The directory slice testbench has no model of a claim on its way to the tracker, so the rules for such a claim beside a live entry are checked only by the recall engine testbench's view of the flag and by the top-level runs |
-| The splits of the snoop engine, the tracker and the recall engine are not proved equivalent | `make equiv-rev` gave no verdict on any of the three splits (exit 2 at its wall budget of 1,200 s to 2,400 s). Each split gave output identical to the unsplit unit on the seeds of its unit test, and the top-level suite passes on it. Later changes were proved where the check could run: the recall engine's lookup and issue timing change against the engine before it (`make equiv-rev`, with its eight untouched modules as black boxes). The tracker's new TXREQ choice was compared with the shared round-robin arbiter in its own unit bench only, so the arbiter's formal proof no longer covers the tracker's six issue blocks |
+| The splits of the snoop engine, the tracker and the recall engine are not proved equivalent | `make equiv-rev` gave no verdict on any of the three splits (exit 2 at its wall budget of 1,200 s to 2,400 s). Each split gave output identical to the unsplit unit on the seeds of its unit test, and the top-level suite passes on it. Later changes were proved where the check could run: the recall engine's lookup and issue timing change against the engine before it (`make equiv-rev`, with its eight untouched modules as black boxes). The tracker's own TXREQ choice is proved by `make formal` (`trk_issue`: one load, only of an eligible requester, a held requester served before others are served N times) by k-induction at depth 3 for N of 4, 5 and 8 requesters with 3-bit payloads, not at the tracker's 64 entries (a 16-entry run did not finish in 15 minutes) |
 | Error events of the slice ports reach the first-error registers a cycle after those of other units | Events of one cycle from the slice ports go out oldest first, then by type and port, but they pass through the crossbar's report register, so against another unit's event of the same cycle the port event counts as a cycle later. A dropped RXDAT beat that carries poison or a data parity error is counted and logged with address zero, on which the specification is silent |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. `make synth` gives the path +155 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
-| The recall engine's planted-fault proofs take undefined values as 0, and `make mutants` carries six proofs | M24, M26 and M27 compare the two copies bit for bit with every undefined value taken as 0 in both. The proofs run one at a time after the tests, and M24 alone takes about 1,000 s of one core. See the verification notes |
+| The recall engine's planted-fault proofs take undefined values as 0, M24 is proved at 4 recall entries, and one fault is waived | M24, M26 and M27 compare the two copies bit for bit with every undefined value taken as 0 in both. M24 is proved with 4 recall entries instead of 16 (335 s of CPU instead of 1,072 s), so it is a proof for 4 entries, and no run checked that the reduced proof fails on a real difference. The proofs run beside the fault runs, placed by their measured memory peaks. M37 (the reset value of the atomic unit's word-hazard hold) is waived as equivalent by reading the RTL, with no proof run. See the verification notes |
+| The float add rate has no margin | With eight slices adding to one 64-bit word, `perf_atomic_rate_fadd32` and `perf_atomic_rate_fadd64` give 0.500 completions per cycle against the limit of 0.5, because the operation after a float add on the same word waits one cycle. Any bubble added to issue, the result queue or the RAM write would miss it |
+| The float adder is checked by simulation only | `test-atm-fpu` compares the adder and the ALU's minimum and maximum with the host's binary32 and binary64 arithmetic on about 1,100 directed and 1,000,000 biased random pairs per format, with a cover point per operand class, on one seed. No formal proof or exhaustive run covers the adder. In `test-atm-unit` about 43% of float results have a NaN or infinite old value, because a word stays NaN or infinite under further adds |
+| The slice model's recall-message check accepts a recovery by its size | A message for a granule that a slice holds I with nothing in flight is accepted when an injection is armed and its recall reaches at least 17 of the region's 32 granules, because a recovery can send fewer than 32 messages. A victim recall that reached 17 or more granules would hide such a message. A recall cut short by a reset leaves its messages undecided |
+| The atomic unit's files are lint-clean but not exactly in the formatter's layout | `make lint` passes on them, but the Verible formatter would still realign some declaration blocks of the changed atomic unit files, which were not in its exact layout before this release either. Reformatting changes no logic but would need the unit laid out again |
+| The float tests at the top have no cover points, and one of them goes far early | The top-level float tests check their results through the reference model, but the test plan's cover points for the float operations are in the float unit and atomic unit testbenches only. `atomic_float_retry_snoop` switches its word to far mode early and gets about 45 float results, against its own floor of 30 |
+| A few top-level tests still run without the snoop answer bound | `atomic_granule_recall`, `atomic_far_retry_storm`, `reset_held_state` and the poison and RX data parity tests in `dv/top/tests.cpp` keep the check off without an error event that the specification leaves out of the bound. The specification's tables do not exclude them, so the check could be turned on there |
+| `snoop_victim_recall_upgrade_retry` does not reach the forwarded case | In its three rounds the recall message for the granule leaves before the snoop's answer, so the snoop waits for the recall's answer. It checks the outcome but does not reproduce the hang that the other two variants reached before the fix |
 | The tracker's chains are proved at four entries, apart from the tracker | `trk_chains` proves the admission unit and the entries' chain links with the other entry inputs free. The tracker's own wiring of those strobes is restated in the proof's wrapper and not proved, and 64 entries are not proved |
