@@ -109,8 +109,16 @@ the 1,800 s wall-clock limit while their crossbar testbench built, and the kerne
 of M16 when memory ran out. The time-out had ended only the ``make`` of each test, and its
 compilers went on beside the proofs.
 
-``.ci/run`` has not been run on the changes since. We ran ``make mutants`` three times, beside
-other engineers' builds:
+``.ci/run`` on a fresh clone of 5b22d9a with an empty ``HOME``, on the eight-core machine while
+layout runs and a two-core ``.ci/run`` shared it, passed every step in 1,500 s: lint 55 s, elab
+6 s, formal 124 s (16 tasks proved), test 832 s (22 targets, all 217 top-level runs passing),
+coverage 68 s and mutants 410 s (50 of 50: 38 rows and the 12 tests' unchanged runs, taken from
+``make test``, six proofs holding, M13 and M16 also failing their tests, and M37 waived). The same
+``.ci/run`` on a fresh clone of 5b22d9a pinned to two cores (``taskset -c 0,1``, so
+``nproc`` gave 2), with the layout runs on the other six cores, passed in 3,113 s: lint 45 s,
+elab 6 s, formal 119 s, test 1,681 s, coverage 59 s and mutants 1,199 s (50 of 50).
+
+Before these changes we ran ``make mutants`` three times, beside other engineers' builds:
 
 - Pinned to two cores, on a copy of bc8bd21 with the crossbar testbench of 476840f, before M24's
   proof was reduced and before the longest jobs started first, it passed all 42 rows and tests
@@ -150,7 +158,7 @@ is free at that moment. A proof can therefore run beside the tests, never beside
 would exhaust the memory. Each run writes every job's time and peak to ``build/mutants/jobs.tsv``
 and the table for ``budget.tsv`` to ``build/mutants/budget.tsv``.
 
-Six faults survive their tests and are listed as equivalent to the original design in
+Six faults are listed as equivalent to the original design in
 ``dv/mutants/proved.tsv``, each with its reason and its proof script in ``dv/mutants/equiv``: M13
 in the snoop engine, M16 in the line buffer, M24, M26 and M27 in the recall engine and M33 in the
 atomic unit. All but M24 give a loop one pass past the end of its array. The proof of M16 covers
@@ -162,6 +170,8 @@ code 7 given as ``RCMD_TAKEN``. The proof of M24 reads both copies with 4 recall
 of 16, because every entry is the same logic and the fault and the relation are per entry, which
 cut its CPU time from 1,072 s to 335 s. It is not a proof for 16 entries. M37 is waived as
 equivalent by reading, with its reason in ``dv/mutants/waivers.tsv``, and no proof was run for it.
+In the ``.ci/run`` on 5b22d9a the tests of M13 and M16 failed on their faulty copies as well, so
+both count as caught there, and their proofs still ran and held.
 M03 is caught by the snoop engine testbench's own checks from cycle 12, long before its cycle
 watchdog.
 
@@ -338,11 +348,11 @@ Coverage
 
 Coverage is measured by ``make coverage`` over the counts that the builds of ``make test`` write,
 on the files of ``rtl/rpf.f``, against the requirements' 90% of lines and of branches. The last
-run, in the ``.ci/run`` on 2554879, merged 225 runs (every unit run and all 188 top-level runs)
-and measured 99.2% of lines (4,671 of 4,710) and 98.7% of branches (1,502 of 1,522). The 12 rows
-of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 83 cover points of
-the test plan, 82 were hit, and the last is waived with its reason in
-``dv/cov/cover_waivers.tsv``. ``c_snoop_supersedes_writeback`` is no longer reached since
+run, in the ``.ci/run`` on 5b22d9a, merged the counts of every unit run and all 217 top-level
+runs and measured 99.2% of lines (4,898 of 4,938) and 98.7% of branches (1,625 of 1,646). The
+12 rows of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 176 cover
+points of the test plan, the float unit testbench's operand classes included, 175 were hit, and
+the last is waived with its reason in ``dv/cov/cover_waivers.tsv``. ``c_snoop_supersedes_writeback`` is no longer reached since
 writeback checks wait behind a forwarded snoop of their granule, and we believe it unreachable,
 which is not proved. The figures per file are printed by the target and written to
 ``build/cov/report.txt``, and the lines and branches that no run reached to
