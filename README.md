@@ -73,10 +73,12 @@ repository.
 | `make synth-gates`, `make test-top-gates` | the synthesized top from X through reset, and top-level tests on the synthesized top, outside CI |
 
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make formal`,
-`make mutants`, `make test` and `make coverage`, each with as many jobs as the machine has
-cores. `make coverage` runs no simulation of its own. It merges the counts that `make test`
+`make test`, `make coverage` and `make mutants`, with job counts set from the cores and the free
+memory (verification notes, CI run time). On 5b22d9a it passed in 1,500 s on eight cores and in
+3,113 s on two. `make coverage` runs no simulation of its own. It merges the counts that `make test`
 wrote under `build/cov/data`, and it fails when a counted test left none or when they are older
-than the RTL, so it must follow `make test`.
+than the RTL, so it must follow `make test`. `make mutants` takes the unchanged design's passes
+from that `make test` when they are newer than the tree.
 
 ## Features that work
 
