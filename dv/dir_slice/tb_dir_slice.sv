@@ -712,6 +712,15 @@ module tb_dir_slice;
             end else if (normal_hit && dir_gs == GS_U) begin
               e.write  = W_STATE;
               e.new_gs = GS_I;
+            end else if (rcl_live && rcl_gs == GS_S && !rcl_claimed) begin
+              // a snoop took the data and left S; the slice holds nothing after the completion
+              if (fresh) begin
+                code = DRES_WAIT;
+              end else begin
+                code = DRES_WB_TAKEN;
+                e.rcl_cmd_valid = 1;
+                e.rcl_cmd = '{cmd: RCMD_GONE_CLEAN, entry: rcl_entry, granule: op.granule};
+              end
             end else if (hit_ue && !rcl_hit) begin
               code = DRES_WAIT;
             end else if (trk.wb_unacked) begin
@@ -719,6 +728,10 @@ module tb_dir_slice;
               wb_unacked_waits++;
             end else if (!(quarantined && hit_way < 0)) begin
               code = DRES_WB_TAKEN;
+              if (normal_hit && dir_gs == GS_S) begin
+                e.write  = W_STATE;
+                e.new_gs = GS_I;
+              end
               // The claim that holds the data, in the recall engine or the tracker, takes the stamp.
               // An orphan claim that a snoop took in the cycle before holds no data any more.
               if (rcl_claimed) begin
@@ -820,7 +833,10 @@ module tb_dir_slice;
       end
     endcase
 
-    seen = (hit_way >= 0 || unknown) ? dir_gs : (rcl_hit ? rcl_gs : GS_I);
+    // a recall entry that holds the granule reports its own state, also beside a valid way
+    if (unknown) seen = GS_U;
+    else if (rcl_hit && rcl_gs != GS_I) seen = rcl_gs;
+    else seen = (hit_way >= 0) ? dir_gs : GS_I;
     if (seen == 2'b11) seen = GS_U;
     e.res = '{
         opc: op.opc,
@@ -3604,6 +3620,31 @@ module tb_dir_slice;
     run(4);
   endtask
 
+  // Injections timed against the scrub walk, so that the injection's reads and the walk's read of
+  // the same set meet at each distance whatever the random runs left uncovered.
+  task automatic test_scrub_cadence();
+    int unsigned set;
+    phase = "scrub cadence";
+    quiet_config();
+    drain(100);
+    set = 90;
+    cfg.scrub_enable   = 1;
+    cfg.scrub_interval = 16'd1;
+    for (int lead = 0; lead < 8; lead++) begin
+      int unsigned spin;
+      spin = 0;
+      while (int'(u_scrub.pointer_r) != (set + 128 - lead) % 128 && spin < 400) begin
+        step();
+        spin++;
+      end
+      arm_injection(set, lead, CW_STATE, 1);
+      run(20);
+      check(!m_inj_armed, "injection did not land");
+    end
+    cfg.scrub_enable = 0;
+    run(4);
+  endtask
+
   task automatic test_random(int unsigned seed, int unsigned cycles, bit with_reset);
     phase = $sformatf("random %0d", seed);
     rng_state = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
@@ -3719,6 +3760,7 @@ module tb_dir_slice;
     // Placed after the random runs, whose pair coverage depends on the cycle they start in.
     test_recall_answer_window();
     test_writeback_unacked();
+    test_scrub_cadence();
 
     phase = "coverage";
     for (int older = 0; older < NUM_KINDS; older++) begin

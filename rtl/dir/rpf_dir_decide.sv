@@ -245,6 +245,16 @@ module rpf_dir_decide
             end else if (normal_hit && dir_gs == GS_U) begin
               write  = WR_STATE;
               new_gs = GS_I;
+            end else if (recall_live && recall_gs == GS_S && !i_lookup.rcl.claimed) begin
+              // A snoop took the data and left the granule S. The slice holds nothing once the
+              // writeback completes, so the recall sends it no message, as for an Evict.
+              if (i_lookup.rcl_fresh) begin
+                res = DRES_WAIT;
+              end else begin
+                res = DRES_WB_TAKEN;
+                rcl_cmd_valid = 1'b1;
+                rcl_cmd = RCMD_GONE_CLEAN;
+              end
             end else if (hit_ue && !recall) begin
               res = DRES_WAIT;
             end else if (i_lookup.trk.wb_unacked) begin
@@ -253,6 +263,10 @@ module rpf_dir_decide
               res = DRES_WAIT;
             end else if (!(i_quarantined && !hit_any)) begin
               res = DRES_WB_TAKEN;
+              if (normal_hit && dir_gs == GS_S) begin
+                write  = WR_STATE;
+                new_gs = GS_I;
+              end
               // The recall's claim, held or on its way to the tracker, carries the data on, so
               // the writeback's fence stamp goes with it. A claim that a snoop took at P3 in the
               // cycle before still hits here without its claimed, leaving and orphan flags, and
@@ -404,7 +418,9 @@ module rpf_dir_decide
 
   assign recall_own = (op.opc == DOP_RCL_OUTCOME) || (op.opc == DOP_RCL_RELEASE);
   assign recall_entry = recall_own ? op.tag[RCL_ID_W-1:0] : i_lookup.rcl.entry;
-  assign seen_gs = (hit_any || unknown) ? dir_gs : (recall ? recall_gs : GS_I);
+  // A granule recall leaves the way valid with the granule I while its entry holds the state, so
+  // the entry's state is reported whenever it holds the granule.
+  assign seen_gs = unknown ? GS_U : ((recall && recall_gs != GS_I) ? recall_gs : dir_gs);
 
   // A valid victim needs a recall slot. Without one the operation replays and writes nothing. The
   // slot input enters only here, at the end of the decision.
