@@ -385,7 +385,7 @@ module rpf_regs
   assign clear_perf_counts = sel_cnt_ctrl && write_ones[1];
 
   // The steps are registered before the add, which keeps the event inputs off the carry chain.
-  // A clear still keeps the step of the cycle before it and drops the events of its own cycle.
+  // A clear drops the registered step with the count, and the events of its own cycle with them.
   logic [NUM_ERR_COUNTERS-1:0][STEP_W-1:0] err_step_r;
   logic [NUM_ERR_COUNTERS-1:0][ COUNT_W:0] err_sum;
 
@@ -402,12 +402,8 @@ module rpf_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || clear_err_counts) begin
       err_count_r <= '0;
-    end else if (clear_err_counts) begin
-      for (int unsigned counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin
-        err_count_r[counter] <= COUNT_W'(err_step_r[counter]);
-      end
     end else begin
       for (int unsigned counter = 0; counter < NUM_ERR_COUNTERS; counter++) begin
         err_count_r[counter] <= err_sum[counter][COUNT_W] ? COUNT_MAX
