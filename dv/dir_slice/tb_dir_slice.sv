@@ -833,10 +833,8 @@ module tb_dir_slice;
       end
     endcase
 
-    // a recall entry that holds the granule reports its own state, also beside a valid way
-    if (unknown) seen = GS_U;
-    else if (rcl_hit && rcl_gs != GS_I) seen = rcl_gs;
-    else seen = (hit_way >= 0) ? dir_gs : GS_I;
+    // the higher of the way's state and a recall entry's, also beside a valid way
+    seen = (rcl_hit && rcl_gs > dir_gs) ? rcl_gs : dir_gs;
     if (seen == 2'b11) seen = GS_U;
     e.res = '{
         opc: op.opc,

@@ -418,9 +418,9 @@ module rpf_dir_decide
 
   assign recall_own = (op.opc == DOP_RCL_OUTCOME) || (op.opc == DOP_RCL_RELEASE);
   assign recall_entry = recall_own ? op.tag[RCL_ID_W-1:0] : i_lookup.rcl.entry;
-  // A granule recall leaves the way valid with the granule I while its entry holds the state, so
-  // the entry's state is reported whenever it holds the granule.
-  assign seen_gs = unknown ? GS_U : ((recall && recall_gs != GS_I) ? recall_gs : dir_gs);
+  // A granule recall leaves the way valid with the granule I and keeps the state in its entry, so
+  // the higher of the two states is reported. The encodings rise with the state.
+  assign seen_gs = (recall && (recall_gs > dir_gs)) ? recall_gs : dir_gs;
 
   // A valid victim needs a recall slot. Without one the operation replays and writes nothing. The
   // slot input enters only here, at the end of the decision.
