@@ -104,6 +104,28 @@ module rpf_dir_decide_formal
 
   assign lookup_write_ok = !lookup_op || ((decision.write == WR_NONE) && !decision.alloc_valid);
 
+  // A forwarded snoop reports U, or a lost state, wherever the slice may hold the data dirty, so
+  // its answer gets a line.
+  logic may_be_dirty;
+  logic forward_line_ok;
+
+  assign may_be_dirty = row_ue || (i_quarantined && !row_hit) || (row_hit && row_state == GS_U)
+      || (i_lookup.rcl.hit && (i_lookup.rcl.ue || i_lookup.rcl.gstate == GS_U));
+  assign forward_line_ok = !lookup_op || (decision.res.res != DRES_FORWARD) || !may_be_dirty
+      || (rank(decision.res.state) == 2'd2) || decision.res.ue;
+
+  // WRITEBACK CHECK
+  // A writeback that completes leaves its granule I in a sound way, whether it was found U or S.
+  logic wb_done;
+  logic wb_clear_ok;
+
+  assign wb_done = i_valid && (i_op.opc == DOP_CHECK) && (i_op.req == DREQ_WRITEBACK)
+      && (decision.res.res inside {DRES_DONE, DRES_WB_TAKEN});
+  assign wb_clear_ok = !wb_done || !row_hit || row_ue || (row_state == GS_I) || i_lookup.rcl.hit
+      || i_lookup.rcl.live || ((decision.write == WR_STATE) && i_lookup.hit[decision.target]
+      && (!decision.target_entry.valid
+      || (gstate_at(decision.target_entry.gstates, gidx) == GS_I)));
+
   // ROW WRITE, GRANULE BY GRANULE
   // The old state of a granule is that of the written way was the operation, all U for an
   // uncorrectable way. The new state is that of the written entry, all I once it is invalid.
@@ -181,6 +203,8 @@ module rpf_dir_decide_formal
     f_answer : assert (answer_ok);
     f_forward : assert (forward_ok);
     f_lookup_write : assert (lookup_write_ok);
+    f_forward_line : assert (forward_line_ok);
+    f_wb_clear : assert (wb_clear_ok);
     f_outcome : assert (outcome_ok);
     f_drop : assert (drop_ok);
     f_grant : assert (grant_ok);
@@ -195,6 +219,12 @@ module rpf_dir_decide_formal
 
   a_lookup_write :
   assert property (@(posedge i_clk) env_ok |-> lookup_write_ok);
+
+  a_forward_line :
+  assert property (@(posedge i_clk) env_ok |-> forward_line_ok);
+
+  a_wb_clear :
+  assert property (@(posedge i_clk) env_ok |-> wb_clear_ok);
 
   a_outcome :
   assert property (@(posedge i_clk) env_ok |-> outcome_ok);
