@@ -79,6 +79,7 @@ module rpf_rcl_lines
   logic     [L-1:0] drop_vec    [D+1];
   logic     [L-1:0] outcome_vec [  D];
   line_id_t         lookup_line;
+  logic             lookup_found;
   line_id_t         outcome_line[  D];
 
   always_comb begin
@@ -106,13 +107,12 @@ module rpf_rcl_lines
   ) u_pick_lookup (
       .i_vec  (lookup_vec),
       .o_idx  (lookup_line),
-      /* verilator lint_off PINCONNECTEMPTY */
-      // A dirty answer without a reserved line is reported when the answer arrives.
-      .o_valid()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_valid(lookup_found)
   );
 
-  assign o_line_lookup_line = lookup_line;
+  // A dirty answer without a reserved line is reported when the answer arrives, and its beats are
+  // dropped at the port.
+  assign o_line_lookup_line = lookup_found ? lookup_line : NO_LINE;
 
   for (genvar d = 0; d < D; d++) begin : g_owner
     rpf_pick_first #(

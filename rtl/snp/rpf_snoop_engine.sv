@@ -318,6 +318,7 @@ module rpf_snoop_engine
   logic            free_line_any;
   snp_id_t         send_idx;
   logic            msg_load;
+  line_id_t        send_lookup_line;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
@@ -348,8 +349,11 @@ module rpf_snoop_engine
       .i_msg_ready       (i_msg_ready),
       .o_msg             (o_msg),
       .i_line_lookup_id  (i_line_lookup_id),
-      .o_line_lookup_line(o_line_lookup_line)
+      .o_line_lookup_line(send_lookup_line)
   );
+
+  // The dirty beats of an answer to a message without a line are dropped at the port.
+  assign o_line_lookup_line = has_line_r[i_line_lookup_id] ? send_lookup_line : NO_LINE;
 
   // SLICE ANSWERS
   snp_id_t ans_idx;

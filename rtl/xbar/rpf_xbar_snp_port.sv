@@ -221,6 +221,9 @@ module rpf_xbar_snp_port
   logic                        line_valid_r;
   logic                        line_valid_nxt;
   line_id_t                    line_r;
+  logic                        line_real;  // the looked-up line is in the line buffer
+  logic                        wr_want;
+  logic                        wr_done;  // beat written, or dropped for want of a line
   logic                        poison_r;  // any poison in beat 0
   logic                        rpt_valid_r;
   logic                        rpt_valid_nxt;
@@ -291,16 +294,22 @@ module rpf_xbar_snp_port
   // Beat 1 asks for the write port only with the report register empty, so
   // its report loads on the edge that writes it.
   assign beat1_event = bad_state || beat_poisoned;
-  assign o_wr_req = line_valid_r &&
+  assign wr_want = line_valid_r &&
       ((case_beat0 && (!beat_poisoned || err_room)) ||
        (case_beat1 && !rpt_valid_r && (!beat1_event || err_room)));
+
+  // An engine answers a line beyond the line buffer for a message that has no line. Such beats
+  // are taken as if written and never reach the buffer, and the engine takes the answer as clean.
+  assign line_real = 32'(line_r) < NUM_LINES;
+  assign o_wr_req = wr_want && line_real;
+  assign wr_done = i_wr_grant || (wr_want && !line_real);
   assign o_wr.line = line_r;
   assign o_wr.beat = pin_flit.beat;
   assign o_wr.poison = pin_flit.poison;
   assign o_wr.data = pin_flit.data;
 
-  assign done_beat1 = i_wr_grant && pin_flit.beat;
-  assign pin_pop = take_unknown || take_clean || take_stray || i_wr_grant;
+  assign done_beat1 = wr_done && pin_flit.beat;
+  assign pin_pop = take_unknown || take_clean || take_stray || wr_done;
 
   // SLOT RELEASE AND REPORT
   always_comb begin
@@ -372,7 +381,7 @@ module rpf_xbar_snp_port
     if (i_line_valid) begin
       line_valid_nxt = 1'b1;
     end
-    if (i_wr_grant && !pin_flit.beat) begin
+    if (wr_done && !pin_flit.beat) begin
       mid_nxt = 1'b1;
     end
     if (take_break || done_beat1) begin
@@ -385,7 +394,7 @@ module rpf_xbar_snp_port
     if (i_line_valid) begin
       line_r <= i_line;
     end
-    if (i_wr_grant && !pin_flit.beat) begin
+    if (wr_done && !pin_flit.beat) begin
       mid_id_r    <= pin_flit.id;
       mid_slot_r  <= match_slot;
       mid_state_r <= kept_state;
@@ -416,7 +425,7 @@ module rpf_xbar_snp_port
     end else if ((take_clean || done_beat1) && bad_state) begin
       err_load = 1'b1;
       err_event_nxt = port_event(ERR_PROTOCOL, THIS_PORT, flit_granule, {4'd0, PCODE_ANSWER_STATE});
-    end else if (i_wr_grant && beat_poisoned) begin
+    end else if (wr_done && beat_poisoned) begin
       err_load = 1'b1;
     end
   end
@@ -512,5 +521,8 @@ module rpf_xbar_snp_port
 
   mid_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mid_r |-> line_valid_r);
+
+  wr_line_exists :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req |-> 32'(o_wr.line) < NUM_LINES);
 
 endmodule
