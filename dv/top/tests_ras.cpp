@@ -643,6 +643,221 @@ static TestRegistration ras_perf_counters("ras_perf_counters", [](Bench& b) {
   b.flush_and_check();
 }, true, 120000);
 
+// COUNTER CLEAR AGAINST ONE EVENT
+// An error event caused by one flit, with the stimulus that sends it
+struct TimedEvent {
+  const char* name;
+  int irq;
+  std::function<void(Bench&, int)> send;  // occurrence 0 is timed, occurrence 1 follows the clear
+  std::function<bool(const AgentIn&, const AgentOut&)> flit;
+  std::function<ErrorEvent(int)> logged;
+};
+
+struct EventTiming {
+  long lead = -1;  // cycles from the stimulus to the flit, from the first run
+  long flit = -1;  // cycle of the flit in the last run
+};
+
+// Every run starts from a reset, so the flit and its event keep their cycles
+// from run to run. The write's access phase is placed offset cycles after the
+// flit, and the run without a write measures the lead.
+static bool timed_run(Bench& b, const TimedEvent& source, EventTiming& timing, bool write, u32 addr, u32 data,
+                      int offset) {
+  b.reset(2);
+  start(b);
+  const long origin = long(b.env.cycle) + 8;
+  const long target = write ? origin + timing.lead + offset : -1;
+  long flit = -1, access = -1;
+  auto hook = b.pre_drive;
+  auto watch = b.monitor;
+  b.pre_drive = [&](AgentIn& in) {
+    if (hook) hook(in);
+    long now = long(b.env.cycle);
+    if (now != target - 1 && now != target) return;
+    in.psel = true;
+    in.penable = now == target;
+    in.pwrite = true;
+    in.paddr = addr;
+    in.pwdata = data;
+    in.pstrb = 15;
+  };
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (watch) watch(in, out);
+    if (flit < 0 && source.flit(in, out)) flit = long(b.env.cycle);
+    if (in.psel && in.penable && out.pready) access = long(b.env.cycle);
+  };
+  for (int count = 0; count < 2000 && (flit < 0 || long(b.env.cycle) <= target); count++) {
+    if (long(b.env.cycle) == origin) source.send(b, 0);
+    b.cycle();
+  }
+  b.pre_drive = hook;
+  b.monitor = watch;
+
+  if (flit < 0) {
+    b.env.error("test: %s: no flit within 2,000 cycles of the stimulus", source.name);
+    return false;
+  }
+  if (timing.lead < 0) timing.lead = flit - origin;
+  if (flit - origin != timing.lead) {
+    b.env.error("test: %s: flit %ld cycles after the stimulus, %ld in the first run", source.name, flit - origin,
+                timing.lead);
+    return false;
+  }
+  if (write && access != target) {
+    b.env.error("test: %s: APB write of %03x placed in cycle %ld completed in cycle %ld", source.name, addr, target,
+                access);
+    return false;
+  }
+  timing.flit = flit;
+  return settle(b);
+}
+
+// The event's cycle e, counted from its flit, is the last place of a W1C of its
+// IRQ_STATUS bit that leaves the IRQ_RAW bit set, because an event in the
+// cycle of the clear wins. The bit must stay set up to e and clear from e+1 on.
+static bool place_event(Bench& b, const TimedEvent& source, EventTiming& timing, int& event) {
+  bool seen_set = false, seen_clear = false;
+  int first_clear = 0;
+  for (int offset = -2; offset <= 48; offset++) {
+    if (!timed_run(b, source, timing, true, REG_IRQ_STATUS, 1u << source.irq, offset)) return false;
+    b.run(32);
+    u32 raw = b.apb_read(REG_IRQ_RAW);
+    bool set = (raw >> source.irq) & 1;
+    if (raw & ~(1u << source.irq))
+      b.env.error("test: %s: IRQ_RAW reads %03x after a W1C %d cycles after the flit", source.name, raw, offset);
+    if (set && seen_clear) {
+      b.env.error("test: %s: a W1C %d cycles after the flit cleared IRQ_RAW bit %d, one %d cycles after did not",
+                  source.name, first_clear, source.irq, offset);
+      return false;
+    }
+    if (set) {
+      seen_set = true;
+      event = offset;
+    } else if (!seen_clear) {
+      seen_clear = true;
+      first_clear = offset;
+    }
+    if (seen_clear && offset == first_clear + 2) break;
+  }
+  if (!seen_set) {
+    b.env.error("test: %s: a W1C of IRQ_STATUS bit %d two cycles before the flit cleared the event, so e cannot be placed",
+                source.name, source.irq);
+    return false;
+  }
+  if (!seen_clear) {
+    b.env.error("test: %s: IRQ_RAW bit %d survived every W1C up to 48 cycles after the flit, so e cannot be placed",
+                source.name, source.irq);
+    return false;
+  }
+  return true;
+}
+
+// CNT_CTRL written from e-2 to e+4. A clear before e leaves the event counted,
+// and one in e or later leaves zero. A further event then counts once more.
+static void clear_against_event(Bench& b, const TimedEvent& source) {
+  EventTiming timing;
+  if (!timed_run(b, source, timing, false, 0, 0, 0)) return;
+  ErrorLog probe;
+  probe.log(source.logged(0));
+  probe.check(b, source.name);
+
+  int event = 0;
+  if (!place_event(b, source, timing, event)) return;
+  printf("counter clear: %s, flit %ld cycles after the stimulus, event e %d cycles after the flit\n", source.name,
+         timing.lead, event);
+
+  for (int offset = event - 2; offset <= event + 4; offset++) {
+    if (!timed_run(b, source, timing, true, REG_CNT_CTRL, 1, offset)) return;
+    char when[200];
+    snprintf(when, sizeof when, "%s, CNT_CTRL in cycle e%+d (%ld, e is %ld)", source.name, offset - event,
+             timing.flit + offset, timing.flit + event);
+    ErrorLog log;
+    log.log(source.logged(0));
+    if (offset >= event) log.clear_counters(1);
+    log.check(b, when);
+
+    source.send(b, 1);
+    settle(b);
+    log.log(source.logged(1));
+    snprintf(when, sizeof when, "%s, a further event after CNT_CTRL in cycle e%+d", source.name, offset - event);
+    log.check(b, when);
+  }
+}
+
+static TestRegistration ras_counter_clear_after_event("ras_counter_clear_after_event", [](Bench& b) {
+  b.home.cfg.beat_swap_prob = 0;
+  b.home.cfg.unique_on_shared_prob = 0;
+
+  // ReadShared from port 2 for a granule that slice 4 owns
+  const u64 foreign = granule_on(4, 65);
+  TimedEvent wrong_port;
+  wrong_port.name = "ReadShared on a port that does not own the granule";
+  wrong_port.irq = IRQ_PROTOCOL;
+  wrong_port.send = [foreign](Bench& bench, int) {
+    SReq request;
+    request.op = SREQ_READ_SHARED;
+    request.txn = 201;
+    request.addr = foreign << 6;
+    bench.slices[2]->raw_request(request, false);
+  };
+  wrong_port.flit = [](const AgentIn& in, const AgentOut& out) {
+    return in.sreq_valid[2] && out.sreq_ready[2] && in.sreq[2].txn == 201;
+  };
+  wrong_port.logged = [foreign](int) {
+    ErrorEvent event;
+    event.type = ERR_PROTOCOL;
+    event.unit = UNIT_XBAR;
+    event.instance = 2;
+    event.syndrome = 1;
+    event.addr = foreign << 6;
+    return event;
+  };
+
+  // Comp naming txn 200, which no tracker has
+  TimedEvent stray;
+  stray.name = "Comp with txn 200";
+  stray.irq = IRQ_UNEXP;
+  stray.send = [](Bench& bench, int) {
+    FRxRsp flit;
+    flit.op = FRXRSP_COMP;
+    flit.txn = 200;
+    bench.home.raw_response(flit);
+  };
+  stray.flit = [](const AgentIn& in, const AgentOut&) {
+    return in.rxrsp_valid && in.rxrsp.op == FRXRSP_COMP && in.rxrsp.txn == 200;
+  };
+  stray.logged = [](int) {
+    ErrorEvent event;
+    event.type = ERR_UNEXPECTED;
+    event.unit = UNIT_FABRIC;
+    event.syndrome = 200u | u32(FRXRSP_COMP) << 8 | 1u << 12;
+    return event;
+  };
+
+  // CompData with a parity error in word 0 of beat 1, counted in CNT_PARITY
+  TimedEvent parity;
+  parity.name = "data parity error on RXDAT";
+  parity.irq = IRQ_DATA_PAR;
+  parity.send = [](Bench& bench, int occurrence) {
+    bench.home.corrupt_next(2, false);
+    issue(bench, 1, SREQ_READ_SHARED, granule_on(1, 58 + occurrence));
+  };
+  parity.flit = [](const AgentIn& in, const AgentOut&) {
+    return in.rxdat_valid && in.rxdat.op == FDAT_COMP_DATA && in.rxdat.beat == 1;
+  };
+  parity.logged = [](int occurrence) {
+    ErrorEvent event;
+    event.type = ERR_DATA_PARITY;
+    event.unit = UNIT_FABRIC;
+    event.addr = granule_on(1, 58 + occurrence) << 6;
+    event.syndrome = 0x1;
+    return event;
+  };
+
+  for (const TimedEvent* source : {&wrong_port, &stray, &parity}) clear_against_event(b, *source);
+  b.flush_and_check();
+});
+
 // PENDING TESTS OF THE RAS UNIT
 static TestRegistration error_log_parity("error_log_parity", [](Bench& b) {
   start(b);
