@@ -214,7 +214,11 @@ granule recalls that granule alone. The check writes the granule I in its
 way and hands a granule entry to the recall engine, which sends one
 ``SSNP_RECALL`` and treats the answer, claim and writeback as for a region
 entry. The rest of the region stays in the directory and in service. From
-then on the granule entry is the record of that granule.
+then on the granule entry is the record of that granule. The way still
+shows the granule I, so a result reports the higher of the way's state and
+the recall entry's, and an uncorrectable way reports U. A snoop forwarded
+under the recall thus gets a data line whenever the slice may hold the
+granule dirty.
 
 A region can thus hold one region entry and, for different granules, any
 number of granule entries. A granule entry is only created while no entry
@@ -387,7 +391,8 @@ The register file registers every error record before the first-error pick.
 The pick then compares each source with every other in parallel and selects
 the record with an AND-OR mux, instead of the serial search that missed the
 clock. Error counters add the events of a cycle as a registered step, so
-several slices reporting together are all counted.
+several slices reporting together are all counted. A clear zeroes the step
+with the counts, so only events after the clear's cycle are counted.
 
 A data parity error and poison on one RXDAT beat are one cycle's events. The
 fabric port's error queue keeps the poison record of such a beat beside its
@@ -651,8 +656,11 @@ queue, because the writeback is performed at that check and its release
 must not complete before the data has left. The snoop engine keeps the
 granule of each data answer it loads, up to eight, until the link shows
 the last beat of that SnpRespData, and loads no answer while eight are held.
-A writeback then finds the granule S or I and completes without going to
-the home, because its data left in the slice's SnpRespData. Such a
+A writeback then finds the granule S or I, writes it I and completes
+without going to the home, because its data left in the slice's
+SnpRespData. When a live recall entry holds the granule S, the check ends
+that granule's recall instead, and the recall sends the slice no message,
+as after an Evict. Such a
 writeback is admitted but never sent, so ``PERF_WRITEBACK`` counts the
 first send of the TXREQ flit rather than the admission. A lookup that
 is only queued behind the check in the pipeline also makes it wait, which

@@ -291,7 +291,7 @@ Slice rules
 The agent relies on the slices to keep these rules. A request is outstanding from its first flit's transfer until the slice accepts the last flit of its response.
 
 - At most one request per granule is outstanding from a slice, with one exception. A slice may have several atomics to one granule outstanding, and the agent executes them in port order. At most four atomics are outstanding from a slice, whatever their granules. A slice never has an atomic and another request to the same granule outstanding together.
-- A slice answers a snoop or recall for a granule in its writeback buffer, or one it has sent an Evict for, as if it still held the granule, with the data when it is dirty. It still expects its writeback or Evict to complete.
+- A slice answers a snoop or recall for a granule in its writeback buffer, or one it has sent an Evict for, as if it still held the granule, with the data when it is dirty. It still expects its writeback or Evict to complete. A WriteBackFull or Evict that the slice had queued when a snoop or recall took the granule may still be sent. Its check finds the granule gone, and it completes as usual.
 - A snoop or recall accepted after a response for the same granule sees that response.
 - A slice accepts the snoop channel and answers every message without waiting on its own requests or on the response channel.
 - A slice answers every message exactly once, in the forms given above.
@@ -607,7 +607,7 @@ Recalls
 
 A recall takes every present granule of a region back from the slices. Recalls start for a valid victim, for a region with an uncorrectable state error, and, for a single granule, for an atomic or acquisition whose owning slice holds the granule.
 
-- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, and one whose forwarded snoop leaves the slice with I before its message is issued (see below).
+- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, one whose forwarded snoop leaves the slice with I before its message is issued (see below), and one whose Evict, or WriteBackFull outside uncorrectable-error recovery, is checked before its message is issued (see `Recall, fills, writebacks and Evicts`_).
 - A recall message is held while its granule has a response to the slice still waiting to be accepted.
 - A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message, and after SnpShared answered S the message follows the outcome.
 - A recall message is held while the granule has an upgrade at the home (see `Recall and upgrade`_). It waits for nothing else of the request channel.
@@ -689,7 +689,7 @@ Case                                        Outcome
 Recall against a queued fill response       The recall message waits until the slice has accepted the last flit of the response, so the slice answers from the state it was granted
 Read completing into a region under recall  The completion update, and so the fill and CompAck, waits for the recall to end. The region is then allocated again
 Recall against a slice writeback            The first of the two to reach the region's ordering point claims the data. If the recall's answer is first, the writeback completes (``SRSP_WB_COMP``) and is never sent, and the recall's writeback inherits its fence stamp. If the writeback's check is first, the recall sends no message for the granule, or drops the duplicate data of an answer already in flight. Under uncorrectable-error recovery the recorded state is lost, and a snoop may have taken the data before the error, so the writeback's check waits for the slice's answer to the recall message and always finds the data gone
-Recall against a slice Evict                Either order. The slice answers clean and the Evict completes as usual
+Recall against a slice Evict                Either order. If the recall message is issued first, the slice answers clean. If the Evict's check is first, the recall sends no message for the granule. The Evict completes as usual
 ==========================================  ============================================================
 
 Atomics and slice requests
@@ -823,11 +823,11 @@ Bound with an uncorrectable-error recall in progress   2T_UE + 8      ``4R + 413
 Bound with victim recalls and corrections only         2T_V + 8       ``2R + 4040``
 =====================================================  =============  ============================================================
 
-With correctable errors alone the first bound holds. RX data parity errors, poison, unexpected home responses, slice protocol errors on requests and an uncorrectable way that waits for room in the RAS unit's queue (its snoops are forwarded as usual) change no term of either table. A snoop answer that breaks the slice rules (codes 7 to 9) takes the slice outside the assumption on ``R``.
+With correctable errors alone the first bound holds. RX data parity errors, poison, unexpected home responses, slice protocol errors on requests and an uncorrectable way that waits for room in the RAS unit's queue (its snoops are forwarded as usual) change no term of either table. A snoop answer that breaks the slice rules (codes 7 to 10) takes the slice outside the assumption on ``R``.
 
 The bound covers neither the error events that the specification marks as breaking coherence nor those after which it expects a reset:
 
-- RX header parity errors. A dropped RXSNP flit is never answered, and a dropped CompData or Comp leaves its entry to the tracker timeout;
+- RX header parity errors. A dropped RXSNP flit is never answered. A dropped Comp, or both dropped CompData beats of a read, leave the entry to the tracker timeout, and a read that loses only one beat waits until reset;
 - both tag copies of a way uncorrectable, which is fatal and quarantines the set until reset;
 - tracker timeouts, after which late responses still use their entries;
 - snoop timeouts, whose answer time is set by the threshold rather than by the terms above;
@@ -857,12 +857,12 @@ Event                            Seen at the ports                              
 ===============================  ================================================================================================  ==========  =========  ===========  ====
 RX header parity                 Flit dropped, its credit returned. ``STATUS.FATAL`` set. The transaction is lost                  FATAL       PARITY     1 (0)        yes
 Both tag copies uncorrectable    ``STATUS.FATAL`` set. Snoops to every region of the set are forwarded and the way is not used     FATAL       DIR_UE     2 (2)        yes
-Directory state uncorrectable    The region is recalled in full (32 recall messages). Its snoops are forwarded meanwhile           DIR_UE      DIR_UE     3 (2)        no
+Directory state uncorrectable    The region is recalled (up to 32 recall messages). Its snoops are forwarded meanwhile             DIR_UE      DIR_UE     3 (2)        no
 Tracker timeout                  The requester gets a poisoned completion. The entry keeps its fabric duties                        TRK_TMO     TIMEOUT    4 (3)        yes
 Snoop timeout                    The home gets SnpRespData I with every word poisoned                                               SNP_TMO     TIMEOUT    5 (4)        yes
 Recall timeout                   Unanswered granules count as answered I, and possibly dirty ones as dirty with poisoned data      SNP_TMO     TIMEOUT    6 (5)        yes
 Unexpected home response         Flit dropped, credit returned                                                                      UNEXP       PROTOCOL   7 (0)        no
-Slice protocol error             ``SRSP_ERROR``, or the snoop answer handled as described below                                     PROTOCOL    PROTOCOL   8 (1)        no
+Slice protocol error             ``SRSP_ERROR``, or the snoop answer handled as described below                                    PROTOCOL    PROTOCOL   8 (1, 4, 5)  no
 RX data parity                   The word is poisoned and travels on                                                               DATA_PAR    PARITY     9 (0)        no
 Poison received                  Carried on per word                                                                               POISON      POISON     10 (1 or 0)  no
 Directory correctable            Nothing. Corrected and written back                                                               DIR_CE      DIR_CE     11 (2)       no
@@ -871,7 +871,7 @@ Directory correctable            Nothing. Corrected and written back            
 Fabric parity
 ~~~~~~~~~~~~~
 
-A header parity error is checked on every RXSNP, RXRSP and RXDAT flit, whatever its ``op``. The captured syndrome holds the channel. Dropping a CompData beat leaves its read to the tracker timeout, and dropping a snoop leaves the home waiting. Recovery is a reset of the agent with the slices and the link. A data parity error is counted once per flit, and the syndrome holds the mask of the failing words.
+A header parity error is checked on every RXSNP, RXRSP and RXDAT flit, whatever its ``op``. The captured syndrome holds the channel. A dropped Comp, or both dropped CompData beats of a read, leave the entry to the tracker timeout. A read that loses only one of its beats waits until the reset that the error needs anyway, because its timer stopped at the first beat (see `Timeouts`_). A dropped snoop leaves the home waiting. Recovery is a reset of the agent with the slices and the link. A data parity error is counted once per flit, and the syndrome holds the mask of the failing words.
 
 Directory errors
 ~~~~~~~~~~~~~~~~
@@ -879,7 +879,7 @@ Directory errors
 Each directory way holds a 72-bit state codeword (64 state bits under SECDED) and two copies of a 38-bit tag codeword (30-bit tag and a valid bit under SECDED). Any lookup, update or scrub read checks the codewords of the whole set.
 
 - A single-bit error is corrected, and the corrected codeword is written back by the same operation. A double-bit error in one tag copy while the other copy decodes is repaired from that copy. Both count as correctable.
-- A double-bit error in the state codeword of a valid way starts uncorrectable-error recovery. The region is treated as fully present and dirty, its snoops are forwarded, and a recall of all 32 granules starts. Possibly dirty granules need lines, so every message carries a line reservation. When every granule has answered and every dirty one is claimed, the way is invalidated with correct check bits, ``IRQ_RAW.UE_DONE`` is set, and the region is back in service. Requests to the region wait until then. A double-bit error in the state codeword of an invalid way is counted and the way is rewritten invalid.
+- A double-bit error in the state codeword of a valid way starts uncorrectable-error recovery. The region is treated as fully present and dirty, its snoops are forwarded, and a recall of all 32 granules starts. Possibly dirty granules need lines, so every message carries a line reservation. When every granule has answered and every dirty one is claimed, the way is invalidated with correct check bits, ``IRQ_RAW.UE_DONE`` is set, and the region is back in service. Completion updates into the region wait until then, as under any recall (see `Recalls`_), and so do the checks of atomic acquisitions and far atomics. A writeback is checked as `Recall, fills, writebacks and Evicts`_ describes. An Evict completes without waiting for the recovery, and its granule then gets no recall message unless that message has already been issued. A double-bit error in the state codeword of an invalid way is logged as a correctable error (``DIR_CE``, type 11), and the way is rewritten invalid.
 - Both tag copies uncorrectable is outside the fault model. It is fatal, and the set is quarantined until reset. No way of the set is allocated again: a read or upgrade to a region that misses in the set completes without allocating, and a writeback or Evict that misses there is checked as for a granule held U, so its data goes to the home. Every snoop to a region of that set is forwarded to its owning slice. The captured address is zero.
 - Errors of three or more bits in one codeword are outside the fault model.
 
@@ -942,9 +942,10 @@ Code        Violation                                                           
 7           Snoop answer with an ``id`` that has no message outstanding at that port             Answer dropped (both beats if dirty)
 8           Snoop answer keeping U, or keeping S after a message other than ``SSNP_SHARED``      Treated as keeping I
 9           Snoop answer beat sequence broken                                                    The answer is taken as clean, and its data discarded
+10          Snoop answer with dirty data to a message for which the agent reserved no line       The answer is taken as clean, and its data discarded
 ==========  ==================================================================================  =============================================================
 
-The captured instance is the slice port and the syndrome holds the code. An atomic and another request to one granule from one slice is not checked.
+The syndrome holds the code. The captured unit is the slice crossbar and the instance the slice port, except for code 10, which the snoop engine or the recall engine reports with instance 0 and the granule's address. The agent reserves a line for every message whose granule may be dirty at the slice (recorded U, held U by a recall entry, or in a region whose state an uncorrectable error lost). A slice that keeps S holds the granule clean, so only a slice that answers dirty for a granule recorded S reaches code 10. An atomic and another request to one granule from one slice is not checked.
 
 Code 6 is checked when the request is admitted to a request tracker. The request is flagged when it was sent before the slice accepted the last flit of the earlier request's response, and a request sent in the same cycle as that acceptance counts as sent before it. A request sent after the slice has accepted the last flit of the earlier response is never flagged. Requests answered ``SRSP_ERROR`` for codes 1 to 5 do not count as earlier requests.
 
@@ -1042,7 +1043,7 @@ Register fields
    * - 0
      - ``INIT_DONE``
      - 1
-     - Directory initialisation finished. Reads 1 whenever a transfer can complete
+     - Directory initialisation finished. Every read that completes returns 1, one stalled by initialisation included
    * - 1
      - ``FATAL``
      - 0
@@ -1192,7 +1193,7 @@ The first-error registers capture the first event after reset or after ``ERR_INF
      - RO
      - 0 state, 1 tag copy 0, 2 tag copy 1 (directory errors only)
 
-``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes, and poison on RXRSP, whose flit carries no address).
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes, poison on RXRSP, whose flit carries no address, and slice protocol error 7).
 
 .. list-table:: ``ERR_SYNDROME`` (0x05C) by type
    :header-rows: 1

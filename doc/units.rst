@@ -53,7 +53,8 @@ source's own result valid, one result per directory slice per cycle.
        recall entry holds it and no claim exists; ``DRES_TAKE_DATA`` with the
        line when a checked writeback before DBIDResp or a recall claim holds
        the data (side effect ``TCMD_WB_TAKEN`` or ``RCMD_TAKEN``);
-       ``DRES_WAIT`` when a recall entry still holds the granule;
+       ``DRES_WAIT`` while the granule's recall message is issued or an
+       orphan claim of it is on its way to the tracker;
        ``DRES_HOLD_RSP`` when the snoop would be forwarded while the tracker
        shows ``rsp_unaccepted`` for the granule; otherwise ``DRES_FORWARD``
        with the slice snoop opcode, plus
@@ -116,11 +117,14 @@ Request checks at P3:
      - ``DRES_WAIT`` while the snoop engine shows a snoop of the granule
        between its lookup and its outcome, else ``DRES_DONE`` and the granule
        set I when the directory shows it U, or ``RCMD_CLAIM_BY_WB`` when a
-       recall entry holds it U unanswered; ``DRES_WAIT`` while a claimed
-       writeback of the granule is between its DBIDResp and its Comp;
-       otherwise ``DRES_WB_TAKEN``, with ``TCMD_WB_INHERITED`` and the
-       claim's line when a recall claim or a claimed writeback in the tracker
-       holds the data
+       recall entry holds it U unanswered (``DRES_WAIT`` under
+       uncorrectable-error recovery); ``DRES_WB_TAKEN`` with
+       ``RCMD_GONE_CLEAN`` when a live recall entry holds it S; ``DRES_WAIT``
+       while a claimed writeback of the granule is between its DBIDResp and
+       its Comp; otherwise ``DRES_WB_TAKEN``, with the granule set I when the
+       directory shows it S, and ``TCMD_WB_INHERITED`` and the claim's line
+       when a recall claim or a claimed writeback in the tracker holds the
+       data
    * - Evict
      - ``DRES_WAIT`` as for WriteBackFull, else the granule set I (or
        ``RCMD_GONE_CLEAN``); ``DRES_EVICT_DONE``
@@ -291,12 +295,12 @@ Both engines check each slice answer again behind the crossbar. The
 crossbar drops an answer with an unknown ID and turns a kept state that the
 message does not allow into I, so those two checks of the engines do not fire
 in practice. What remains is a dirty answer to a message sent without a line
-(a snoop of a granule the directory shows S, or a recall message for a clean
-granule). The engine reports it as a slice protocol error with syndrome 10,
-its own unit code (4 or 5) and instance 0, and the snoop engine takes such an
-answer as clean. The
-specification lists no such code, because it leaves a slice that breaks an
-unchecked rule unspecified.
+(a snoop of a granule the directory shows S, or a recall message for a
+granule that its entry holds S). The engine reports it as slice protocol
+error 10 with its own unit code (4 or 5), instance 0 and the granule's
+address, and takes the answer as clean. Its line lookup answers a line
+beyond the line buffer for such a message, and the crossbar's snoop port
+then takes the two beats without writing them.
 
 ``rpf_atomic_unit``
    64 lines of one granule each, held unique. Admission of atomics from the
@@ -373,6 +377,13 @@ directory's results.
   included. A miss in such a set is treated as all granules unique:
   writebacks are done, CleanUnique converts, completions are done without
   allocating. The fatal report carries address zero.
+- A result's ``state`` is the granule's state before the operation, the
+  higher of the hit way's state and the state that the recall lookup gives.
+  A granule entry's state therefore shows beside a way that holds the
+  granule I. An uncorrectable way and a miss in a quarantined set give U.
+  The snoop engine reserves a data line for a forwarded snoop whose result
+  shows U or ``ue``, and under ``EVICT_TO_HOME`` the tracker sends an Evict
+  to the home when its result shows S or U.
 - A dirty recall outcome is claimed only when the recall entry still holds
   the granule unique and unclaimed and the tracker holds no writeback claim
   for it. A snoop outcome writes the kept state only while the directory
