@@ -1,6 +1,7 @@
 #include "tests.h"
 
 #include "atomic.h"
+#include "error_log.h"
 
 #include <algorithm>
 #include <cinttypes>
@@ -331,6 +332,299 @@ static void writeback_race(Bench& b, int when) {
 static TestRegistration wb_snoop_before_check("writeback_snoop_before_check", [](Bench& b) { writeback_race(b, 0); });
 static TestRegistration wb_snoop_before_dbid("writeback_snoop_before_dbid", [](Bench& b) { writeback_race(b, 1); });
 static TestRegistration wb_snoop_after_dbid("writeback_snoop_after_dbid", [](Bench& b) { writeback_race(b, 2); });
+
+// WRITEBACK AFTER A SHARED SNOOP
+// Slice 7's WriteBackFull of G and a SnpShared of G arrive together, so the
+// snoop is forwarded before the writeback's check, and slice 7 answers S with
+// the dirty data. The check then finds G S and must leave it I with nothing
+// sent to the home. A later SnpCleanInvalid is answered from the directory,
+// and a recall that held G S at the check sends slice 7 no message for it.
+namespace {
+
+constexpr int WRITER = 7, MARKER_SLICE = 4;
+
+// Port events of G in one round, in harness cycles, 0 while not seen
+struct ShareRound {
+  u64 granule = 0;
+  u64 marker = 0;            // granule of G's region on slice 4, recalled with G
+  int write_txn = -1;
+  u64 write_accepted = 0;
+  int shared_txn = -1;       // home snoop txns
+  int probe_txn = -1;
+  int shared_id = -1;
+  u64 shared_message = 0;    // SSNP_SHARED to slice 7
+  u64 answer_last = 0;
+  bool answer_dirty = false;
+  int answer_state = -1;
+  std::vector<u64> shared_data;  // SnpRespData beats of the SnpShared
+  int shared_data_state = -1;
+  int shared_plain = 0;      // SnpResp of the SnpShared
+  u64 wb_comp_valid = 0;
+  u64 wb_comp = 0;           // SRSP_WB_COMP taken
+  u64 marker_recall = 0;     // recall message of the marker
+  u64 recall_message = 0;    // first recall message of G
+  std::vector<u64> message_cycles;  // every message for G
+  std::vector<int> message_ops;
+  int writebacks_sent = 0;   // WriteBackFull of G on TXREQ
+  int probe_op = -1, probe_state = -1, probe_data = 0;
+};
+
+void watch_share(Bench& b, ShareRound& round) {
+  auto previous = b.monitor;
+  b.monitor = [&b, &round, previous](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    u64 now = b.env.cycle;
+    u64 granule = round.granule;
+    const SReq& request = in.sreq[WRITER];
+    if (in.sreq_valid[WRITER] && out.sreq_ready[WRITER] && request.op == SREQ_WRITEBACK && request.beat == 0 &&
+        granule_of(request.addr) == granule) {
+      round.write_accepted = now;
+      round.write_txn = request.txn;
+    }
+    if (in.rxsnp_valid && in.rxsnp.granule == granule) {
+      bool shared = in.rxsnp.op == FSNP_SHARED;
+      round.shared_txn = shared ? in.rxsnp.txn : -1;
+      if (!shared) round.probe_txn = in.rxsnp.txn;
+    }
+
+    // Slice ports
+    if (out.ssnp_valid[WRITER] && in.ssnp_ready[WRITER] && out.ssnp[WRITER].granule == granule) {
+      int op = out.ssnp[WRITER].op;
+      round.message_cycles.push_back(now);
+      round.message_ops.push_back(op);
+      if (op == SSNP_SHARED && !round.shared_message) {
+        round.shared_message = now;
+        round.shared_id = out.ssnp[WRITER].id;
+      }
+      if (op == SSNP_RECALL && !round.recall_message) round.recall_message = now;
+    }
+    if (round.marker && !round.marker_recall && out.ssnp_valid[MARKER_SLICE] && in.ssnp_ready[MARKER_SLICE] &&
+        out.ssnp[MARKER_SLICE].op == SSNP_RECALL && out.ssnp[MARKER_SLICE].granule == round.marker)
+      round.marker_recall = now;
+    const SSnpRsp& answer = in.ssnp_rsp[WRITER];
+    if (in.ssnp_rsp_valid[WRITER] && out.ssnp_rsp_ready[WRITER] && round.shared_message && !round.answer_last &&
+        answer.id == round.shared_id && (!answer.dirty || answer.beat == 1)) {
+      round.answer_last = now;
+      round.answer_dirty = answer.dirty;
+      round.answer_state = answer.state;
+    }
+    if (out.srsp_valid[WRITER] && out.srsp[WRITER].op == SRSP_WB_COMP && out.srsp[WRITER].txn == round.write_txn &&
+        round.write_accepted && !round.wb_comp) {
+      if (!round.wb_comp_valid) round.wb_comp_valid = now;
+      if (in.srsp_ready[WRITER]) round.wb_comp = now;
+    }
+
+    // Fabric ports
+    if (out.txreq_valid && out.txreq.op == FREQ_WRITEBACK && granule_of(out.txreq.addr) == granule) round.writebacks_sent++;
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA) {
+      if (out.txdat.txn == round.shared_txn) {
+        round.shared_data.push_back(now);
+        round.shared_data_state = out.txdat.state;
+      }
+      if (out.txdat.txn == round.probe_txn) round.probe_data++;
+    }
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_SNP_RESP) {
+      if (out.txrsp.txn == round.shared_txn) round.shared_plain++;
+      if (out.txrsp.txn == round.probe_txn) {
+        round.probe_op = out.txrsp.op;
+        round.probe_state = out.txrsp.state;
+      }
+    }
+  };
+}
+
+// The slice model answers from its writeback buffer with I. Slice 7's dirty
+// answer is rewritten to S, which a slice may keep for a granule it answers as
+// if it still held it.
+void keep_shared(Bench& b, ShareRound& round) {
+  auto previous = b.pre_drive;
+  b.pre_drive = [&round, previous](AgentIn& in) {
+    if (previous) previous(in);
+    SSnpRsp& answer = in.ssnp_rsp[WRITER];
+    if (in.ssnp_rsp_valid[WRITER] && round.shared_message && !round.answer_last && !round.wb_comp &&
+        answer.id == round.shared_id && answer.dirty)
+      answer.state = GS_S;
+  };
+}
+
+u64 data_last(const ShareRound& round) { return round.shared_data.size() == 2 ? round.shared_data.back() : 0; }
+
+void print_round(const char* kind, int index, const ShareRound& round) {
+  printf("writeback_shared_after_snoop %s %d: WriteBackFull %" PRIu64 ", SSNP_SHARED %" PRIu64 ", answer %s%s %" PRIu64
+         ", SnpRespData %" PRIu64 ", SRSP_WB_COMP valid %" PRIu64 " taken %" PRIu64 ", marker recall %" PRIu64
+         ", recall of G %" PRIu64 "\n",
+         kind, index, round.write_accepted, round.shared_message, round.answer_state >= 0 ? gstate_name(round.answer_state) : "-",
+         round.answer_dirty ? " dirty" : "", round.answer_last, data_last(round), round.wb_comp_valid, round.wb_comp,
+         round.marker_recall, round.recall_message);
+}
+
+// The SnpShared reached slice 7 while the WriteBackFull was outstanding, the
+// data left in SnpRespData S, and the writeback went no further
+void check_shared(Bench& b, const char* kind, int index, const ShareRound& round) {
+  bool window = round.write_accepted && round.shared_message > round.write_accepted && round.wb_comp &&
+                round.shared_message < round.wb_comp && round.answer_dirty && round.answer_state == GS_S;
+  if (!window)
+    b.env.error("test: %s %d, window not reached: SSNP_SHARED of G in cycle %" PRIu64 ", WriteBackFull accepted in %" PRIu64
+                ", SRSP_WB_COMP taken in %" PRIu64 ", answer state %d dirty %d",
+                kind, index, round.shared_message, round.write_accepted, round.wb_comp, round.answer_state, round.answer_dirty);
+  if (round.shared_data.size() != 2 || round.shared_data_state != GS_S || round.shared_plain)
+    b.env.error("test: %s %d, SnpShared of G answered with %zu SnpRespData beats in state %d and %d SnpResp, expected SnpRespData S",
+                kind, index, round.shared_data.size(), round.shared_data_state, round.shared_plain);
+  if (round.writebacks_sent) b.env.error("test: %s %d, WriteBackFull of G sent to the home after the snoop took its data", kind, index);
+}
+
+void check_no_late_message(Bench& b, const char* kind, int index, const ShareRound& round) {
+  for (size_t message = 0; message < round.message_cycles.size(); message++)
+    if (round.wb_comp && round.message_cycles[message] >= round.wb_comp)
+      b.env.error("test: %s %d, %s of G to slice %d in cycle %" PRIu64 ", which holds nothing since SRSP_WB_COMP in %" PRIu64,
+                  kind, index, ssnp_name(round.message_ops[message]), WRITER, round.message_cycles[message], round.wb_comp);
+}
+
+// SnpCleanInvalid of G, answered from the directory
+void probe_invalid(Bench& b, const char* kind, int index, ShareRound& round) {
+  u32 direct = b.apb_read(REG_PERF_SNP_DIR), forwarded = b.apb_read(REG_PERF_SNP_FWD);
+  b.home.raw_snoop(FSNP_CLEAN_INVALID, round.granule);
+  settle(b);
+  check_no_late_message(b, kind, index, round);
+  u32 direct_delta = b.apb_read(REG_PERF_SNP_DIR) - direct, forwarded_delta = b.apb_read(REG_PERF_SNP_FWD) - forwarded;
+  if (round.probe_txn < 0 || round.probe_op != FTXRSP_SNP_RESP || round.probe_state != GS_I || round.probe_data)
+    b.env.error("test: %s %d, SnpCleanInvalid of G answered op %d state %d with %d data beats, expected SnpResp I", kind, index,
+                round.probe_op, round.probe_state, round.probe_data);
+  if (direct_delta != 1 || forwarded_delta != 0)
+    b.env.error("test: %s %d, SnpCleanInvalid of G raised PERF_SNP_DIR by %u and PERF_SNP_FWD by %u, expected 1 and 0", kind,
+                index, direct_delta, forwarded_delta);
+}
+
+// G alone in its region, then beside a shared granule of slice 3
+void shared_round(Bench& b, int index) {
+  ShareRound round;
+  round.granule = granule_on(WRITER, 90 + index);
+  if (index) issue(b, 3, SREQ_READ_SHARED, granule_on(3, 90 + index));
+  issue(b, WRITER, SREQ_READ_UNIQUE, round.granule);
+  settle(b);
+  b.slices[WRITER]->store(round.granule);
+
+  auto saved_monitor = b.monitor;
+  auto saved_drive = b.pre_drive;
+  watch_share(b, round);
+  keep_shared(b, round);
+  b.home.raw_snoop(FSNP_SHARED, round.granule);
+  issue(b, WRITER, SREQ_WRITEBACK, round.granule);
+  settle(b);
+  print_round("round", index, round);
+  check_shared(b, "round", index, round);
+  probe_invalid(b, "round", index, round);
+  b.monitor = saved_monitor;
+  b.pre_drive = saved_drive;
+}
+
+// VICTIM RECALL BEFORE THE CHECK
+// G and a granule of slice 4 are the two present granules of region 0 of a
+// set, and ways 1 to 7 hold three each, so a read of region 8 recalls region 0.
+// Fillers spend the TXDAT credits, so the SnpRespData waits and holds the
+// writeback's check back until the credits return 150 cycles after the answer.
+// The victim read is swept so that the recall starts from about 15 cycles
+// before the check to 15 after it. A round reaches the window when slice 4's
+// recall message comes after the answer and before SRSP_WB_COMP is valid, and
+// no message for G comes before SRSP_WB_COMP. The ports do not show whether the
+// recall took G before the check itself.
+//
+// A recall message for G before the check is allowed, because the slice
+// answered S and its writeback is still outstanding, but the slice model would
+// fail it once its answer had given G up. Slice 7 therefore sends this
+// WriteBackFull as a raw request and keeps its line, which answers SSNP_SHARED
+// S with the dirty data in place of the writeback buffer. The line outlives
+// SRSP_WB_COMP and is dropped at the end of the round with an Evict of a
+// granule the agent holds I.
+enum class RecallCase { WINDOW, BEFORE_CHECK, AFTER_CHECK };
+
+RecallCase recall_round(Bench& b, int index, int set, int victim_delay) {
+  constexpr int CREDIT_DELAY = 150;
+  ShareRound round;
+  std::vector<u64> regions = conflict_regions(set, 9);
+  round.granule = granule_in(regions[0], WRITER, 0);
+  round.marker = granule_in(regions[0], MARKER_SLICE, 0);
+  issue(b, WRITER, SREQ_READ_UNIQUE, round.granule);
+  issue(b, MARKER_SLICE, SREQ_READ_SHARED, round.marker);
+  settle(b);
+
+  // Ways 1 to 7, and fillers of slices 0 to 6
+  for (int way = 1; way < 8; way++)
+    for (int slice : {way % 8, (way + 3) % 8, (way + 5) % 8}) issue(b, slice, SREQ_READ_SHARED, granule_in(regions[way], slice, 0));
+  std::vector<u64> fillers;
+  for (int filler = 0; filler < 8; filler++) {
+    fillers.push_back(granule_on(filler % WRITER, 100 + index, filler / WRITER));
+    issue(b, filler % WRITER, SREQ_READ_UNIQUE, fillers.back());
+  }
+  settle(b);
+  b.slices[WRITER]->store(round.granule);
+  for (u64 filler : fillers) b.slices[owner_slice(filler)]->store(filler);
+  b.home.cfg.hold_credits[2] = true;
+  for (u64 filler : fillers) issue(b, owner_slice(filler), SREQ_WRITEBACK, filler);
+  b.run_until([&] { return b.home.tx_credits(2) == 0; }, 3000, "TXDAT credits used up");
+  b.run(40);
+
+  // Raw WriteBackFull of G, with the SnpShared in its cycle. Slice 7 sends
+  // nothing else while txn 255 is in use.
+  const Data& data = b.ref.latest(round.granule);
+  for (int beat = 0; beat < 2; beat++) {
+    SReq flit;
+    flit.op = SREQ_WRITEBACK;
+    flit.txn = 255;
+    flit.addr = round.granule << 6;
+    flit.beat = beat;
+    flit.poison = (data.poison >> (4 * beat)) & 15;
+    for (int word = 0; word < BEAT_WORDS; word++) flit.data[word] = data.word[4 * beat + word];
+    b.slices[WRITER]->raw_request(flit, false);
+  }
+  auto saved_monitor = b.monitor;
+  watch_share(b, round);
+  b.home.raw_snoop(FSNP_SHARED, round.granule);
+  b.run_until([&] { return round.answer_last != 0; }, 500, "slice 7's answer to the SnpShared");
+
+  u64 answered = b.env.cycle;
+  b.run(victim_delay);
+  take_victim(b, regions);
+  b.run_until([&] { return b.env.cycle >= answered + CREDIT_DELAY; }, CREDIT_DELAY, "the cycle for the credits");
+  b.home.cfg.hold_credits[2] = false;
+  settle(b, 20000);
+  b.monitor = saved_monitor;
+
+  print_round("recall round", index, round);
+  check_shared(b, "recall round", index, round);
+  check_no_late_message(b, "recall round", index, round);
+  if (!round.marker_recall) b.env.error("test: recall round %d, region 0 of set %d was not recalled", index, set);
+
+  // Drop the round's lines, the one left by the raw WriteBackFull included
+  for (int way = 1; way < 8; way++)
+    for (int slice : {way % 8, (way + 3) % 8, (way + 5) % 8}) issue(b, slice, SREQ_EVICT, granule_in(regions[way], slice, 0));
+  issue(b, 5, SREQ_EVICT, granule_in(regions[8], 5, 0));
+  if (b.slices[WRITER]->state(round.granule) != GS_I) issue(b, WRITER, SREQ_EVICT, round.granule);
+  settle(b);
+
+  if (round.recall_message && round.recall_message < round.wb_comp) return RecallCase::BEFORE_CHECK;
+  if (round.marker_recall > round.answer_last && round.marker_recall < round.wb_comp_valid) return RecallCase::WINDOW;
+  return RecallCase::AFTER_CHECK;
+}
+
+}  // namespace
+
+static TestRegistration wb_shared_after_snoop("writeback_shared_after_snoop", [](Bench& b) {
+  start(b);
+  for (int index = 0; index < 2; index++) shared_round(b, index);
+
+  // Recall rounds
+  b.ref.cfg.snoop_bound = 0;  // TXDAT credits are held back
+  b.slices[WRITER]->cfg.keep_shared_prob = 1;
+  const int rounds = 36;
+  int cases[3] = {};
+  for (int index = 0; index < rounds; index++) cases[int(recall_round(b, index, 20 + index, 48 + index % 12))]++;
+  printf("writeback_shared_after_snoop: %d of %d recall rounds reached the window, %d recalled G before the check, %d started "
+         "after it\n",
+         cases[0], rounds, cases[1], cases[2]);
+  if (!cases[0]) b.env.error("test: cover not reached: a recall started before SRSP_WB_COMP with no message for G sent");
+  b.flush_and_check();
+}, false, 100000);
 
 static TestRegistration evict_then_snoop("evict_then_snoop", [](Bench& b) {
   start(b);
