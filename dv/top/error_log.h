@@ -55,6 +55,7 @@ enum ErrType {
   ERR_DIR_CE
 };
 enum ErrUnit { UNIT_FABRIC, UNIT_XBAR, UNIT_DIR, UNIT_TRACKER, UNIT_SNOOP, UNIT_RECALL };
+constexpr u32 PROTOCOL_DIRTY_NO_LINE = 10;  // syndrome of a dirty answer to a message with no line reserved
 
 constexpr u32 STATUS_FATAL = 2;
 constexpr u32 STATUS_UE_BUSY = 4;

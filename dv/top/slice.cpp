@@ -135,6 +135,7 @@ void Slice::reset() {
   answers_.clear();
   answer_beat_ = 0;
   fill_half_ = false;
+  dirty_once.armed = false;
 }
 
 int Slice::alloc_txn() {
@@ -235,6 +236,13 @@ bool Slice::store(u64 granule) {
   found->second.used = env_.cycle;
   ref_.gpu_write(granule, data);
   return true;
+}
+
+void Slice::answer_dirty_once(u64 granule, const Data& data) {
+  dirty_once = DirtyOnce();
+  dirty_once.armed = true;
+  dirty_once.granule = granule;
+  dirty_once.data = data;
 }
 
 bool Slice::raw_request(const SReq& flit, bool two_beats) {
@@ -402,7 +410,15 @@ void Slice::observe(const AgentIn& in, const AgentOut& out) {
     answer(message);
   }
   if (in.ssnp_rsp_valid[id_] && out.ssnp_rsp_ready[id_]) {
-    ref_.ssnp_rsp(id_, in.ssnp_rsp[id_]);
+    if (!answers_.front().broken) {
+      ref_.ssnp_rsp(id_, in.ssnp_rsp[id_]);
+    } else if (answer_beat_ == 1) {
+      SSnpRsp clean;
+      clean.id = in.ssnp_rsp[id_].id;
+      clean.state = in.ssnp_rsp[id_].state;
+      ref_.ssnp_rsp(id_, clean);
+      dirty_once.taken = env_.cycle;
+    }
     if (audit && in.ssnp_rsp[id_].id >= 512) audit->answered(id_, in.ssnp_rsp[id_].id);
     if (++answer_beat_ >= answers_.front().beats) {
       answers_.pop_front();
@@ -423,7 +439,15 @@ void Slice::answer(const SSnp& message) {
   bool dirty_data = false;
 
   auto found = cache_.find(granule);
-  if (found != cache_.end()) {
+  if (dirty_once.armed && granule == dirty_once.granule && found != cache_.end() && found->second.state == GS_S) {
+    dirty_once.armed = false;
+    dirty_once.message_op = message.op;
+    dirty_once.message_id = message.id;
+    reply.broken = true;
+    dirty_data = true;
+    data = dirty_once.data;
+    cache_.erase(found);
+  } else if (found != cache_.end()) {
     Line& line = found->second;
     dirty_data = line.dirty;
     data = line.data;

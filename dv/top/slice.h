@@ -110,6 +110,19 @@ class Slice {
   int fills = 0;
   u64 last_fill_cycle = 0;
 
+  // Breaks a slice rule once: the next message for the granule, while it is
+  // held S, is answered I with this data marked dirty. The agent takes such an
+  // answer as clean (code 10), so the reference model is given it clean.
+  void answer_dirty_once(u64 granule, const Data& data);
+  struct DirtyOnce {
+    bool armed = false;
+    u64 granule = 0;
+    Data data;
+    int message_op = -1;  // message that got the answer
+    int message_id = -1;
+    u64 taken = 0;        // cycle the agent took its last beat, 0 before
+  } dirty_once;
+
  private:
   struct Line {
     int state = GS_I;
@@ -126,6 +139,7 @@ class Slice {
     u64 at = 0;
     SSnpRsp flit[2];
     int beats = 1;
+    bool broken = false;  // the answer of answer_dirty_once
   };
 
   Env& env_;

@@ -4,6 +4,7 @@
 #include "error_log.h"
 
 #include <cinttypes>
+#include <set>
 
 namespace tb {
 
@@ -512,5 +513,205 @@ static TestRegistration first_error_slice_ports("first_error_slice_ports", [](Be
   take_lines(b, atomic_granules);
   b.flush_and_check();
 }, false, 120000);
+
+
+// DIRTY ANSWER TO A MESSAGE WITH NO LINE
+// Slice 3 holds a granule S and answers one message for it I with dirty data
+// in a pattern no write uses. The agent reserved no line for that message, so
+// it logs code 10, drops both beats and takes the answer as clean. The first
+// round answers a forwarded SnpUnique while snoop data, writeback data and
+// fills of other granules wait in lines (TXDAT credits held, fills taken
+// slowly). The second answers a victim recall message next to the recall of a
+// dirty granule of the same region. The pattern must never reach a port.
+static Data stray_pattern(u64 granule) {
+  Data data;
+  for (int w = 0; w < WORDS; w++) data.word[w] = 0xD1D7000000000000ull ^ (granule << 8) ^ u64(w);
+  return data;
+}
+
+static ErrorEvent dirty_no_line(int unit, u64 granule) {
+  ErrorEvent event;
+  event.type = ERR_PROTOCOL;
+  event.unit = unit;
+  event.syndrome = PROTOCOL_DIRTY_NO_LINE;
+  event.addr = granule << 6;
+  return event;
+}
+
+static TestRegistration slice_dirty_answer_no_line("slice_dirty_answer_no_line", [](Bench& b) {
+  constexpr int BROKEN = 3;
+  start(b);
+  b.ref.cfg.snoop_bound = 0;  // code 10 puts the slice outside the bound's assumption on R
+  b.apb_write(reg::SNP_TIMEOUT, 0);  // snoop and write data wait for TXDAT credits
+  b.apb_write(reg::TRK_TIMEOUT, 0);
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  ErrorLog log;
+  Tap record;
+  tap(b, record);
+  Slice& slice = *b.slices[BROKEN];
+  std::vector<int> others;
+  for (int port = 0; port < NUM_SLICES; port++)
+    if (port != BROKEN) others.push_back(port);
+
+  // Stray pattern at the data ports, beats of other granules held in lines, and the snoop of G
+  std::set<u64> stray;
+  int answer_beats = 0, snoop_beats = 0, wb_beats = 0, write_beats = 0, fill_beats = 0, taken_beats = 0;
+  u64 target = 0;
+  int snoop_txn = -1, snoop_state = -1, snoop_data = 0;
+  bool snoop_answered = false;
+  auto previous = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    auto scan = [&](const u64* data, const char* where) {
+      for (int w = 0; w < BEAT_WORDS; w++)
+        if (stray.count(data[w])) b.env.error("test: stray pattern %016" PRIx64 " on %s", data[w], where);
+    };
+    if (out.txdat_valid) {
+      scan(out.txdat.data, "TXDAT");
+      snoop_beats += out.txdat.op == FDAT_SNP_RESP_DATA;
+      write_beats += out.txdat.op == FDAT_WRITE_DATA;
+    }
+    if (in.rxdat_valid) {
+      scan(in.rxdat.data, "RXDAT");
+      fill_beats += in.rxdat.op == FDAT_COMP_DATA;
+    }
+    for (int port = 0; port < NUM_SLICES; port++) {
+      if (out.srsp_valid[port]) scan(out.srsp[port].data, "a slice response");
+      taken_beats += out.srsp_valid[port] && in.srsp_ready[port] && out.srsp[port].op == SRSP_DATA;
+      wb_beats += in.sreq_valid[port] && out.sreq_ready[port] && in.sreq[port].op == SREQ_WRITEBACK;
+      answer_beats += port != BROKEN && in.ssnp_rsp_valid[port] && out.ssnp_rsp_ready[port] && in.ssnp_rsp[port].dirty;
+    }
+
+    if (in.rxsnp_valid && in.rxsnp.granule == target && snoop_txn < 0) snoop_txn = in.rxsnp.txn;
+    if (snoop_txn < 0 || snoop_answered) return;
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_SNP_RESP && out.txrsp.txn == snoop_txn) {
+      snoop_state = out.txrsp.state;
+      snoop_answered = true;
+    }
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.txn == snoop_txn) {
+      snoop_state = out.txdat.state;
+      snoop_answered = ++snoop_data == 2;
+    }
+  };
+  auto arm = [&](u64 granule) {
+    Data pattern = stray_pattern(granule);
+    stray.insert(pattern.word, pattern.word + WORDS);
+    slice.answer_dirty_once(granule, pattern);
+  };
+
+  // SNOOP ROUND
+  u64 granule = granule_on(BROKEN, 130);
+  issue(b, BROKEN, SREQ_READ_SHARED, granule);
+  std::vector<u64> earlier, snooped, written, reads;
+  for (int port : others) {
+    earlier.push_back(granule_on(port, 131));
+    if (port != others.back()) snooped.push_back(granule_on(port, 132));
+    written.push_back(granule_on(port, 133));
+    for (int index = 0; index < 2; index++) reads.push_back(granule_on(port, 134, index));
+  }
+  for (const std::vector<u64>* group : {&earlier, &snooped, &written})
+    for (u64 held : *group) issue(b, owner_slice(held), SREQ_READ_UNIQUE, held);
+  settle(b);
+  for (const std::vector<u64>* group : {&earlier, &snooped, &written})
+    for (u64 held : *group) b.slices[owner_slice(held)]->store(held);
+
+  // Dirty snoops whose lines are free again before G is snooped
+  for (u64 held : earlier) b.home.cpu_request(0, Home::CPU_READ, held, FSNP_UNIQUE);
+  settle(b);
+
+  // Lines taken by writebacks, fills and snoop data while G is snooped. The WriteData of the
+  // writebacks spends the TXDAT credits first, so the snoop data stays in its lines.
+  b.home.cfg.hold_credits[2] = true;
+  for (int port : others) b.slices[port]->cfg.srsp_ready_prob = 0.05;
+  for (u64 held : written) issue(b, owner_slice(held), SREQ_WRITEBACK, held);
+  for (u64 fresh : reads) issue(b, owner_slice(fresh), SREQ_READ_SHARED, fresh);
+  b.run(140);
+  for (u64 held : snooped) b.home.cpu_request(0, Home::CPU_READ, held, FSNP_UNIQUE);
+  b.run(40);
+  arm(granule);
+  target = granule;
+  b.home.cpu_request(1, Home::CPU_READ, granule, FSNP_UNIQUE);
+  b.run_until([&] { return slice.dirty_once.taken != 0; }, 3000, "dirty answer for G");
+  int held_snoop = (answer_beats - snoop_beats) / 2, held_write = (wb_beats - write_beats) / 2;
+  int held_fill = (fill_beats - taken_beats) / 2;
+  b.run(100);
+  b.home.cfg.hold_credits[2] = false;
+  for (int port : others) b.slices[port]->cfg.srsp_ready_prob = 1;
+  settle(b, 20000);
+
+  if (slice.dirty_once.taken && slice.dirty_once.message_op == SSNP_UNIQUE)
+    printf("window: slice %d answered SSNP_UNIQUE id %d of G dirty in cycle %" PRIu64
+           ", other granules' data held in lines: %d snoop answers, %d writebacks, %d fills\n",
+           BROKEN, slice.dirty_once.message_id, slice.dirty_once.taken, held_snoop, held_write, held_fill);
+  else
+    b.env.error("test: snoop round, window not reached (dirty answer taken in cycle %" PRIu64 " for message op %d)",
+                slice.dirty_once.taken, slice.dirty_once.message_op);
+  if (held_snoop + held_write + held_fill == 0) b.env.error("test: snoop round, no other line held data at the dirty answer");
+  if (!snoop_answered)
+    b.env.error("test: snoop of G not answered");
+  else if (snoop_state != GS_I || snoop_data)
+    b.env.error("test: snoop of G answered in state %d with %d data beats, expected SnpResp I", snoop_state, snoop_data);
+  expect_state(b, BROKEN, granule, GS_I);
+  log.log(dirty_no_line(UNIT_SNOOP, granule));
+  log.check(b, "snoop round");
+  rearm(b, log);
+
+  // RECALL ROUND
+  // G and a dirty granule of slice 6 make the region the victim, as every other way holds three.
+  std::vector<u64> regions = conflict_regions(45, 9);
+  u64 recalled = granule_in(regions[0], BROKEN, 0);
+  u64 dirty = granule_in(regions[0], 6, 0);
+  issue(b, BROKEN, SREQ_READ_SHARED, recalled);
+  issue(b, 6, SREQ_READ_UNIQUE, dirty);
+  settle(b);
+  b.slices[6]->store(dirty);
+  for (int way = 1; way < 8; way++) {
+    for (int port : {way % 8, (way + 3) % 8, (way + 5) % 8}) issue(b, port, SREQ_READ_SHARED, granule_in(regions[way], port, 0));
+    settle(b);
+  }
+  arm(recalled);
+  size_t first_message = record.messages.size(), first_txreq = record.txreq.size();
+  u64 victim_read = granule_in(regions[8], 5, 0);
+  take_victim(b, regions);
+  for (int port : others)
+    if (port != 5) issue(b, port, SREQ_READ_SHARED, granule_on(port, 135));
+  b.run_until([&] { return slice.dirty_once.taken != 0; }, 5000, "dirty answer for the recalled granule");
+  settle(b, 20000);
+
+  if (slice.dirty_once.taken && slice.dirty_once.message_op == SSNP_RECALL)
+    printf("window: slice %d answered recall id %d of granule %" PRIx64 " dirty in cycle %" PRIu64 "\n", BROKEN,
+           slice.dirty_once.message_id, recalled, slice.dirty_once.taken);
+  else
+    b.env.error("test: recall round, window not reached (dirty answer taken in cycle %" PRIu64 " for message op %d)",
+                slice.dirty_once.taken, slice.dirty_once.message_op);
+  int messages[2] = {};
+  for (size_t index = first_message; index < record.messages.size(); index++)
+    if (record.messages[index].op == SSNP_RECALL) {
+      messages[0] += record.messages[index].granule == recalled;
+      messages[1] += record.messages[index].granule == dirty;
+    }
+  int writebacks[2] = {};
+  for (size_t index = first_txreq; index < record.txreq.size(); index++)
+    if (record.txreq[index].op == FREQ_WRITEBACK) {
+      writebacks[0] += granule_of(record.txreq[index].addr) == recalled;
+      writebacks[1] += granule_of(record.txreq[index].addr) == dirty;
+    }
+  if (messages[0] != 1 || messages[1] != 1)
+    b.env.error("test: %d recall messages for G and %d for the dirty granule, expected one each", messages[0], messages[1]);
+  if (writebacks[0] || writebacks[1] != 1)
+    b.env.error("test: %d WriteBackFull for G and %d for the dirty granule, expected none and one", writebacks[0], writebacks[1]);
+  expect_state(b, BROKEN, recalled, GS_I);
+  expect_state(b, 6, dirty, GS_I);
+  expect_state(b, 5, victim_read, GS_S);
+  log.log(dirty_no_line(UNIT_RECALL, recalled));
+  log.check(b, "recall round");
+
+  b.flush_and_check();
+  for (u64 checked : {granule, recalled})
+    for (int w = 0; w < WORDS; w++)
+      if (stray.count(b.home.memory(checked).word[w])) b.env.error("test: home memory of %" PRIx64 " holds the stray pattern", checked);
+  b.monitor = previous;
+}, false, 150000);
 
 }  // namespace tb
