@@ -1109,5 +1109,255 @@ TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeb
   b.flush_and_check();
 }, false, 400000);
 
+
+// SNOOP AGAINST AN ATOMIC'S GRANULE RECALL
+// Slice 1 owns G and slice 6 holds N of G's region shared. In the near
+// variant slices 2 and 3 run ADDs on G, so the atomic unit holds its line,
+// and slices 3, 4 and 5 send more ADDs two cycles after slice 1's ReadUnique
+// of G. In the far variant snoops take the line from under queued ADDs until
+// G is far, and slices 2 to 5 keep ADDs queued throughout. Either way an
+// atomic checked after the read's CompAck finds slice 1 holding G and starts
+// a granule recall, whose message waits until the slice has taken its fill.
+// Slice 1 stores to G as soon as it holds it, and a CPU read snoops G
+// (SnpUnique) 0 to 12 cycles after that CompAck, and its answer must carry
+// the slice's dirty data in SnpRespData I. The ports do not show when the
+// recall starts, so a round is in the window when SSNP_UNIQUE reaches slice 1
+// after its fill and ahead of any recall message, while atomics of G are
+// queued and none has gone to the home since the read.
+struct GranuleRecallSnoop {
+  u64 granule = 0;
+  bool armed = false;       // slice 1's ReadUnique has been issued
+  int read_txn = -1;
+  int read_dbid = -1;
+  u64 ack_cycle = 0;
+  u64 fill_taken = 0;       // last beat of SRSP_DATA accepted by slice 1
+  u64 forward_cycle = 0;    // SSNP_UNIQUE to slice 1
+  u64 recall_cycle = 0;     // first SSNP_RECALL of G
+  int message_id = -1;      // first message of G to slice 1
+  int queued_at_forward = 0;
+  int home_requests = 0;    // acquisitions and far atomics of G after slice 1's read
+  int first_request_op = -1;
+  int home_requests_at_forward = 0;
+  Data slice_data;
+  int slice_beats = 0;
+  int snoop_txn = -1;
+  u64 snoop_cycle = 0;
+  u64 answered_cycle = 0;
+  bool answer_data = false;
+  int answer_state = -1;
+  int valid_beats = 0;
+  Data answer;
+};
+
+void watch_recall_snoop(Bench& b, GranuleRecallSnoop& watch, const std::vector<int>& atomic_ports) {
+  auto previous = b.monitor;
+  b.monitor = [&b, &watch, atomic_ports, previous](const AgentIn& in, const AgentOut& out) {
+    if (previous) previous(in, out);
+    if (!watch.armed) return;
+    u64 now = b.env.cycle;
+    u64 granule = watch.granule;
+
+    // Slice 1's read, its CompAck and the fill
+    if (out.txreq_valid && granule_of(out.txreq.addr) == granule &&
+        (out.txreq.op == FREQ_READ_UNIQUE || out.txreq.op == FREQ_ATOMIC)) {
+      if (watch.read_txn < 0 && out.txreq.op == FREQ_READ_UNIQUE)
+        watch.read_txn = out.txreq.txn;
+      else if (watch.read_txn >= 0 && !watch.home_requests++)
+        watch.first_request_op = out.txreq.op;
+    }
+    if (in.rxdat_valid && in.rxdat.op == FDAT_COMP_DATA && in.rxdat.txn == watch.read_txn && watch.read_dbid < 0)
+      watch.read_dbid = in.rxdat.dbid;
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_COMP_ACK && watch.read_dbid >= 0 && out.txrsp.txn == watch.read_dbid &&
+        !watch.ack_cycle)
+      watch.ack_cycle = now;
+    if (out.srsp_valid[1] && in.srsp_ready[1] && out.srsp[1].op == SRSP_DATA && out.srsp[1].last && watch.ack_cycle &&
+        !watch.fill_taken)
+      watch.fill_taken = now;
+
+    // Messages of G and slice 1's answer to the first
+    if (out.ssnp_valid[1] && in.ssnp_ready[1] && out.ssnp[1].granule == granule) {
+      if (watch.message_id < 0) watch.message_id = out.ssnp[1].id;
+      if (out.ssnp[1].op == SSNP_RECALL && !watch.recall_cycle) watch.recall_cycle = now;
+      if (out.ssnp[1].op == SSNP_UNIQUE && !watch.forward_cycle) {
+        watch.forward_cycle = now;
+        watch.home_requests_at_forward = watch.home_requests;
+        for (int port : atomic_ports) watch.queued_at_forward += b.slices[port]->atomic_pending(granule);
+      }
+    }
+    if (in.ssnp_rsp_valid[1] && out.ssnp_rsp_ready[1] && in.ssnp_rsp[1].id == watch.message_id && in.ssnp_rsp[1].dirty &&
+        watch.slice_beats < 2) {
+      const SSnpRsp& flit = in.ssnp_rsp[1];
+      for (int w = 0; w < BEAT_WORDS; w++) watch.slice_data.word[4 * flit.beat + w] = flit.data[w];
+      watch.slice_data.poison |= (flit.poison & 15) << (4 * flit.beat);
+      watch.slice_beats++;
+    }
+
+    // The home's snoop and its answer
+    if (in.rxsnp_valid && in.rxsnp.granule == granule && watch.snoop_txn < 0) {
+      watch.snoop_txn = in.rxsnp.txn;
+      watch.snoop_cycle = now;
+    }
+    if (watch.snoop_txn < 0 || watch.answered_cycle) return;
+    if (out.txrsp_valid && out.txrsp.op == FTXRSP_SNP_RESP && out.txrsp.txn == watch.snoop_txn) {
+      watch.answered_cycle = now;
+      watch.answer_state = out.txrsp.state;
+    }
+    if (out.txdat_valid && out.txdat.op == FDAT_SNP_RESP_DATA && out.txdat.txn == watch.snoop_txn) {
+      watch.valid_beats += out.txdat.data_valid;
+      for (int w = 0; w < BEAT_WORDS; w++) watch.answer.word[4 * out.txdat.beat + w] = out.txdat.data[w];
+      watch.answer.poison |= (out.txdat.poison & 15) << (4 * out.txdat.beat);
+      if (out.txdat.beat == 1) {
+        watch.answered_cycle = now;
+        watch.answer_data = true;
+        watch.answer_state = out.txdat.state;
+      }
+    }
+  };
+}
+
+bool atomics_done(Bench& b) {
+  for (auto& slice : b.slices)
+    if (slice->atomics_outstanding()) return false;
+  return true;
+}
+
+enum class RecallRound { IN_WINDOW, FORWARDED, MESSAGE_FIRST, NO_MESSAGE };
+
+RecallRound granule_recall_round(Bench& b, bool far, int delay) {
+  constexpr int OWNER = 1, HOLDER = 6;
+  const char* variant = far ? "far" : "near";
+  u64 region = region_number((far ? 200 : 180) + delay);
+  u64 granule = granule_in(region, OWNER, 0);
+  u64 present = granule_in(region, HOLDER, 0);
+  const std::vector<int> atomic_ports = far ? std::vector<int>{2, 3, 4, 5} : std::vector<int>{3, 4, 5};
+  auto saved_monitor = b.monitor;
+  auto saved_drive = b.pre_drive;
+  issue(b, HOLDER, SREQ_READ_SHARED, present);
+  settle(b);
+  b.home.cfg.latency = 15;
+
+  GranuleRecallSnoop watch;
+  watch.granule = granule;
+  watch_recall_snoop(b, watch, atomic_ports);
+  bool feeding = false, stored = false, requested = false;
+  int far_atomics = 0;
+  b.pre_drive = [&](AgentIn& in) {
+    if (saved_drive) saved_drive(in);
+    if (feeding)
+      for (int port : atomic_ports)
+        if (b.slices[port]->atomics_outstanding() < 4)
+          b.slices[port]->atomic((granule << 6) | u64(8 * port), AOP_ADD, 1, b.env.rng.next() | 3);
+    if (watch.armed && !stored && b.slices[OWNER]->state(granule) == GS_U) stored = b.slices[OWNER]->store(granule);
+  };
+  auto inner = b.monitor;
+  b.monitor = [&](const AgentIn& in, const AgentOut& out) {
+    inner(in, out);
+    if (out.txreq_valid && out.txreq.op == FREQ_ATOMIC && granule_of(out.txreq.addr) == granule) far_atomics++;
+    if (!requested && watch.ack_cycle && b.env.cycle >= watch.ack_cycle + u64(delay)) {
+      requested = true;
+      b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+    }
+  };
+
+  // Atomic line of G, or G far
+  if (far) {
+    feeding = true;
+    for (int cycle = 0; cycle < 6000 && !far_atomics; cycle++) {
+      if (cycle % 25 == 10) b.home.cpu_request(cycle % 2, Home::CPU_READ, granule, FSNP_UNIQUE);
+      b.run(1);
+    }
+    b.run(100);
+    if (!far_atomics) b.env.error("test: far, delay %d: G did not go far within 6,000 cycles", delay);
+  } else {
+    for (int port : {2, 3})
+      if (!b.slices[port]->atomic((granule << 6) | u64(8 * (port - 2)), AOP_ADD, 1, 0x100 + u64(port)))
+        b.env.error("test: near, delay %d: slice %d refused an atomic", delay, port);
+    b.run_until([&] { return atomics_done(b); }, 2000, "results of the first atomics");
+  }
+
+  // Slice 1's read, with atomics behind it
+  watch.armed = true;
+  issue(b, OWNER, SREQ_READ_UNIQUE, granule);
+  if (!far) {
+    b.run(2);
+    for (int port : atomic_ports)
+      if (!b.slices[port]->atomic((granule << 6) | u64(8 * (port - 3)), AOP_ADD, 1, 0x3000u << port))
+        b.env.error("test: near, delay %d: slice %d refused an atomic", delay, port);
+  }
+  b.run_until([&] { return watch.answered_cycle != 0; }, 3000, "answer to the snoop of G");
+  feeding = false;
+  b.run_until([&] { return atomics_done(b); }, 5000, "results of the atomics of G");
+  settle(b, 5000);
+  b.monitor = saved_monitor;
+  b.pre_drive = saved_drive;
+
+  bool forwarded = watch.forward_cycle && (!watch.recall_cycle || watch.forward_cycle < watch.recall_cycle);
+  bool window = forwarded && watch.fill_taken && watch.forward_cycle > watch.fill_taken && watch.queued_at_forward &&
+                !watch.home_requests_at_forward;
+  printf("%s, delay %2d: CompAck %" PRIu64 ", fill taken %" PRIu64 ", RXSNP %" PRIu64 ", SSNP_UNIQUE %" PRIu64
+         ", SSNP_RECALL %" PRIu64 ", %d ports with atomics queued, answered %" PRIu64 " %s %s%s\n",
+         variant, delay, watch.ack_cycle, watch.fill_taken, watch.snoop_cycle, watch.forward_cycle, watch.recall_cycle,
+         watch.queued_at_forward, watch.answered_cycle, watch.answer_data ? "SnpRespData" : "SnpResp",
+         watch.answer_state >= 0 ? gstate_name(watch.answer_state) : "-", window ? " (in the window)" : "");
+
+  // The atomics behind the read went the variant's way
+  int expected_op = far ? FREQ_ATOMIC : FREQ_READ_UNIQUE;
+  if (watch.first_request_op != expected_op)
+    b.env.error("test: %s, delay %d: the atomics of G behind slice 1's read went to the home as %s, expected %s", variant, delay,
+                watch.first_request_op >= 0 ? freq_name(watch.first_request_op) : "nothing", freq_name(expected_op));
+
+  // The slice's dirty data in the snoop's answer, and no protocol error
+  if (!stored) b.env.error("test: %s, delay %d: slice 1 never held G unique", variant, delay);
+  if (watch.slice_beats != 2)
+    b.env.error("test: %s, delay %d: slice 1 did not answer its first message for G with dirty data", variant, delay);
+  if (!watch.answered_cycle)
+    b.env.error("test: %s, delay %d: snoop of G not answered", variant, delay);
+  else if (!watch.answer_data || watch.answer_state != GS_I)
+    b.env.error("test: %s, delay %d: snoop of G answered %s %s, expected SnpRespData I with slice 1's data", variant, delay,
+                watch.answer_data ? "SnpRespData" : "SnpResp", watch.answer_state >= 0 ? gstate_name(watch.answer_state) : "-");
+  else if (watch.valid_beats != 2 || watch.answer != watch.slice_data)
+    b.env.error("test: %s, delay %d: SnpRespData with %d valid beats carries %s, slice 1 returned %s", variant, delay,
+                watch.valid_beats, watch.answer.str().c_str(), watch.slice_data.str().c_str());
+  if (irq_raw_bit(b, reg::PROTOCOL)) b.env.error("test: %s, delay %d: IRQ_RAW shows a slice protocol error", variant, delay);
+  u32 count = b.apb_read(reg::CNT_PROTOCOL);
+  if (count) b.env.error("test: %s, delay %d: CNT_PROTOCOL reads %u, expected 0", variant, delay, count);
+  u32 info = b.apb_read(reg::ERR_INFO);
+  if (info & 1) b.env.error("test: %s, delay %d: ERR_INFO reads %08x, expected no capture", variant, delay, info);
+
+  // Lines back to the home
+  b.home.cpu_request(1, Home::CPU_READ, granule, FSNP_UNIQUE);
+  settle(b, 5000);
+  for (auto& slice : b.slices) slice->flush();
+  settle(b, 20000);
+  b.home.cfg.latency = 96;
+  if (window) return RecallRound::IN_WINDOW;
+  if (forwarded) return RecallRound::FORWARDED;
+  return watch.recall_cycle ? RecallRound::MESSAGE_FIRST : RecallRound::NO_MESSAGE;
+}
+
+// Each sweep must show both sides of the window, a snoop forwarded while the
+// recall waited and a later one behind the recall message.
+TestRegistration snoop_dirty_granule_recall("snoop_dirty_granule_recall", [](Bench& b) {
+  start(b);
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.allow_far_atomics = true;
+  b.snoop_bound(Bench::Recalls::VICTIM);
+  b.home.cfg.unique_on_shared_prob = 0;
+  b.home.cfg.extra_snoop_prob = 0;
+  for (bool far : {false, true}) {
+    int in_window = 0, message_first = 0;
+    for (int delay = 0; delay <= 12; delay++) {
+      RecallRound outcome = granule_recall_round(b, far, delay);
+      in_window += outcome == RecallRound::IN_WINDOW;
+      message_first += outcome == RecallRound::MESSAGE_FIRST;
+    }
+    printf("%s: %d of 13 snoops forwarded while the granule recall waited, %d after its message\n", far ? "far" : "near",
+           in_window, message_first);
+    if (!in_window) b.env.error("test: cover not reached: no %s snoop forwarded while the granule recall waited", far ? "far" : "near");
+    if (!message_first) b.env.error("test: cover not reached: no %s snoop after the granule recall's message", far ? "far" : "near");
+  }
+  b.flush_and_check();
+}, false, 400000);
+
 }  // namespace
 }  // namespace tb
