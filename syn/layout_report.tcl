@@ -19,7 +19,24 @@ report_checks -path_delay min -corner BC -group_path_count 5
 check_setup -verbose -unconstrained_endpoints
 
 # DESIGN RULES
-report_check_types -max_slew -max_capacitance -max_fanout -violators
+# The counts of sta take every corner at once, so each corner's count is taken from its own list
+# of violators. The corner counts must agree with those of sta, which a list in another form
+# would not, and the limit of the worst check is printed to show that there is a limit at all.
+proc violators {check corner} {
+  sta::redirect_string_begin
+  report_check_types -$check -violators -corner $corner
+  set listing [sta::redirect_string_end]
+  puts -nonewline $listing
+  return [regexp -all {\(VIOLATED\)} $listing]
+}
+
+foreach check {slew capacitance fanout} {
+  foreach corner $::env(CORNERS) {
+    puts "figure ${check}_violators_$corner [violators max_$check $corner]"
+  }
+  puts "figure ${check}_violators_all [sta::max_${check}_violation_count]"
+  puts "figure ${check}_limit [sta::max_${check}_check_limit]"
+}
 
 # WIRING
 # A net with two or more pins and no wire was left unrouted.
