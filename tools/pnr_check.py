@@ -7,9 +7,12 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+RULES = ("slew", "capacitance", "fanout")
+JUDGED_RULES = ("slew", "capacitance")
 NEEDED = ["routed_nets", "unrouted_nets", "instances", "core_area"] + [
     f"{kind}_{corner}" for corner in CORNERS
-    for kind in ("setup_wns", "hold_wns", "setup_tns", "hold_tns")]
+    for kind in ("setup_wns", "hold_wns", "setup_tns", "hold_tns")] + [
+    f"{rule}_{part}" for rule in RULES for part in ("violators_WC", "violators_BC", "violators_all", "limit")]
 
 
 def fail(message):
@@ -48,6 +51,24 @@ def count_drc(flow, unit):
     if not passes:
         fail("route log has no violation count")
     return max(listed, int(passes[-1]))
+
+
+def rule_misses(figures):
+    # sta counts a pin once however many corners it fails at, so its count lies between the
+    # largest corner count and their sum. A limit of 1e30 is sta's mark for none at all.
+    misses = []
+    for rule in RULES:
+        counts = [int(figures[f"{rule}_violators_{corner}"]) for corner in CORNERS]
+        if not max(counts) <= figures[f"{rule}_violators_all"] <= sum(counts):
+            fail(f"max {rule} violators by corner {counts} disagree with the "
+                 f"{int(figures[f'{rule}_violators_all'])} of sta")
+        if rule not in JUDGED_RULES:
+            continue
+        if figures[f"{rule}_limit"] >= 1e29:
+            fail(f"no max {rule} limit applies")
+        misses += [f"{count} max {rule} violators at {corner}"
+                   for corner, count in zip(CORNERS, counts) if count]
+    return misses
 
 
 def unconstrained(log):
@@ -89,12 +110,14 @@ def main():
         misses.append(f"{figures['drc']} routing DRC violations")
     if figures["unconstrained_endpoints"]:
         misses.append(f"{figures['unconstrained_endpoints']} unconstrained endpoints")
+    misses += rule_misses(figures)
 
     print(f"{unit}: {int(figures['instances'])} instances, core {figures['core_area']:.1f} um2, "
           f"{int(figures['routed_nets'])} nets routed, {figures['drc']} DRC")
     for corner in CORNERS:
         print(f"  {corner}: setup {figures[f'setup_wns_{corner}']:.1f} ps, "
-              f"hold {figures[f'hold_wns_{corner}']:.1f} ps")
+              f"hold {figures[f'hold_wns_{corner}']:.1f} ps, max slew, capacitance and fanout violators "
+              + " ".join(str(int(figures[f"{rule}_violators_{corner}"])) for rule in RULES))
     if misses:
         fail("; ".join(misses))
 

@@ -7,7 +7,8 @@ import sys
 
 STEPS = ("synth", "layout", "report", "equiv", "gates")
 FIGURES = ("synth_cells", "synth_area", "setup_wns_WC", "setup_tns_WC", "hold_wns_WC", "setup_wns_BC",
-           "hold_wns_BC", "drc")
+           "hold_wns_BC", "slew_violators_WC", "capacitance_violators_WC", "slew_violators_BC",
+           "capacitance_violators_BC", "fanout_violators_all", "drc")
 
 
 def read_unit(pnr_dir, unit):
@@ -59,7 +60,7 @@ def main():
         sys.exit("usage: pnr_summary.py [--passed] PNR_DIR UNIT..")
     pnr_dir, units = arguments[0], arguments[1:]
     print(f"{'unit':18} {'cells':>7} {'area':>8} {'WC setup':>9} {'WC TNS':>8} {'WC hold':>8} {'BC setup':>9} "
-          f"{'BC hold':>8} {'DRC':>4} {'wall':>6}  result")
+          f"{'BC hold':>8} {'slew WC/BC':>10} {'cap WC/BC':>10} {'fanout':>6} {'DRC':>4} {'wall':>6}  result")
     incomplete = []
     for unit in units:
         steps, figures, stamp, wall, reused, problems = read_unit(pnr_dir, unit)
@@ -68,13 +69,17 @@ def main():
         def show(name, form="{:.1f}"):
             return form.format(figures[name]) if name in figures else "-"
 
+        def both(rule):
+            return "/".join(show(f"{rule}_violators_{corner}", "{:.0f}") for corner in ("WC", "BC"))
+
         result = f"failed {', '.join(failed)}" if failed else "passed"
         if stamp:
             result += f", reused, stamp of {stamp}" if reused else f", stamp of {stamp}"
         minutes = f"{int(wall) / 60:.1f}m" if wall and wall.isdigit() else "-"
         print(f"{unit:18} {show('synth_cells', '{:d}'):>7} {show('synth_area'):>8} "
               f"{show('setup_wns_WC'):>9} {show('setup_tns_WC'):>8} {show('hold_wns_WC'):>8} "
-              f"{show('setup_wns_BC'):>9} {show('hold_wns_BC'):>8} {show('drc', '{:d}'):>4} {minutes:>6}  {result}")
+              f"{show('setup_wns_BC'):>9} {show('hold_wns_BC'):>8} {both('slew'):>10} {both('capacitance'):>10} "
+              f"{show('fanout_violators_all', '{:.0f}'):>6} {show('drc', '{:d}'):>4} {minutes:>6}  {result}")
         if failed:
             problems.append("failed " + ", ".join(f"{step} ({steps[step]})" for step in failed))
         if problems:
