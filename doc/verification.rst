@@ -230,7 +230,7 @@ planted faults run in ``make mutants`` (see Planted faults).
      - ``rpf_dir_arb``, every ``STARVE_LIMIT`` from 0 to 255
      - k-induction, k = 4
    * - ``dir_decide``
-     - a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a snoop lookup writes nothing; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks
+     - a snoop is answered from the directory, and answered I, only when no slice can hold the granule and no atomic line or claim holds its data; a forwarded snoop goes to the slice as the snoop the fabric sent (SnpShared, SnpUnique or SnpCleanInvalid); a forwarded snoop reports U, or a lost state, wherever the hit way, an uncorrectable way, a quarantined miss or a recall entry says the slice may hold the granule U, so its answer gets a data line; a snoop lookup writes nothing; a writeback check that completes with a sound way holding the granule and no recall entry on it leaves the granule I, whether it found U or S; a snoop outcome writes what the slice keeps and never raises the state; a granule's row state drops only at a snoop outcome, a writeback or Evict check of that granule, a recall release, or when the whole way goes to a recall entry with its states; a completion writes the granted state; recall commands that clear a granule of a recall entry come only from snoop and recall outcomes and writeback and Evict checks
      - ``rpf_dir_decide`` as built (8 ways, 32 granules a region), every input
      - exhaustive, combinational
    * - ``fence``
