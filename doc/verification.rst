@@ -109,14 +109,12 @@ the 1,800 s wall-clock limit while their crossbar testbench built, and the kerne
 of M16 when memory ran out. The time-out had ended only the ``make`` of each test, and its
 compilers went on beside the proofs.
 
-``.ci/run`` on a fresh clone of 5b22d9a with an empty ``HOME``, on the eight-core machine while
-layout runs and a two-core ``.ci/run`` shared it, passed every step in 1,500 s: lint 55 s, elab
-6 s, formal 124 s (16 tasks proved), test 832 s (22 targets, all 217 top-level runs passing),
-coverage 68 s and mutants 410 s (50 of 50: 38 rows and the 12 tests' unchanged runs, taken from
-``make test``, six proofs holding, M13 and M16 also failing their tests, and M37 waived). The same
-``.ci/run`` on a fresh clone of 5b22d9a pinned to two cores (``taskset -c 0,1``, so
-``nproc`` gave 2), with the layout runs on the other six cores, passed in 3,113 s: lint 45 s,
-elab 6 s, formal 119 s, test 1,681 s, coverage 59 s and mutants 1,199 s (50 of 50).
+``.ci/run`` on a fresh clone of 4d1f58f with an empty ``HOME``, pinned to two cores
+(``taskset -c 0,1``, so ``nproc`` gave 2) on the eight-core machine with nothing else running,
+passed every step in 2,603 s: lint 39 s, elab 5 s, formal 103 s (16 tasks proved), test 1,397 s
+(22 targets, all 221 top-level runs passing), coverage 53 s and mutants 1,001 s (50 of 50: 38 rows
+and the 12 tests' unchanged runs, taken from ``make test``, six proofs holding, and M37 waived).
+Release 1.1's runs on 5b22d9a took 1,500 s on eight cores, beside layout runs, and 3,113 s on two.
 
 Before these changes we ran ``make mutants`` three times, beside other engineers' builds:
 
@@ -348,8 +346,9 @@ Coverage
 
 Coverage is measured by ``make coverage`` over the counts that the builds of ``make test`` write,
 on the files of ``rtl/rpf.f``, against the requirements' 90% of lines and of branches. The last
-run, in the ``.ci/run`` on 5b22d9a, merged the counts of every unit run and all 217 top-level
-runs and measured 99.2% of lines (4,898 of 4,938) and 98.7% of branches (1,625 of 1,646). The
+run, in the two-core ``.ci/run`` on 4d1f58f, merged the counts of every unit run and all 221
+top-level runs and measured 99.3% of lines (4,911 of 4,947) and 98.9% of branches (1,636 of
+1,654). The
 12 rows of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 176 cover
 points of the test plan, the float unit testbench's operand classes included, 175 were hit, and
 the last is waived with its reason in ``dv/cov/cover_waivers.tsv``. ``c_snoop_supersedes_writeback`` is no longer reached since
