@@ -65,6 +65,12 @@ void issue(Bench& b, int slice, int op, u64 granule) {
 
 bool settle(Bench& b, int limit) { return b.drain(limit); }
 
+bool atomics_answered(Bench& b) {
+  for (auto& slice : b.slices)
+    if (slice->atomics_outstanding()) return false;
+  return true;
+}
+
 void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
     b.env.error("test: slice %d holds granule %" PRIx64 " %s, expected %s", slice, granule,
@@ -1217,12 +1223,7 @@ static void atomic_add_storm(Bench& b, bool snoops) {
   b.slices[3]->store(granule);
   int next_bit = 0;
   int losses = 0;
-  auto all_answered = [&] {
-    for (auto& slice : b.slices)
-      if (slice->atomics_outstanding()) return false;
-    return true;
-  };
-  while (next_bit < 64 || !all_answered()) {
+  while (next_bit < 64 || !atomics_answered(b)) {
     for (int slice = 0; slice < NUM_SLICES && next_bit < 64; slice++)
       if (b.slices[slice]->atomics_outstanding() < 4 && b.slices[slice]->atomic(addr, AOP_ADD, 1, 1ull << next_bit))
         next_bit++;

@@ -64,16 +64,10 @@ void use_atomics(Bench& b) {
   b.ref.cfg.allow_far_atomics = true;
 }
 
-bool all_answered(Bench& b) {
-  for (auto& slice : b.slices)
-    if (slice->atomics_outstanding()) return false;
-  return true;
-}
-
 // A snoop takes every atomic line back, so the data that left can be held to
 // the results.
 void take_lines(Bench& b, const std::vector<u64>& granules) {
-  b.run_until([&] { return all_answered(b); }, 40000, "atomic results");
+  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
   for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
   settle(b, 40000);
 }
@@ -304,7 +298,7 @@ static void acquire_snoop(Bench& b, bool retry) {
 
   on_txreq(b, FREQ_READ_UNIQUE, granule, cpu_first);
   b.slices[1]->atomic(addr, AOP_ADD, 1, 3);
-  b.run_until([&] { return all_answered(b); }, 3000, "first atomic");
+  b.run_until([&] { return atomics_answered(b); }, 3000, "first atomic");
   settle(b, 3000);
   b.home.cfg.retry_prob = 0;
 
@@ -442,7 +436,7 @@ static TestRegistration atomic_port_order("atomic_port_order", [](Bench& b) {
     u64 granule = granule_on(slice, 78);
     granules.push_back(granule);
     for (int count = 0; count < 4; count++) b.slices[slice]->atomic(granule << 6, AOP_SWAP, 1, 0x5000 + u64(count));
-    b.run_until([&] { return all_answered(b); }, 3000, "atomic results");
+    b.run_until([&] { return atomics_answered(b); }, 3000, "atomic results");
   }
   take_lines(b, granules);
 
@@ -456,7 +450,7 @@ static TestRegistration atomic_port_order("atomic_port_order", [](Bench& b) {
         if (!b.slices[slice]->atomic(swap ? base : base | 8, swap ? AOP_SWAP : AOP_ADD, 1, operand))
           b.env.error("test: slice %d refused atomic %d", slice, count);
       }
-    b.run_until([&] { return all_answered(b); }, 5000, "atomic results");
+    b.run_until([&] { return atomics_answered(b); }, 5000, "atomic results");
   }
   take_lines(b, {granule});
   b.flush_and_check();
@@ -510,7 +504,7 @@ static void slice_meets_line(Bench& b, int op, bool during_acquisition) {
   if (during_acquisition) on_txreq(b, FREQ_READ_UNIQUE, granule, request);
   for (int slice = 0; slice < NUM_SLICES; slice++)
     if (slice != 3) b.slices[slice]->atomic(addr, AOP_XOR, 1, 0x1111ull << (4 * slice));
-  b.run_until([&] { return all_answered(b); }, 3000, "atomic results");
+  b.run_until([&] { return atomics_answered(b); }, 3000, "atomic results");
   u64 begin = b.env.cycle;
   if (!during_acquisition) request();
   settle(b, 20000);

@@ -66,12 +66,6 @@ void use_atomics(Bench& b) {
   b.ref.cfg.allow_far_atomics = true;
 }
 
-bool atomics_answered(Bench& b) {
-  for (auto& slice : b.slices)
-    if (slice->atomics_outstanding()) return false;
-  return true;
-}
-
 // Snoops take the atomic line of the address every 25 cycles while the other
 // slices keep atomics queued, until a far atomic leaves or the limit passes.
 bool drive_far(Bench& b, const CornerTap& seen, u64 addr, int limit, int skip_slice) {

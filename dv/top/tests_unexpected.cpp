@@ -14,15 +14,9 @@ static void use_atomics(Bench& b) {
   b.ref.cfg.allow_far_atomics = true;
 }
 
-static bool all_answered(Bench& b) {
-  for (auto& slice : b.slices)
-    if (slice->atomics_outstanding()) return false;
-  return true;
-}
-
 // A snoop takes the atomic line back, so the data that left can be held to the results.
 static void take_lines(Bench& b, const std::vector<u64>& granules) {
-  b.run_until([&] { return all_answered(b); }, 40000, "atomic results");
+  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
   for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
   settle(b, 40000);
 }
@@ -506,7 +500,7 @@ static TestRegistration first_error_slice_ports("first_error_slice_ports", [](Be
     b.run(24);
     snprintf(when, sizeof when, "round %d, a later event", index);
     log.check(b, when);
-    if (round.poison_port >= 0 && !round.writeback) b.run_until([&] { return all_answered(b); }, 5000, "atomic result");
+    if (round.poison_port >= 0 && !round.writeback) b.run_until([&] { return atomics_answered(b); }, 5000, "atomic result");
     index++;
   }
   b.monitor = previous;

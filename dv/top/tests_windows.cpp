@@ -559,11 +559,7 @@ TestRegistration recall_timeout_wb_traffic("recall_timeout_wb_traffic", [](Bench
   b.pre_drive = nullptr;
   b.monitor = base;
   b.stop_traffic();
-  b.run_until([&] {
-    for (auto& slice : b.slices)
-      if (slice->atomics_outstanding()) return false;
-    return true;
-  }, 20000, "atomic results");
+  b.run_until([&] { return atomics_answered(b); }, 20000, "atomic results");
   for (u64 line : atomic_granules) b.home.cpu_request(0, Home::CPU_READ, line, FSNP_UNIQUE);
   settle(b, 20000);
   int results = 0;
@@ -1215,12 +1211,6 @@ void watch_recall_snoop(Bench& b, GranuleRecallSnoop& watch, const std::vector<i
   };
 }
 
-bool atomics_done(Bench& b) {
-  for (auto& slice : b.slices)
-    if (slice->atomics_outstanding()) return false;
-  return true;
-}
-
 enum class RecallRound { IN_WINDOW, FORWARDED, MESSAGE_FIRST, NO_MESSAGE };
 
 RecallRound granule_recall_round(Bench& b, bool far, int delay) {
@@ -1272,7 +1262,7 @@ RecallRound granule_recall_round(Bench& b, bool far, int delay) {
     for (int port : {2, 3})
       if (!b.slices[port]->atomic((granule << 6) | u64(8 * (port - 2)), AOP_ADD, 1, 0x100 + u64(port)))
         b.env.error("test: near, delay %d: slice %d refused an atomic", delay, port);
-    b.run_until([&] { return atomics_done(b); }, 2000, "results of the first atomics");
+    b.run_until([&] { return atomics_answered(b); }, 2000, "results of the first atomics");
   }
 
   // Slice 1's read, with atomics behind it
@@ -1286,7 +1276,7 @@ RecallRound granule_recall_round(Bench& b, bool far, int delay) {
   }
   b.run_until([&] { return watch.answered_cycle != 0; }, 3000, "answer to the snoop of G");
   feeding = false;
-  b.run_until([&] { return atomics_done(b); }, 5000, "results of the atomics of G");
+  b.run_until([&] { return atomics_answered(b); }, 5000, "results of the atomics of G");
   settle(b, 5000);
   b.monitor = saved_monitor;
   b.pre_drive = saved_drive;
