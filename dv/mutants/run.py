@@ -411,14 +411,18 @@ def run_one(row):
     copy = prepare(row)
     if copy is None:
         return "line-gone", ""
-    for test in row["tests"]:
-        outcome = run_test(copy, test, row["id"])
-        if outcome is None:
-            return "wall-timeout", test
-        code, log = outcome
-        if code != 0:
-            return ("no-build" if BUILD_ERROR.search(log) else "killed"), test
-    return "survived", ""
+    try:
+        for test in row["tests"]:
+            outcome = run_test(copy, test, row["id"])
+            if outcome is None:
+                return "wall-timeout", test
+            code, log = outcome
+            if code != 0:
+                return ("no-build" if BUILD_ERROR.search(log) else "killed"), test
+        return "survived", ""
+    finally:
+        # The builds of all copies together would fill a small disk; the test logs stay
+        shutil.rmtree(copy / "build", ignore_errors=True)
 
 
 def equiv_script(ident):
