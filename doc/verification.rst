@@ -20,7 +20,9 @@ memory:
   ``Makefile``. The top-level runs (``TOP_JOBS``) take every core, because one run is small.
 - ``make coverage`` is one merge, run alone.
 - ``make mutants`` runs ``MUTANT_JOBS`` jobs, one per core, and places them by their peak
-  memory itself (see Planted faults).
+  memory itself (see Planted faults). Each planted fault's copy removes its build folder once its
+  tests end. A fresh clone held 5.0 GiB after ``.ci/run`` on 3d64190, so CI needs about that much
+  free disk.
 
 Every Verilated build goes through ccache (``build/ccache``, installed by ``.ci/run``). A planted
 fault's copy hits it for the simulator's run-time library only. The simulator flattens the design
@@ -114,7 +116,9 @@ compilers went on beside the proofs.
 passed every step in 2,603 s: lint 39 s, elab 5 s, formal 103 s (16 tasks proved), test 1,397 s
 (22 targets, all 221 top-level runs passing), coverage 53 s and mutants 1,001 s (50 of 50: 38 rows
 and the 12 tests' unchanged runs, taken from ``make test``, six proofs holding, and M37 waived).
-Release 1.1's runs on 5b22d9a took 1,500 s on eight cores, beside layout runs, and 3,113 s on two.
+On 3d64190 the same run on eight cores, beside a top-level seed sweep on two cores, passed every
+step in 1,087 s. Release 1.1's runs on 5b22d9a took 1,500 s on eight cores, beside layout runs,
+and 3,113 s on two.
 
 Before these changes we ran ``make mutants`` three times, beside other engineers' builds:
 
