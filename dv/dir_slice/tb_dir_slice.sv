@@ -648,12 +648,15 @@ module tb_dir_slice;
       end
 
       DOP_SNP_OUTCOME: begin
-        if (rcl_live && op.state == GS_I && rcl_gs != GS_I && !rcl_claimed) begin
+        // An answer of I ends the entry's granule, one of S lowers a granule it holds U
+        if (rcl_live && !rcl_claimed && ((op.state == GS_I && rcl_gs != GS_I) ||
+                                         (op.state == GS_S && rcl_gs == GS_U))) begin
           if (fresh) begin
             code = DRES_REPLAY;
           end else begin
             e.rcl_cmd_valid = 1;
-            e.rcl_cmd = '{cmd: RCMD_GONE_CLEAN, entry: rcl_entry, granule: op.granule};
+            e.rcl_cmd = '{cmd: (op.state == GS_I) ? RCMD_GONE_CLEAN : RCMD_SET_SHARED,
+                          entry: rcl_entry, granule: op.granule};
           end
         end
         if (code == DRES_DONE && normal_hit && dir_gs != GS_I) begin
@@ -1093,6 +1096,7 @@ module tb_dir_slice;
       RCMD_CLAIM_BY_WB: m_rcl_gs[entry][gidx] = GS_I;
       RCMD_DISCARD: m_rcl_msg[entry][gidx] = 0;
       RCMD_SET_UNIQUE: m_rcl_gs[entry][gidx] = GS_U;
+      RCMD_SET_SHARED: m_rcl_gs[entry][gidx] = GS_S;
       RCMD_TAKEN: m_rcl_claimed[entry][gidx] = 0;
       RCMD_RELEASE: begin
         m_rcl_used[entry] = 0;

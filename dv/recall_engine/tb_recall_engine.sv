@@ -252,6 +252,7 @@ module tb_recall_engine;
   int ue_worst;
   int lost_marks;
   int set_uniques;
+  int set_shareds;
   int late_answers;  // answers to discard after another op ended the granule
   int leaving_views;
   int beside_views;
@@ -1041,6 +1042,11 @@ module tb_recall_engine;
               g_rsp_until[r][g] = cyc + 6;
               g_dirty[r][g] = pct(50);
             end
+            RCMD_SET_SHARED: begin
+              g_state[r][g] = GS_S;
+              g_dirty[r][g] = 0;
+              set_shareds++;
+            end
             default: begin
               if (res_valid[d] && res[d].opc == DOP_RCL_OUTCOME) g_outcome_flight[r][g] = 0;
               if (g_finish_cyc[r][g] == NEVER) g_finish_cyc[r][g] = cyc;
@@ -1140,7 +1146,9 @@ module tb_recall_engine;
                 used = 1;
               end else if (g_foreign_at[r][g] <= cyc + 1) begin
                 g_foreign_at[r][g] = NEVER;
-                if (g_snp_gone[r][g]) g_snp_until[r][g] = cyc + 1;
+                // The snoop stays at the slice until its outcome is applied
+                if (g_snp_gone[r][g] || g_foreign_cmd[r][g] == RCMD_SET_SHARED)
+                  g_snp_until[r][g] = cyc + 1;
                 if (g_finish_cyc[r][g] == NEVER) begin
                   c.cmd = g_foreign_cmd[r][g];
                   cmd_valid[d] <= 1'b1;
@@ -1371,6 +1379,7 @@ module tb_recall_engine;
     ue_worst = 0;
     lost_marks = 0;
     set_uniques = 0;
+    set_shareds = 0;
     late_answers = 0;
     leaving_views = 0;
     beside_views = 0;
@@ -1485,12 +1494,14 @@ module tb_recall_engine;
     // Snoop outcome window: a region whose granules meet forwarded snoops. The snoop engine's
     // lookup hits from the snoop's lookup until its outcome is applied, and an invalidating
     // outcome ends the window with RCMD_GONE_CLEAN, so such a granule must get no message. A
-    // granule whose slice kept S gets its message once the window closes.
+    // granule whose slice kept S gets its message once the window closes, and one held U that
+    // the outcome lowers with RCMD_SET_SHARED gets it without a line.
     begin
       rcl_alloc_t a;
       int r;
       int gone;
       int kept;
+      int lowered;
       r = allocate(2, 1'b0, a);
       for (int g = 0; g < G; g++) begin
         g_state[r][g] = (g % 2 == 0) ? GS_U : GS_S;
@@ -1511,14 +1522,27 @@ module tb_recall_engine;
             g_foreign_cmd[r][g] = RCMD_GONE_CLEAN;
           end
         end
+        if (g % 8 == 0) begin
+          g_dirty[r][g] = 1'b1;
+          g_snp_until[r][g] = 30 + int'($urandom % 40);
+          g_foreign_at[r][g] = g_snp_until[r][g];
+          g_foreign_cmd[r][g] = RCMD_SET_SHARED;
+        end
       end
       directed_r.push_back(r);
       directed_a.push_back(a);
       drain("snoop outcome window", 3000);
       gone = 0;
       kept = 0;
+      lowered = 0;
       for (int g = 0; g < G; g++) begin
-        if (g_snp_gone[r][g]) begin
+        if (g % 8 == 0) begin
+          if (g_msg_cyc[r][g] == NEVER || g_msg_cyc[r][g] <= g_snp_until[r][g] || g_maybe_dirty[r][g]
+              || g_rsv_known[r][g])
+            fail($sformatf("snoop outcome window: granule %0d lowered to S, message at %0d %s",
+                           g, g_msg_cyc[r][g], g_rsv_known[r][g] ? "with a line" : "without a line"));
+          else lowered++;
+        end else if (g_snp_gone[r][g]) begin
           if (g_msg_cyc[r][g] != NEVER)
             fail($sformatf("snoop outcome window: message for granule %0d after its snoop took it",
                            g));
@@ -1530,9 +1554,10 @@ module tb_recall_engine;
           else kept++;
         end
       end
-      $display("snoop outcome window: %0d granules given up without a message, %0d recalled after",
-               gone, kept);
-      if (gone != G / 4 || kept != G / 4) fail("snoop outcome window: not every granule reached");
+      $display("snoop outcome window: %0d granules given up, %0d kept S, %0d lowered to S", gone,
+               kept, lowered);
+      if (gone != G / 4 || kept != G / 4 || lowered != G / 8)
+        fail("snoop outcome window: not every granule reached");
     end
 
     // Regions of clean and dirty granules with every hold, foreign commands and snoops taking

@@ -99,6 +99,7 @@ class Slice {
   int atomic_results = 0;
   std::vector<u64> result_cycles;
   void flush();  // give up every granule
+  void drop(u64 granule) { cache_.erase(granule); }  // a line the agent no longer tracks, kept by a raw writeback
 
   int state(u64 granule) const;
   bool dirty(u64 granule) const;

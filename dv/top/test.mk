@@ -58,7 +58,8 @@ TOP_DIRECTED := \
 	atomic_float_reset atomic_float_retry_snoop atomic_reserved_release \
 	perf_atomic_rate_fadd32 perf_atomic_rate_fadd64 perf_atomic_rate_fmin perf_atomic_rate_fmax \
 	snoop_victim_recall_upgrade snoop_victim_recall_upgrade_shared snoop_victim_recall_upgrade_retry snoop_retry_storm_recall \
-	snoop_dirty_granule_recall writeback_shared_after_snoop ras_counter_clear_after_event slice_dirty_answer_no_line
+	snoop_dirty_granule_recall writeback_shared_after_snoop ras_counter_clear_after_event slice_dirty_answer_no_line \
+	recall_snoop_shared_writeback
 TOP_RANDOM := random_basic random_backpressure random_retry random_recall random_reset random_poison \
 	fence_random_basic fence_random_retry fence_random_recall fence_random_snoop fence_random_reset \
 	atomic_random_cpu atomic_random_retry_snoop random_all random_reset_all
@@ -109,7 +110,8 @@ TOP_MODEL_SKIP := recall_victim recall_with_traffic perf_snoop_miss_mixed apb_re
 	unexpected_snoop_opcode unexpected_pcrd_type unexpected_rxrsp_opcode poison_rxrsp_far_atomic \
 	parity_hdr_syndrome unexpected_rxdat_opcode first_error_slice_ports \
 	snoop_victim_recall_upgrade snoop_victim_recall_upgrade_shared snoop_victim_recall_upgrade_retry snoop_retry_storm_recall \
-	snoop_dirty_granule_recall writeback_shared_after_snoop ras_counter_clear_after_event slice_dirty_answer_no_line
+	snoop_dirty_granule_recall writeback_shared_after_snoop ras_counter_clear_after_event slice_dirty_answer_no_line \
+	recall_snoop_shared_writeback
 TOP_MODEL_RUNS := $(foreach test,$(filter-out $(TOP_MODEL_SKIP),$(TOP_DIRECTED) $(TOP_RANDOM) $(TOP_PENDING)),$(test):1)
 TOP_FAULT_RUNS := 1:snoop_fwd_dirty_shared 2:writeback_snoop_before_dbid 3:model_cex_9 4:cleanunique_lost_while_held \
 	6:fence_release 7:snoop_miss \

@@ -71,6 +71,20 @@ bool atomics_answered(Bench& b) {
   return true;
 }
 
+void raw_writeback(Bench& b, int slice, u64 granule) {
+  const Data& data = b.ref.latest(granule);
+  for (int beat = 0; beat < 2; beat++) {
+    SReq flit;
+    flit.op = SREQ_WRITEBACK;
+    flit.txn = 255;
+    flit.addr = granule << 6;
+    flit.beat = beat;
+    flit.poison = (data.poison >> (4 * beat)) & 15;
+    for (int word = 0; word < BEAT_WORDS; word++) flit.data[word] = data.word[4 * beat + word];
+    b.slices[slice]->raw_request(flit, false);
+  }
+}
+
 void expect_state(Bench& b, int slice, u64 granule, int state) {
   if (b.slices[slice]->state(granule) != state)
     b.env.error("test: slice %d holds granule %" PRIx64 " %s, expected %s", slice, granule,
@@ -570,19 +584,8 @@ RecallCase recall_round(Bench& b, int index, int set, int victim_delay) {
   b.run_until([&] { return b.home.tx_credits(2) == 0; }, 3000, "TXDAT credits used up");
   b.run(40);
 
-  // Raw WriteBackFull of G, with the SnpShared in its cycle. Slice 7 sends
-  // nothing else while txn 255 is in use.
-  const Data& data = b.ref.latest(round.granule);
-  for (int beat = 0; beat < 2; beat++) {
-    SReq flit;
-    flit.op = SREQ_WRITEBACK;
-    flit.txn = 255;
-    flit.addr = round.granule << 6;
-    flit.beat = beat;
-    flit.poison = (data.poison >> (4 * beat)) & 15;
-    for (int word = 0; word < BEAT_WORDS; word++) flit.data[word] = data.word[4 * beat + word];
-    b.slices[WRITER]->raw_request(flit, false);
-  }
+  // Raw WriteBackFull of G, with the SnpShared in its cycle
+  raw_writeback(b, WRITER, round.granule);
   auto saved_monitor = b.monitor;
   watch_share(b, round);
   b.home.raw_snoop(FSNP_SHARED, round.granule);

@@ -52,6 +52,9 @@ void start(Bench& b);
 void issue(Bench& b, int slice, int op, u64 granule);
 bool settle(Bench& b, int limit = 5000);
 bool atomics_answered(Bench& b);  // no slice has an atomic outstanding
+// WriteBackFull of the granule's latest data as a raw request on txn 255, so the slice keeps its
+// line; the slice sends nothing else while txn 255 is in use
+void raw_writeback(Bench& b, int slice, u64 granule);
 void expect_state(Bench& b, int slice, u64 granule, int state);
 void tap(Bench& b, Tap& record);
 void fill_set(Bench& b, const std::vector<u64>& regions);  // ways 1 to 7 of the set, two granules each

@@ -1039,8 +1039,17 @@ TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench
 // after 30 cycles. The slice stores and writes G back as soon as it holds the
 // fill, so a forwarded snoop finds G in its writeback buffer and takes the
 // data. No valid WriteData of G may follow.
-TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
+//
+// With SnpShared the slice answers S with the data, so the recall entry must
+// hold G S afterwards and a writeback checked later goes no further. The slice
+// model answers from its writeback buffer with I, so slice 2 sends this
+// WriteBackFull as a raw request and keeps its line, which answers SSNP_SHARED
+// S with the dirty data and a later recall message I. The line is dropped
+// from the model at the end of the variant.
+static void held_fill_writeback_rounds(Bench& b, int snoop_op) {
   start(b);
+  const bool shared = snoop_op == FSNP_SHARED;
+  if (shared) b.slices[2]->cfg.keep_shared_prob = 1;
   b.ref.cfg.snoop_bound = 0;  // slice 2 holds its response channel
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
@@ -1080,11 +1089,14 @@ TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeb
     bool written = false;
     for (int at = -70; at < 100; at++) {
       if (at == victim_at) take_victim(b, regions);
-      if (at == snoop_at) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+      if (at == snoop_at) b.home.cpu_request(0, Home::CPU_READ, granule, snoop_op);
       if (at == 0) hold_fill = false;
       if (!written && b.slices[PORT]->state(granule) == GS_U) {
         b.slices[PORT]->store(granule);
-        issue(b, PORT, SREQ_WRITEBACK, granule);
+        if (shared)
+          raw_writeback(b, PORT, granule);
+        else
+          issue(b, PORT, SREQ_WRITEBACK, granule);
         written = true;
       }
       b.run(1);
@@ -1096,6 +1108,7 @@ TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeb
     b.slices[PORT]->cfg.answer_delay_min = 0;
     b.slices[PORT]->cfg.answer_delay_max = 4;
     both += snoops && recalls;
+    if (shared) b.slices[PORT]->drop(granule);
     for (auto& slice : b.slices) slice->flush();
     settle(b, 20000);
   }
@@ -1103,6 +1116,14 @@ TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeb
   b.home.cfg.latency = 96;
   b.pre_drive = previous_drive;
   b.flush_and_check();
+}
+
+TestRegistration recall_snoop_held_fill_writeback("recall_snoop_held_fill_writeback", [](Bench& b) {
+  held_fill_writeback_rounds(b, FSNP_UNIQUE);
+}, false, 400000);
+
+TestRegistration recall_snoop_shared_writeback("recall_snoop_shared_writeback", [](Bench& b) {
+  held_fill_writeback_rounds(b, FSNP_SHARED);
 }, false, 400000);
 
 

@@ -184,12 +184,14 @@ module rpf_dir_decide
       end
 
       DOP_SNP_OUTCOME: begin
-        if (recall_live && op.state == GS_I && recall_gs != GS_I && !i_lookup.rcl.claimed) begin
+        // A recall entry holding the granule takes the outcome. After an answer of S the dirty
+        // data, if any, has gone to the home, so a writeback checked later must not send it again.
+        if (recall_live && !i_lookup.rcl.claimed && (op.state < recall_gs)) begin
           if (i_lookup.rcl_fresh) begin
             res = DRES_REPLAY;
           end else begin
             rcl_cmd_valid = 1'b1;
-            rcl_cmd = RCMD_GONE_CLEAN;
+            rcl_cmd = (op.state == GS_I) ? RCMD_GONE_CLEAN : RCMD_SET_SHARED;
           end
         end
         if (res == DRES_DONE && normal_hit && dir_gs != GS_I) begin

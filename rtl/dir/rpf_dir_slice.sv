@@ -473,6 +473,10 @@ module rpf_dir_slice
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_SET_UNIQUE));
 
+  c_snoop_shares_recall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_SET_SHARED));
+
   c_recall_meets_writeback :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rcl_cmd_valid && (o_rcl_cmd.cmd == RCMD_CLAIM_BY_WB));

@@ -350,6 +350,7 @@ module rpf_dir_view
         RCMD_CLAIM_BY_WB: rcl_merged.gstate = GS_I;
         RCMD_DISCARD: rcl_merged.msg_sent = 1'b0;
         RCMD_SET_UNIQUE: rcl_merged.gstate = GS_U;
+        RCMD_SET_SHARED: rcl_merged.gstate = GS_S;
         RCMD_TAKEN: begin
           rcl_merged.claimed = 1'b0;
           rcl_merged.leaving = 1'b0;

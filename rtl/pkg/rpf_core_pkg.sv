@@ -328,7 +328,8 @@ package rpf_core_pkg;
     RCMD_DISCARD = 3'd3,  // answer was late, free its line
     RCMD_SET_UNIQUE = 3'd4,  // upgrade completed into the recall entry
     RCMD_TAKEN = 3'd5,  // a snoop took the claimed data and line
-    RCMD_RELEASE = 3'd6
+    RCMD_RELEASE = 3'd6,
+    RCMD_SET_SHARED = 3'd7  // a snoop left the granule S
   } rcl_cmd_e;
 
   typedef struct packed {

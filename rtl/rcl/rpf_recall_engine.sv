@@ -106,6 +106,7 @@ module rpf_recall_engine
   logic        [E-1:0]        entry_own;
   logic        [E-1:0]        entry_gone;
   logic        [E-1:0]        entry_set_unique;
+  logic        [E-1:0]        entry_set_shared;
   logic        [E-1:0]        entry_release;
 
   rpf_rcl_commands u_commands (
@@ -128,6 +129,7 @@ module rpf_recall_engine
       .o_entry_own       (entry_own),
       .o_entry_gone      (entry_gone),
       .o_entry_set_unique(entry_set_unique),
+      .o_entry_set_shared(entry_set_shared),
       .o_entry_release   (entry_release)
   );
 
@@ -326,6 +328,7 @@ module rpf_recall_engine
       .i_cmd_own       (entry_own),
       .i_cmd_gone      (entry_gone),
       .i_cmd_set_unique(entry_set_unique),
+      .i_cmd_set_shared(entry_set_shared),
       .i_cmd_release   (entry_release),
       .i_rel_here      (rel_here),
       .i_fire_valid    (tmo_fire),
@@ -535,6 +538,12 @@ module rpf_recall_engine
     a_set_unique_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_ok[d] && (i_cmd[d].cmd == RCMD_SET_UNIQUE)
+      |-> gran_state[cmd_entry[d]][cmd_gidx[d]] == GR_PEND);
+
+    // A snoop's outcome lowers the granule only while its message is held.
+    a_set_shared_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_ok[d] && (i_cmd[d].cmd == RCMD_SET_SHARED)
       |-> gran_state[cmd_entry[d]][cmd_gidx[d]] == GR_PEND);
 
     a_release_done :
