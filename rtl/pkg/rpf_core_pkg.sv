@@ -10,6 +10,9 @@ package rpf_core_pkg;
   typedef logic [SNP_MSG_ID_W-1:0] snp_msg_id_t;
   typedef logic [FAB_TXN_W-1:0] fab_txn_t;
 
+  // A line lookup for a message that has no line answers a line beyond the line buffer.
+  localparam line_id_t NO_LINE = '1;
+
   // Snoop-channel message id: snoop tracker or recall granule
   localparam int unsigned MSG_PAD_W = SNP_MSG_ID_W - 1 - SNP_ID_W;
 

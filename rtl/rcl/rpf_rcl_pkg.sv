@@ -34,9 +34,6 @@ package rpf_rcl_pkg;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_BAD_STATE = 16'd8;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_DIRTY_NO_LINE = 16'd10;
 
-  // A line lookup for a message that has no line answers a line beyond the line buffer.
-  localparam rpf_core_pkg::line_id_t NO_LINE = '1;
-
   // RECALL TIMEOUTS
   // A port holds at most this many recall messages between the issue stage's commit and the first
   // flit of their answer, fired ones included.

@@ -27,7 +27,4 @@ package rpf_snp_pkg;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_BAD_STATE = 16'd8;
   localparam logic [rpf_core_pkg::ERR_SYNDROME_W-1:0] PROTO_DIRTY_NO_LINE = 16'd10;
 
-  // A line lookup for a message that has no line answers a line beyond the line buffer.
-  localparam rpf_core_pkg::line_id_t NO_LINE = '1;
-
 endpackage

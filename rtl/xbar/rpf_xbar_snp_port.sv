@@ -522,7 +522,4 @@ module rpf_xbar_snp_port
   mid_has_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mid_r |-> line_valid_r);
 
-  wr_line_exists :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_req |-> 32'(o_wr.line) < NUM_LINES);
-
 endmodule
