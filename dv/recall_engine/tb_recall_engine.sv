@@ -356,7 +356,8 @@ module tb_recall_engine;
     g = int'(gidx_of_granule(snp_cam_granule));
     if (r >= 0) begin
       snp_cam_hit = (cyc <= g_snp_until[r][g]) ||
-          (g_snp_gone[r][g] && (g_foreign_at[r][g] != NEVER));
+          ((g_snp_gone[r][g] || g_foreign_cmd[r][g] == RCMD_SET_SHARED)
+           && (g_foreign_at[r][g] != NEVER));
     end
   end
 
