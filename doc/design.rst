@@ -203,7 +203,9 @@ message for its granule is issued. Before that it is forwarded like a snoop
 of a present granule, and its outcome is applied to the recall entry. The
 recall engine holds the message from the snoop's lookup until that outcome,
 so an invalidating snoop ends the granule without a message, and after
-SnpShared kept S the message follows. The first slice made such a snoop wait
+SnpShared kept S the entry holds the granule S and the message follows
+without a line. A writeback checked before that message then finds the
+granule S and is never sent, because the snoop carried its data. The first slice made such a snoop wait
 for any granule still S or U, because the recall engine did not yet ask the
 snoop engine before committing a message. That wait deadlocked with a
 message held behind an upgrade at the home whose completion the home gave

@@ -609,7 +609,7 @@ A recall takes every present granule of a region back from the slices. Recalls s
 
 - Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, one whose forwarded snoop leaves the slice with I before its message is issued (see below), and one whose Evict, or WriteBackFull outside uncorrectable-error recovery, is checked before its message is issued (see `Recall, fills, writebacks and Evicts`_).
 - A recall message is held while its granule has a response to the slice still waiting to be accepted.
-- A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message, and after SnpShared answered S the message follows the outcome.
+- A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message. After SnpShared answered S the recall holds the granule S, so its message follows the outcome without a line, and a WriteBackFull of the granule checked before that message completes and is never sent, because any dirty data went to the home in SnpRespData.
 - A recall message is held while the granule has an upgrade at the home (see `Recall and upgrade`_). It waits for nothing else of the request channel.
 - A message for a granule that may be dirty (U) is sent only with a line reserved for its data.
 - Dirty data in an answer is claimed by the recall and kept in its line. A clean answer needs nothing more.

@@ -107,6 +107,9 @@ run.
    * - Recall meeting an upgrade at the home (Recall and upgrade)
      - ``test-dir-slice``, ``random_inject``, ``random_recall``, ``ras_ue_upgrade_at_home``
      - ``c_recall_meets_upgrade`` (directory slice)
+   * - Snoop outcome S lowering a recall entry's granule to S, and a writeback of the granule checked after it (Recalls)
+     - ``test-dir-slice``, ``test-recall-engine``, ``atomic_random_cpu``, ``atomic_random_retry_snoop``, ``random_all``, ``random_reset_all``, ``ras_ue_dirty``, ``recall_snoop_shared_writeback``
+     - ``c_snoop_shares_recall`` (directory slice). The recall engine testbench checks that the lowered granule's message takes no line
    * - Snoop meeting a victim recall whose message waits for an upgrade at the home, SnpUnique and SnpShared, and with the upgrade held under Retry (Snoop, recall and atomic line, Recall and upgrade)
      - ``snoop_victim_recall_upgrade``, ``snoop_victim_recall_upgrade_shared``, ``snoop_victim_recall_upgrade_retry``
      - None yet. Each round of the tests checks at the ports that the snoop met the recall and fails otherwise

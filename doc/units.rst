@@ -64,8 +64,9 @@ source's own result valid, one result per directory slice per cycle.
        issued and its outcome not yet applied, and is forwarded otherwise.
    * - ``DOP_SNP_OUTCOME``
      - snoop engine, state update
-     - writes the state the slice kept (S or I), or ``RCMD_GONE_CLEAN`` when
-       the region is under recall and the slice kept nothing;
+     - writes the state the slice kept (S or I), or, when a live recall
+       entry holds the granule above that state, ``RCMD_GONE_CLEAN`` for I
+       and ``RCMD_SET_SHARED`` for S;
        ``DRES_DONE``. When the slice kept I and the granule has an upgrade
        in the tracker, also ``TCMD_MARK_LOST``, even for an upgrade admitted
        after the snoop's lookup and even when the outcome replays. A dirty
@@ -392,7 +393,8 @@ directory's results.
   it or the tracker takes its writeback. The lookup then still hits, but
   ``live`` is low and ``entry`` names nothing. Only a hit with ``live`` high
   may lead to a command that names an entry (``RCMD_GONE_CLEAN`` from a
-  snoop outcome or an Evict, ``RCMD_CLAIM_BY_WB``, ``RCMD_SET_UNIQUE``). A
+  snoop outcome, a writeback or an Evict, ``RCMD_SET_SHARED`` from a snoop
+  outcome, ``RCMD_CLAIM_BY_WB``, ``RCMD_SET_UNIQUE``). A
   completion that meets a claim without a live entry replays, and a snoop
   takes such a claim with ``RCMD_TAKEN``, which the recall engine finds by
   granule.
@@ -421,6 +423,8 @@ directory's results.
        - message flag cleared
      * - ``RCMD_SET_UNIQUE``
        - state U
+     * - ``RCMD_SET_SHARED``
+       - state S
      * - ``RCMD_TAKEN``
        - claim and ``orphan`` cleared. A claim without a live entry still
          hits for the op right behind, and a writeback checked there passes

@@ -175,13 +175,13 @@ from that `make test` when they are newer than the tree.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.000 `SRSP_ATOMIC` per cycle for 64-bit integer add, 0.500 for binary32 and for binary64 float add, 1.000 for binary64 float minimum and binary32 float maximum, against 0.5 | `make test` (`perf_atomic_rate`, `perf_atomic_rate_fadd32`, `perf_atomic_rate_fadd64`, `perf_atomic_rate_fmin`, `perf_atomic_rate_fmax`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7, whole top | +13 ps by the layout estimate and -291 ps on the unbuffered netlist (miss, 223 endpoints, total negative slack -19,900 ps), on 5267534. The worst endpoints are the atomic unit's write register `s3_word` (64 endpoints), fed from the float adder's second stage, then its queue heads and the tracker's response slots. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole on its RTL of 5267534, with every net routed, no router DRC violation, no pin over its max slew or max capacitance limit at WC or BC, and no negative setup or hold slack at WC or BC (worst setup +5.8 ps at WC in the recall engine, worst hold +2.6 ps at BC in the atomic unit). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. Per unit, with the commit each was laid out on, in `syn/README.rst` | `make pnr` with subsets of the units as their RTL reached main, then one `make pnr PNR_JOBS=2` over all eleven units on 5267534 that reused every unit by its stamp |
-| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add`, `atomic_fadd64_near`, `atomic_float_halves` and `fence_release` pass on the synthesized top of 5267534, and every control output is known after reset from X | `make test-top-gates`, `make synth-gates` |
+| 320 MHz on ASAP7, whole top | +1 ps by the layout estimate and -632 ps on the unbuffered netlist (miss, 534 endpoints, total negative slack -65,232 ps), on 3dbb223. The worst endpoints are the atomic unit's write register `s3_word` (64 endpoints), fed from the float adder's second stage, then the adder's own stage registers and the recall engine's granule states. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole on its RTL of 54711cf, with every net routed, no router DRC violation, no pin over its max slew or max capacitance limit at WC or BC, and no negative setup or hold slack at WC or BC (worst setup +23.4 ps at WC in the recall engine, worst hold +2.6 ps at BC in the atomic unit). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. Per unit in `syn/README.rst` | one `make pnr PNR_JOBS=2` over all eleven units on 54711cf, which laid out every unit |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add`, `atomic_fadd64_near`, `atomic_float_halves` and `fence_release` pass on the synthesized top of 3dbb223, and every control output is known after reset from X | `make test-top-gates`, `make synth-gates` |
 
-The perf figures above come from seed 1 of each test in a `make test` on commit 5267534, which
-passed all 22 targets. `make test-top` has 221 runs: 166 directed tests, 15 random tests on seeds 1 to 3,
-and ten fixed seeds from sweeps and directed tests (top-level testbench notes). The
+The perf figures above come from seed 1 of each test in a `make test` on commit 54711cf, in which
+all 222 top-level runs passed. `make test-top` has 222 runs: 167 directed tests, 15 random tests on
+seeds 1 to 3, and ten fixed seeds from sweeps and directed tests (top-level testbench notes). The
 verification notes (`doc/verification.rst`) give the CI run times, the planted faults, the
 formal proofs and the coverage figures.
 
@@ -191,14 +191,14 @@ None of these is known to corrupt data or to hang the block.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top | `make synth` on 5267534 gives +13 ps by the layout estimate and -291 ps on the unbuffered netlist (total negative slack -19,900 ps, 223 endpoints). The worst are the atomic unit's write register `s3_word` fed from the float adder's second stage (64 endpoints, to -291 ps), where one register of the adder's far path drives the select of every bit without buffers. The atomic unit's queue heads (128 endpoints, to -78 ps, from its first pipeline stage) and the tracker's response slots (30, to -13 ps) follow. Release 1.1's run on 5b22d9a gave -562 ps over 226 endpoints, with the atomic unit's line states and the recall engine's granule states among them, on the same atomic unit RTL, so these netlist figures move from run to run. The atomic unit meets +74.9 ps at WC after layout, and no attempt to fix these paths in the RTL was made. Every unit meets after layout. See `syn/README.rst` |
+| Clock missed on the unbuffered netlist of the whole top | `make synth` on 3dbb223 gives +1 ps by the layout estimate and -632 ps on the unbuffered netlist (total negative slack -65,232 ps, 534 endpoints). The worst are the atomic unit's write register `s3_word` fed from the float adder's second stage (64 endpoints, to -632 ps), where one register of the adder's far path drives the select of every bit without buffers. The adder's own stage registers (88 endpoints, to -321 ps, from the unit's first pipeline stage) and the recall engine's granule states (382, to -158 ps, from its entry valid flags) follow. The runs on 5267534 (-291 ps, 223 endpoints) and on release 1.1's 5b22d9a (-562 ps, 226 endpoints) had the same atomic unit RTL, so these netlist figures move from run to run. The atomic unit meets +74.9 ps and the recall engine +23.4 ps at WC after layout, and no attempt to fix these paths in the RTL was made. Every unit meets after layout. See `syn/README.rst` |
 | Unit runs that miss | The float adder alone (`make synth-unit UNIT=rpf_atm_fpadd` on 9636636) gives +28 ps by the estimate and -96 ps on the netlist from `i_double`, which drives 184 loads from an input buffer; in the atomic unit it comes from a register, and that unit meets. The recall engine misses by 2 ps on the netlist on `i_cam_gidx` to `o_cam` (on c05085a, +36 ps by the estimate), as in release 1.0. The directory slice gives +4 ps by the estimate and +30 ps on the netlist on 1b3996b, one term of the decision before this release's last change. All of them meet setup after layout |
-| The tracker's routed netlist needs a longer equivalence budget, and some layout margins are small | The proof took about 780 s in the last layout, but one earlier run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so the tracker is laid out with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s. Hold slack at BC is under 7 ps in six units (atomic unit +2.6 ps), and the recall engine's setup slack at WC is +5.8 ps. The layout check counts max fanout violators but does not judge them, because the libraries set no fanout limit. The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
+| The tracker's routed netlist needs a longer equivalence budget, and some layout margins are small | The proof took about 650 s in the last layout, but one earlier run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so the tracker is laid out with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s. Hold slack at BC is under 7 ps in six units (atomic unit +2.6 ps), and the recall engine's setup slack at WC is +23.4 ps. The layout check counts max fanout violators but does not judge them, because the libraries set no fanout limit. The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known |
 | Writeback and Evict checks wait for any data answer of their granule | A check waits while a snoop of its granule has a data answer that has not yet left on TXDAT, even when the writeback's data is not the one the snoop took. This costs latency only. The snoop engine keeps eight such answers, sized by reading the fabric port's TXDAT queue of four and its two stages, and stops loading answers while all eight are in flight. No cover point shows how often a check waits on it |
 | Parked fence stamps are checked in simulation only | A stamp handed to a recall claim that the tracker has not yet allocated waits under the claim's line, and it leaves only when a snoop takes the claim or the claim is allocated. By reading the recall engine, a claim's line leaves its claim states in no other way, and `a_parked_stamp_claimed` checks that in every simulation. No run was measured for how often a stamp parks |
 | The snoop answer bound under recalls is derived by reading, for at most 8 waiting snoops per directory slice | The specification (Snoop answer bound) now gives `2R + 4040` cycles with victim recalls and correctable errors and `4R + 4136` with an uncorrectable-error recall, derived from the RTL by reading, and the harness checks them in the recall, RAS and atomic tests. The terms assume at most 8 snoops waiting at one directory slice. Retrying snoops now leave every other P0 slot to waiting operations, so more waiting snoops cannot starve a recall outcome (`snoop_retry_storm_recall` passes with 32 waiting, slowest answer 1,241 cycles), but no bound is derived for them. Header parity errors, tracker, snoop and recall timeouts and both tag copies uncorrectable are outside the bound, and the harness switches the check off from such an event |
-| The granule recall's lookup is reached by few unit cases | An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls |
+| The granule recall's lookup is reached by few unit cases | An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls. The recall engine testbench reaches an orphan claim beside a live granule recall by random traffic only: seeds 1 to 5 reach it, and seed 6, outside `make test`, fails its check that the case was reached |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
 | Slice protocol error 6 can miss a repeat while all 32 response slots are in use | A slot stays for the check until no request of its port sent before the slice accepted the response waits for admission. When every slot is taken, accepted slots free at once so that a port whose admission stalls cannot hold up the others. Not reached by any run |
@@ -220,4 +220,6 @@ None of these is known to corrupt data or to hang the block.
 | `snoop_victim_recall_upgrade_retry` does not reach the forwarded case | In its three rounds the recall message for the granule leaves before the snoop's answer, so the snoop waits for the recall's answer. It checks the outcome but does not reproduce the hang that the other two variants reached before the fix |
 | The tracker's chains are proved at four entries, apart from the tracker | `trk_chains` proves the admission unit and the entries' chain links with the other entry inputs free. The tracker's own wiring of those strobes is restated in the proof's wrapper and not proved, and 64 entries are not proved |
 | A writeback's check that ends a recall entry's hold on a granule left S has no test that fails without it | When a live recall entry holds the granule S, the writeback's check ends that granule's recall without a message, as an Evict's check does. The recall rounds of `writeback_shared_after_snoop` reach that check (17 times on seed 1, by line coverage), but on the design before it they did not fail, because in the rounds that met the check the recall message had already been committed, which the specification allows |
+| `CNT_POISON` counts fabric poison when the flit arrives, ahead of its log | The fabric port counts a poisoned RXRSP flit one cycle, and a poisoned RXDAT flit two or more cycles, before its record sets `IRQ_RAW.POISON` (longer while the RXDAT flit waits for its line). A `CNT_CTRL` clear in between drops an event that `IRQ_RAW` shows after the clear, while the specification ties the count to the logged event. The count also takes home poison on a word whose data parity failed, which the record leaves out. Found by reading the RTL, with no test |
+| No check ties a dirty answer's reserved line to its line lookup | When the dirty beats of an answer to a message with a reserved line reach the crossbar, the engine's line lookup must name that line. A lookup that named no line would drop the beats while the engine takes the answer as dirty. No assertion checks this (a crossbar assertion that restated its own request was taken out), and by reading no path to it is known |
 | `slice_dirty_answer_no_line` tells the reference model how the agent takes the bad answer | The test's slice fault gives the reference model its dirty answer as clean, because the slice holds the granule S and the specification then takes it as clean. The model does not work out line reservations itself |
