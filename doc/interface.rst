@@ -607,9 +607,9 @@ Recalls
 
 A recall takes every present granule of a region back from the slices. Recalls start for a valid victim, for a region with an uncorrectable state error, and, for a single granule, for an atomic or acquisition whose owning slice holds the granule.
 
-- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, one whose forwarded snoop leaves the slice with I before its message is issued (see below), and one whose Evict, or WriteBackFull outside uncorrectable-error recovery, is checked before its message is issued (see `Recall, fills, writebacks and Evicts`_).
+- Each present granule gets one ``SSNP_RECALL`` to its owning slice. A region under uncorrectable-error recovery is treated as fully present and dirty, so all 32 granules get a message, four to each slice. The exceptions are a granule that a granule recall of its own holds, one whose forwarded snoop leaves the slice with I before its message is issued (see below), and one whose Evict, or WriteBackFull outside uncorrectable-error recovery or after a snoop left it S, is checked before its message is issued (see `Recall, fills, writebacks and Evicts`_).
 - A recall message is held while its granule has a response to the slice still waiting to be accepted.
-- A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message. After SnpShared answered S the recall holds the granule S, so its message follows the outcome without a line, and a WriteBackFull of the granule checked before that message completes and is never sent, because any dirty data went to the home in SnpRespData.
+- A recall message is held from the lookup of a snoop of its granule until that snoop's outcome is applied. An outcome that leaves the slice with I ends the granule's recall without a message. After SnpShared answered S the recall holds the granule S, and its message follows the outcome without a line, unless a WriteBackFull of the granule is checked first. That writeback completes and is never sent, because any dirty data went to the home in SnpRespData, and the granule gets no message, also under uncorrectable-error recovery.
 - A recall message is held while the granule has an upgrade at the home (see `Recall and upgrade`_). It waits for nothing else of the request channel.
 - A message for a granule that may be dirty (U) is sent only with a line reserved for its data.
 - Dirty data in an answer is claimed by the recall and kept in its line. A clean answer needs nothing more.
@@ -688,7 +688,7 @@ Case                                        Outcome
 ==========================================  ============================================================
 Recall against a queued fill response       The recall message waits until the slice has accepted the last flit of the response, so the slice answers from the state it was granted
 Read completing into a region under recall  The completion update, and so the fill and CompAck, waits for the recall to end. The region is then allocated again
-Recall against a slice writeback            The first of the two to reach the region's ordering point claims the data. If the recall's answer is first, the writeback completes (``SRSP_WB_COMP``) and is never sent, and the recall's writeback inherits its fence stamp. If the writeback's check is first, the recall sends no message for the granule, or drops the duplicate data of an answer already in flight. Under uncorrectable-error recovery the recorded state is lost, and a snoop may have taken the data before the error, so the writeback's check waits for the slice's answer to the recall message and always finds the data gone
+Recall against a slice writeback            The first of the two to reach the region's ordering point claims the data. If the recall's answer is first, the writeback completes (``SRSP_WB_COMP``) and is never sent, and the recall's writeback inherits its fence stamp. If the writeback's check is first, the recall sends no message for the granule, or drops the duplicate data of an answer already in flight. Under uncorrectable-error recovery the recorded state is lost, and a snoop may have taken the data before the error, so the writeback's check waits for the slice's answer to the recall message and always finds the data gone, unless a snoop's answer of S came first (see `Recalls`_)
 Recall against a slice Evict                Either order. If the recall message is issued first, the slice answers clean. If the Evict's check is first, the recall sends no message for the granule. The Evict completes as usual
 ==========================================  ============================================================
 
