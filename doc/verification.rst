@@ -117,7 +117,9 @@ passed every step in 2,603 s: lint 39 s, elab 5 s, formal 103 s (16 tasks proved
 (22 targets, all 221 top-level runs passing), coverage 53 s and mutants 1,001 s (50 of 50: 38 rows
 and the 12 tests' unchanged runs, taken from ``make test``, six proofs holding, and M37 waived).
 On 3d64190 the same run on eight cores, beside a top-level seed sweep on two cores, passed every
-step in 1,087 s. Release 1.1's runs on 5b22d9a took 1,500 s on eight cores, beside layout runs,
+step in 1,087 s, and on 61b97b5, with the fix of the snoop outcome S under a recall and its test,
+in 1,022 s on eight cores with nothing else running (lint 31 s, elab 5 s, formal 64 s, test 547 s,
+coverage 50 s, mutants 322 s). Release 1.1's runs on 5b22d9a took 1,500 s on eight cores, beside layout runs,
 and 3,113 s on two.
 
 Before these changes we ran ``make mutants`` three times, beside other engineers' builds:
@@ -350,11 +352,10 @@ Coverage
 
 Coverage is measured by ``make coverage`` over the counts that the builds of ``make test`` write,
 on the files of ``rtl/rpf.f``, against the requirements' 90% of lines and of branches. The last
-run, in the two-core ``.ci/run`` on 4d1f58f, merged the counts of every unit run and all 221
-top-level runs and measured 99.3% of lines (4,911 of 4,947) and 98.9% of branches (1,636 of
-1,654). The
-12 rows of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 176 cover
-points of the test plan, the float unit testbench's operand classes included, 175 were hit, and
+run, in the ``.ci/run`` on 61b97b5, merged the counts of every unit run and all 222 top-level runs
+and measured 99.3% of lines (4,919 of 4,953) and 99.0% of branches (1,641 of 1,658). The
+12 rows of ``dv/cov/exclusions.tsv`` take out 110 lines, each with its reason. Of the 177 cover
+points of the test plan, the float unit testbench's operand classes included, 176 were hit, and
 the last is waived with its reason in ``dv/cov/cover_waivers.tsv``. ``c_snoop_supersedes_writeback`` is no longer reached since
 writeback checks wait behind a forwarded snoop of their granule, and we believe it unreachable,
 which is not proved. The figures per file are printed by the target and written to

@@ -76,7 +76,7 @@ of the top-level testbench). No release tag is carried in the repository.
 `.ci/run` installs what it needs and runs `make lint`, `make elab`, `make formal`,
 `make test`, `make coverage` and `make mutants`, with job counts set from the cores and the free
 memory (verification notes, CI run time). On 4d1f58f, pinned to two cores, it passed in
-2,603 s. `make coverage` runs no simulation of its own. It merges the counts that `make test`
+2,603 s, and on 61b97b5 on eight cores in 1,022 s. `make coverage` runs no simulation of its own. It merges the counts that `make test`
 wrote under `build/cov/data`, and it fails when a counted test left none or when they are older
 than the RTL, so it must follow `make test`. `make mutants` takes the unchanged design's passes
 from that `make test` when they are newer than the tree.
