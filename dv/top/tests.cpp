@@ -71,6 +71,17 @@ bool atomics_answered(Bench& b) {
   return true;
 }
 
+void use_atomics(Bench& b) {
+  b.ref.cfg.atomics = true;
+  b.ref.cfg.allow_far_atomics = true;
+}
+
+void take_lines(Bench& b, const std::vector<u64>& granules) {
+  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
+  for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
+  settle(b, 40000);
+}
+
 void raw_writeback(Bench& b, int slice, u64 granule) {
   const Data& data = b.ref.latest(granule);
   for (int beat = 0; beat < 2; beat++) {

@@ -52,6 +52,10 @@ void start(Bench& b);
 void issue(Bench& b, int slice, int op, u64 granule);
 bool settle(Bench& b, int limit = 5000);
 bool atomics_answered(Bench& b);  // no slice has an atomic outstanding
+void use_atomics(Bench& b);  // the reference model takes near and far atomics
+// Waits for every atomic result, then a CPU read snoops each granule, so the data that left can
+// be held to the results
+void take_lines(Bench& b, const std::vector<u64>& granules);
 // WriteBackFull of the granule's latest data as a raw request on txn 255, so the slice keeps its
 // line; the slice sends nothing else while txn 255 is in use
 void raw_writeback(Bench& b, int slice, u64 granule);

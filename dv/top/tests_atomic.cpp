@@ -59,19 +59,6 @@ void on_txreq(Bench& b, int op, u64 granule, std::function<void()> action) {
   };
 }
 
-void use_atomics(Bench& b) {
-  b.ref.cfg.atomics = true;
-  b.ref.cfg.allow_far_atomics = true;
-}
-
-// A snoop takes every atomic line back, so the data that left can be held to
-// the results.
-void take_lines(Bench& b, const std::vector<u64>& granules) {
-  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
-  for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
-  settle(b, 40000);
-}
-
 u64 operand_for(Rng& rng) {
   static const u64 edges[] = {0,
                               1,

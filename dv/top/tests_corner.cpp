@@ -61,11 +61,6 @@ void watch_corner(Bench& b, CornerTap& seen) {
   };
 }
 
-void use_atomics(Bench& b) {
-  b.ref.cfg.atomics = true;
-  b.ref.cfg.allow_far_atomics = true;
-}
-
 // Snoops take the atomic line of the address every 25 cycles while the other
 // slices keep atomics queued, until a far atomic leaves or the limit passes.
 bool drive_far(Bench& b, const CornerTap& seen, u64 addr, int limit, int skip_slice) {

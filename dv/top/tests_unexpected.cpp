@@ -9,18 +9,6 @@
 namespace tb {
 
 // HELPERS
-static void use_atomics(Bench& b) {
-  b.ref.cfg.atomics = true;
-  b.ref.cfg.allow_far_atomics = true;
-}
-
-// A snoop takes the atomic line back, so the data that left can be held to the results.
-static void take_lines(Bench& b, const std::vector<u64>& granules) {
-  b.run_until([&] { return atomics_answered(b); }, 40000, "atomic results");
-  for (u64 granule : granules) b.home.cpu_request(0, Home::CPU_READ, granule, FSNP_UNIQUE);
-  settle(b, 40000);
-}
-
 enum Channel { CH_RXSNP, CH_RXRSP, CH_RXDAT };
 
 static ErrorEvent unexpected_event(int txn, int op, int channel) {

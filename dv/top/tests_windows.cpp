@@ -1049,12 +1049,12 @@ TestRegistration recall_message_then_evict("recall_message_then_evict", [](Bench
 static void held_fill_writeback_rounds(Bench& b, int snoop_op) {
   start(b);
   const bool shared = snoop_op == FSNP_SHARED;
-  if (shared) b.slices[2]->cfg.keep_shared_prob = 1;
   b.ref.cfg.snoop_bound = 0;  // slice 2 holds its response channel
   b.home.cfg.unique_on_shared_prob = 0;
   b.home.cfg.extra_snoop_prob = 0;
   b.home.cfg.cpu_latency = 4;
   constexpr int PORT = 2;
+  if (shared) b.slices[PORT]->cfg.keep_shared_prob = 1;
   bool hold_fill = false;
   auto previous_drive = b.pre_drive;
   b.pre_drive = [&](AgentIn& in) {
