@@ -348,6 +348,11 @@ module tb_recall_engine;
     end
   end
 
+  // A snoop whose outcome ends or lowers its granule stays at the slice until that command is sent
+  function automatic bit g_outcome_command(int r, int g);
+    return g_snp_gone[r][g] || (g_foreign_cmd[r][g] == RCMD_SET_SHARED);
+  endfunction
+
   always_comb begin
     int r;
     int g;
@@ -356,8 +361,7 @@ module tb_recall_engine;
     g = int'(gidx_of_granule(snp_cam_granule));
     if (r >= 0) begin
       snp_cam_hit = (cyc <= g_snp_until[r][g]) ||
-          ((g_snp_gone[r][g] || g_foreign_cmd[r][g] == RCMD_SET_SHARED)
-           && (g_foreign_at[r][g] != NEVER));
+          (g_outcome_command(r, g) && (g_foreign_at[r][g] != NEVER));
     end
   end
 
@@ -1147,9 +1151,7 @@ module tb_recall_engine;
                 used = 1;
               end else if (g_foreign_at[r][g] <= cyc + 1) begin
                 g_foreign_at[r][g] = NEVER;
-                // The snoop stays at the slice until its outcome is applied
-                if (g_snp_gone[r][g] || g_foreign_cmd[r][g] == RCMD_SET_SHARED)
-                  g_snp_until[r][g] = cyc + 1;
+                if (g_outcome_command(r, g)) g_snp_until[r][g] = cyc + 1;
                 if (g_finish_cyc[r][g] == NEVER) begin
                   c.cmd = g_foreign_cmd[r][g];
                   cmd_valid[d] <= 1'b1;
