@@ -196,7 +196,7 @@ The agent ignores fields that an opcode does not use, and ``addr[5:0]`` of coher
 - ReadShared when it holds the granule I, to obtain S (or U if the home grants it).
 - ReadUnique when it holds I or S, to obtain U with data.
 - CleanUnique when it holds S, to obtain U without data.
-- WriteBackFull when it evicts a granule it holds U and dirty. Beat 0 then beat 1 follow each other on the port with the same header, and the slice keeps the granule in its writeback buffer until ``SRSP_WB_COMP``.
+- WriteBackFull when it evicts a granule it holds U and dirty. Beat 0 then beat 1 follow each other on the port with the same header. Beat 1 must repeat ``op``, ``txn``, the whole ``addr`` (bits 5:0 included) and ``stream``, and its other header fields are ignored. The slice keeps the granule in its writeback buffer until ``SRSP_WB_COMP``.
 - Evict when it drops a clean granule (S or U clean).
 - Atomic and Fence as described in `Atomics`_ and `Fences`_.
 
@@ -368,7 +368,7 @@ A system-scope release closes the current epoch of its stream at its own ingress
 - at its check, for a writeback whose data a snoop response had taken before it was checked. The check waits until the last beat of that SnpRespData has been sent;
 - at its timeout, for a writeback whose tracker entry timed out.
 
-Acquires of either scope and device-scope releases complete when every earlier fence of their stream has completed. Fences of one stream complete in ingress order. Two fences of one stream accepted in the same cycle are ordered by port number, lower first. Fences of different streams are independent.
+Acquires of either scope and device-scope releases complete when every earlier fence of their stream has completed. Fences of one stream complete in ingress order, but the ``SRSP_FENCE`` responses of fences on different ports leave in any order. Two fences of one stream accepted in the same cycle are ordered by port number, lower first. Fences of different streams are independent.
 
 At most four fences are outstanding per stream. A fifth fence of that stream is not accepted (``o_sreq_ready`` low on its port) until one completes.
 
@@ -536,7 +536,7 @@ The agent generates even parity on every TX flit and checks every RX flit. On ``
 - A header parity error on RXSNP, RXRSP or RXDAT drops the whole flit and returns its credit. It is fatal: it is logged, sets ``STATUS.FATAL`` and raises the interrupt. The transaction it carried is lost and only a reset of the agent with its link recovers. No timeout recovery is claimed for it.
 - A data parity error on an RXDAT word poisons that word, which then travels on as poisoned data, and is logged.
 
-Poison travels per 64-bit word through the agent unchanged: from CompData to ``SRSP_DATA``, from slice writeback data to WriteData, from slice snoop answers to SnpRespData, through recall and atomic-unit lines, and from ``result_poison`` to ``poison[0]`` of ``SRSP_ATOMIC``. Poison arriving at any port is counted and logged, once per flit. Poison that the agent sets itself, after a data parity error or a timeout, is not counted as poison received.
+Poison travels per 64-bit word through the agent unchanged: from CompData to ``SRSP_DATA``, from slice writeback data to WriteData, from slice snoop answers to SnpRespData, through recall and atomic-unit lines, and from ``result_poison`` to ``poison[0]`` of ``SRSP_ATOMIC``. Poison arriving at any port is counted and logged, once per flit. The ``result_poison`` bit of an RXRSP flit is counted and logged whatever the flit's ``op``. Poison that the agent sets itself, after a data parity error or a timeout, is not counted as poison received.
 
 Home rules
 ~~~~~~~~~~
@@ -551,6 +551,7 @@ The agent relies on the home to keep these rules.
 - The home sends the agent no snoop on behalf of the agent's own request. This is why an acquisition or far atomic recalls the granule from its slice first.
 - A CleanUnique ordered after a snoop that invalidated the agent's copy is answered CompFailed.
 - Retry credits follow `Retry and credit grants`_.
+- The home sends the PCrdGrant for a refused request after its RetryAck. A grant that comes first finds no held request and is banked, so the refused request waits for a further grant.
 - The home's link is reset with the agent.
 
 Directory, snoops and recalls
@@ -1193,7 +1194,7 @@ The first-error registers capture the first event after reset or after ``ERR_INF
      - RO
      - 0 state, 1 tag copy 0, 2 tag copy 1 (directory errors only)
 
-``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes, poison on RXRSP, whose flit carries no address, and slice protocol error 7).
+``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` hold the byte address of the region (directory errors and recall timeouts) or the granule (other events), or zero where none is known (header parity, fatal tag errors, unexpected responses and snoop opcodes, poison on RXRSP, whose flit carries no address, and slice protocol error 7). For a slice protocol error the granule is that of the request flit, that of the open WriteBackFull when another flit breaks it (code 4), and that of the message answered for codes 8 and 9 (for a broken answer, the message whose answer was left open).
 
 .. list-table:: ``ERR_SYNDROME`` (0x05C) by type
    :header-rows: 1
@@ -1220,7 +1221,7 @@ The first-error registers capture the first event after reset or after ``ERR_INF
    * - 9 RX data parity
      - 3:0 mask of failing words
    * - 10 poison
-     - 3:0 mask of poisoned words, 5:4 source (0 RXDAT, 1 RXRSP, 2 slice request, 3 slice snoop answer)
+     - 3:0 mask of poisoned words (bit 0 for RXRSP), 5:4 source (0 RXDAT, 1 RXRSP, 2 slice request, 3 slice snoop answer)
 
 .. list-table:: ``INJ_CTRL`` (0x0C0)
    :header-rows: 1
@@ -1277,7 +1278,7 @@ These are the requirements' targets with the conditions under which each is meas
      - Snoops to granules whose regions no slice request, recall or atomic has touched, arriving one per cycle while the home holds a credit. Also mixed with forwarded snoops and with reads in flight. At its acceptance fewer than 31 other snoops are outstanding. TXRSP credits as in `Link credits`_, no error event
      - For every such snoop, the cycle of its TXRSP flit minus the cycle of its RXSNP flit is at most 8. The planned path takes 7
    * - Coherent reads sustain at least 90% of the 256-bit RX data channel
-     - All eight slices issue ReadShared to distinct granules they own, with no snoops and no Retry. Each fill is followed by an Evict of the slice's oldest clean granule once its capacity is reached. The home answers 96 cycles after the TXREQ flit, one RXDAT beat per cycle, and returns credits within four cycles. Slices accept responses at once
+     - All eight slices issue ReadShared to distinct granules they own, with no snoops and no Retry. Each fill is followed by an Evict of the slice's oldest clean granule once its capacity of 32 granules is reached. The home answers 96 cycles after the TXREQ flit, one RXDAT beat per cycle, and returns credits within four cycles. Slices accept responses at once
      - Cycles with ``i_rxdat_valid`` high, divided by the cycles of a 10,000-cycle window starting 2,000 cycles after the first request, is at least 0.90
    * - With all eight slices issuing system-scope atomics to one 64-bit address, at least one atomic completes every two cycles
      - Each slice keeps four 64-bit ``AOP_ADD`` atomics to the address outstanding and accepts results at once. No snoop to the granule
