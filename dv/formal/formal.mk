@@ -22,7 +22,7 @@ FORMAL_SIM_rr_arb_SRCS := rtl/common/rpf_pick_first.sv rtl/common/rpf_rr_arb.sv 
   dv/formal/rr_arb_formal.sv dv/formal/tb_formal_rr_arb.sv
 FORMAL_SIM_secded_SRCS := $(addprefix rtl/common/,rpf_secded_pkg.sv rpf_secded_enc.sv rpf_secded_dec.sv) \
   dv/formal/secded_formal.sv dv/formal/tb_formal_secded.sv
-FORMAL_SIM_rcl_slots_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv rtl/common/rpf_pick_first.sv \
+FORMAL_SIM_rcl_slots_SRCS := rtl/pkg/rpf_pkg.sv rtl/pkg/rpf_core_pkg.sv \
   rtl/rcl/rpf_rcl_slots.sv dv/formal/rcl_slots_formal.sv dv/formal/tb_formal_rcl_slots.sv
 
 # Known failures, outside make formal: none at present.

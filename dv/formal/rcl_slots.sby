@@ -9,12 +9,11 @@ depth 6
 abc bmc3
 
 [script]
-read_slang -D FORMAL --top rpf_rcl_slots_formal rpf_pkg.sv rpf_core_pkg.sv rpf_pick_first.sv rpf_rcl_slots.sv rcl_slots_formal.sv
+read_slang -D FORMAL --top rpf_rcl_slots_formal rpf_pkg.sv rpf_core_pkg.sv rpf_rcl_slots.sv rcl_slots_formal.sv
 prep -top rpf_rcl_slots_formal
 
 [files]
 ../../build/formal/rtl/pkg/rpf_pkg.sv
 ../../build/formal/rtl/pkg/rpf_core_pkg.sv
-../../build/formal/rtl/common/rpf_pick_first.sv
 ../../build/formal/rtl/rcl/rpf_rcl_slots.sv
 rcl_slots_formal.sv

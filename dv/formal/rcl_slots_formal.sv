@@ -29,6 +29,7 @@ module rpf_rcl_slots_formal
       .i_dslice       (dslice_r),
       .i_alloc_valid  (i_alloc_valid),
       .i_release_valid(i_release_valid),
+      .i_release_entry(i_release_entry),
       .o_alloc_onehot (alloc_onehot),
       .o_slot_avail   (slot_avail)
   );

@@ -1,4 +1,4 @@
-// Recall entry allocation and the slot kept free for every directory slice
+// Recall entry allocation from a free list, and the slot kept free for every directory slice
 module rpf_rcl_slots
   import rpf_pkg::*;
   import rpf_core_pkg::*;
@@ -9,6 +9,7 @@ module rpf_rcl_slots
     input  dslice_id_t [    NUM_RECALL-1:0]                 i_dslice,
     input  logic       [NUM_DIR_SLICES-1:0]                 i_alloc_valid,
     input  logic       [NUM_DIR_SLICES-1:0]                 i_release_valid,
+    input  rcl_id_t    [NUM_DIR_SLICES-1:0]                 i_release_entry,
     output logic       [NUM_DIR_SLICES-1:0][NUM_RECALL-1:0] o_alloc_onehot,
     output logic       [NUM_DIR_SLICES-1:0]                 o_slot_avail
 );
@@ -18,37 +19,70 @@ module rpf_rcl_slots
   localparam int unsigned COUNT_W = $clog2(E + 1);
   localparam int unsigned RANK_W = $clog2(D);
 
-  // ALLOCATION
-  // Slice d takes the free entry whose rank among the free entries is the number of lower
-  // slices allocating in the same cycle. The ranked free entries come from registers alone.
-  logic    [E-1:0] free_mask   [D+1];
-  logic    [E-1:0] free_onehot [  D];
-  rcl_id_t         free_idx    [  D];
-  logic    [D-1:0] free_found;
-  logic    [D-1:0] alloc_found;
+  // The ring pointers wrap by overflow.
+  if ((1 << RCL_ID_W) != E) begin : g_ring_size
+    $error("rpf_rcl_slots: NUM_RECALL must be 2**RCL_ID_W");
+  end
 
-  assign free_mask[0] = ~i_valid;
+  // FREE LIST
+  // Free entries wait in a ring in the order of their release. Slice d takes the entry at the
+  // head plus the number of lower slices allocating in the same cycle, so an allocation reads
+  // the ring registers through one mux instead of searching the valid flags.
+  rcl_id_t            list_r     [E];
+  rcl_id_t            list_nxt   [E];
+  rcl_id_t            head_r;
+  rcl_id_t            tail_r;
+  logic   [COUNT_W-1:0] count_r;  // free entries
+  rcl_id_t            offer      [D];
+  logic   [      D-1:0] offer_found;
+  logic   [      D-1:0] alloc_found;
+  logic   [ COUNT_W-1:0] taken;
+  logic   [ COUNT_W-1:0] returned;
 
-  for (genvar k = 0; k < D; k++) begin : g_free
-    rpf_pick_first #(
-        .N(E)
-    ) u_pick_free (
-        .i_vec  (free_mask[k]),
-        .o_idx  (free_idx[k]),
-        .o_valid(free_found[k])
-    );
-
-    assign free_onehot[k] = free_found[k] ? (E'(1) << free_idx[k]) : '0;
-    assign free_mask[k+1] = free_mask[k] & ~free_onehot[k];
+  always_comb begin
+    for (int unsigned k = 0; k < D; k++) begin
+      offer[k] = list_r[head_r+RCL_ID_W'(k)];
+      offer_found[k] = (count_r > COUNT_W'(k));
+    end
   end
 
   always_comb begin
     logic [RANK_W-1:0] rank;
-    rank = '0;
+    rank  = '0;
+    taken = '0;
     for (int unsigned d = 0; d < D; d++) begin
-      o_alloc_onehot[d] = i_alloc_valid[d] ? free_onehot[rank] : '0;
-      alloc_found[d] = free_found[rank];
+      o_alloc_onehot[d] = i_alloc_valid[d] ? (E'(1) << offer[rank]) : '0;
+      alloc_found[d] = offer_found[rank];
       rank = rank + RANK_W'(i_alloc_valid[d]);
+      taken = taken + COUNT_W'(i_alloc_valid[d]);
+    end
+  end
+
+  // Released entries join at the tail in slice order.
+  always_comb begin
+    list_nxt = list_r;
+    returned = '0;
+    for (int unsigned d = 0; d < D; d++) begin
+      if (i_release_valid[d]) begin
+        list_nxt[tail_r+RCL_ID_W'(returned)] = i_release_entry[d];
+      end
+      returned = returned + COUNT_W'(i_release_valid[d]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= COUNT_W'(E);
+      for (int unsigned p = 0; p < E; p++) begin
+        list_r[p] <= RCL_ID_W'(p);
+      end
+    end else begin
+      head_r  <= head_r + RCL_ID_W'(taken);
+      tail_r  <= tail_r + RCL_ID_W'(returned);
+      count_r <= count_r - taken + returned;
+      list_r  <= list_nxt;
     end
   end
 
@@ -117,6 +151,26 @@ module rpf_rcl_slots
     return vec;
   endfunction
 
+  // Entries named by the ring between head and tail
+  logic [E-1:0] listed;
+
+  always_comb begin
+    listed = '0;
+    for (int unsigned p = 0; p < E; p++) begin
+      if (COUNT_W'(RCL_ID_W'(RCL_ID_W'(p) - head_r)) < count_r) begin
+        listed[list_r[p]] = 1'b1;
+      end
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == COUNT_W'($countones(
+      ~i_valid
+  )));
+
+  a_free_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) listed == ~i_valid);
+
   for (genvar d = 0; d < D; d++) begin : g_assert
     a_alloc_avail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -130,6 +184,10 @@ module rpf_rcl_slots
     a_release_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_release_valid[d] |-> used_r[d] != '0);
+
+    a_release_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_release_valid[d] |-> i_valid[i_release_entry[d]]);
   end
 
 endmodule

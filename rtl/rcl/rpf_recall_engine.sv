@@ -143,6 +143,7 @@ module rpf_recall_engine
       .i_dslice       (entry_dslice),
       .i_alloc_valid  (i_alloc_valid),
       .i_release_valid(release_valid),
+      .i_release_entry(cmd_entry),
       .o_alloc_onehot (alloc_onehot),
       .o_slot_avail   (o_slot_avail)
   );
