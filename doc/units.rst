@@ -283,8 +283,9 @@ Units
    The unit's top decodes the slice answers and frees the lines whose data
    is no longer wanted. ``rpf_rcl_entries`` holds the entry table and the
    next state of every granule, ``rpf_rcl_commands`` decodes the slices'
-   commands per slice and per entry, and ``rpf_rcl_slots`` allocates the
-   entries and keeps the slot reserve. ``rpf_rcl_issue`` sends the recall
+   commands per slice and per entry, and ``rpf_rcl_slots`` keeps the slot
+   reserve and a ring of the free entries, handed out in the order of their
+   release. ``rpf_rcl_issue`` sends the recall
    messages after the tracker and snoop lookups, ``rpf_rcl_outcome`` and
    ``rpf_rcl_release`` queue the outcome and release ops, ``rpf_rcl_lines``
    keeps the recall-class lines, the claims and their hand-off to the

@@ -95,9 +95,6 @@ unchanged copies. Together they took 597 s of CPU.
    * - proof of M16, M33 (``make mutants``)
      - 5.2 GiB, 6.2 GiB
      - 114 s, 165 s
-   * - proof of M24 with 16 and with 4 recall entries (``make mutants``)
-     - 2.9 GiB and 1.9 GiB
-     - 1,072 s and 335 s
 
 The crossbar testbench's build was most of the planted-fault step's time. Its test sequence
 called the per-cycle models at every step, and the simulator inlines a task at each call, so the
@@ -142,7 +139,7 @@ seven rows added since in the atomic unit were not run here.
 Planted faults
 --------------
 
-The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 38 across eleven unit folders, and
+The deliberate test bugs of ``dv/mutants/mutants.tsv`` number 37 across eleven unit folders, and
 ``make mutants`` runs every row in CI. A fault counts as caught only when its test fails at run
 time, a check or the testbench's cycle watchdog, and the same test passes on the unchanged
 design. A row names the line its fault was drawn at. When edits move the code, the fault goes to
@@ -162,17 +159,13 @@ is free at that moment. A proof can therefore run beside the tests, never beside
 would exhaust the memory. Each run writes every job's time and peak to ``build/mutants/jobs.tsv``
 and the table for ``budget.tsv`` to ``build/mutants/budget.tsv``.
 
-Six faults are listed as equivalent to the original design in
+Five faults are listed as equivalent to the original design in
 ``dv/mutants/proved.tsv``, each with its reason and its proof script in ``dv/mutants/equiv``: M13
-in the snoop engine, M16 in the line buffer, M24, M26 and M27 in the recall engine and M33 in the
-atomic unit. All but M24 give a loop one pass past the end of its array. The proof of M16 covers
-reads of existing lines only, because every line id a unit holds comes from an allocation. M24
-makes every command to a recall entry set the held state of its granules to U. Only a release
-differs, and it frees the entry, so the proof is an induction over the relation that every
-register of the two copies is equal but the held states of free entries, with the unused command
-code 7 given as ``RCMD_TAKEN``. The proof of M24 reads both copies with 4 recall entries instead
-of 16, because every entry is the same logic and the fault and the relation are per entry, which
-cut its CPU time from 1,072 s to 335 s. It is not a proof for 16 entries. M37 is waived as
+in the snoop engine, M16 in the line buffer, M26 and M27 in the recall engine and M33 in the
+atomic unit. Each gives a loop one pass past the end of its array. The proof of M16 covers
+reads of existing lines only, because every line id a unit holds comes from an allocation. Row
+M24, a fault of the recall engine's command decode, left the table with its proof when its line
+went in 5018268, which merged the decode's two set flags into one. M37 is waived as
 equivalent by reading, with its reason in ``dv/mutants/waivers.tsv``, and no proof was run for it.
 In the ``.ci/run`` on 5b22d9a the tests of M13 and M16 failed on their faulty copies as well, so
 both count as caught there, and their proofs still ran and held.
@@ -187,13 +180,12 @@ reported that stall at cycle 2,020 of seed 1, where before only the next drain d
 10,985. The longest wait of a passing seed is 110 cycles. Its cycle watchdog ends a run after
 40,000 clock edges, over three times a passing seed.
 
-The recall engine's proofs read the module that holds the row's line (the entry table for M26
-and M27, the engine for M24, whose command decode and entry table sit in two of its modules).
-They take every undefined value as 0 in both copies and hand the miter to ABC, while M13, M16
-and M33 use the sat of Yosys with undefined values. ``make mutants`` proves the listed survivors
-again, so a proof older than the RTL is never accepted. With undefined values the sat of Yosys
-needed about 6 GB on the whole recall engine and was killed when the shared machine ran out of
-memory, which is why those three proofs take them as 0.
+The recall engine's proofs read the entry table, which holds the lines of M26 and M27. They take
+every undefined value as 0 in both copies and hand the miter to ABC, while M13, M16 and M33 use
+the sat of Yosys with undefined values. ``make mutants`` proves the listed survivors again, so a
+proof older than the RTL is never accepted. With undefined values the sat of Yosys needed about
+6 GB on the whole recall engine and was killed when the shared machine ran out of memory, which
+is why the recall engine's proofs take them as 0.
 
 Formal proofs
 -------------

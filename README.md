@@ -210,7 +210,7 @@ None of these is known to corrupt data or to hang the block.
 | Error events of the slice ports reach the first-error registers a cycle after those of other units | Events of one cycle from the slice ports go out oldest first, then by type and port, but they pass through the crossbar's report register, so against another unit's event of the same cycle the port event counts as a cycle later. A dropped RXDAT beat that carries poison or a data parity error is counted and logged with address zero, on which the specification is silent |
 | The slice ready depends on the request flit (`i_sreq` to `o_sreq_ready`) | The specification holds a fifth fence of a stream, and a write of a blocked stream, with the ready low while other requests pass. `make synth` gives the path +155 ps by the estimate at the top |
 | The unit testbenches other than `test-atomic-unit` were written with their units' RTL | They are not independent of the RTL. The top-level testbench is, and it works from the specification only |
-| The recall engine's planted-fault proofs take undefined values as 0, M24 is proved at 4 recall entries, and one fault is waived | M24, M26 and M27 compare the two copies bit for bit with every undefined value taken as 0 in both. M24 is proved with 4 recall entries instead of 16 (335 s of CPU instead of 1,072 s), so it is a proof for 4 entries, and no run checked that the reduced proof fails on a real difference. The proofs run beside the fault runs, placed by their measured memory peaks. M37 (the reset value of the atomic unit's word-hazard hold) is waived as equivalent by reading the RTL, with no proof run. See the verification notes |
+| The recall engine's planted-fault proofs take undefined values as 0, and one fault is waived | M26 and M27 compare the two copies bit for bit with every undefined value taken as 0 in both. The proofs run beside the fault runs, placed by their measured memory peaks. M37 (the reset value of the atomic unit's word-hazard hold) is waived as equivalent by reading the RTL, with no proof run. See the verification notes |
 | The float add rate has no margin | With eight slices adding to one 64-bit word, `perf_atomic_rate_fadd32` and `perf_atomic_rate_fadd64` give 0.500 completions per cycle against the limit of 0.5, because the operation after a float add on the same word waits one cycle. Any bubble added to issue, the result queue or the RAM write would miss it |
 | The float adder is checked by simulation only | `test-atm-fpu` compares the adder and the ALU's minimum and maximum with the host's binary32 and binary64 arithmetic on about 1,100 directed and 1,000,000 biased random pairs per format, with a cover point per operand class, on one seed. No formal proof or exhaustive run covers the adder. In `test-atm-unit` about 43% of float results have a NaN or infinite old value, because a word stays NaN or infinite under further adds |
 | The slice model's recall-message check accepts a recovery by its size | A message for a granule that a slice holds I with nothing in flight is accepted when an injection is armed and its recall reaches at least 17 of the region's 32 granules, because a recovery can send fewer than 32 messages. A victim recall that reached 17 or more granules would hide such a message. A recall cut short by a reset leaves its messages undecided |
