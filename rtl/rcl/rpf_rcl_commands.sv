@@ -27,7 +27,7 @@ module rpf_rcl_commands
     output logic [NUM_RECALL-1:0] o_entry_own,
     output logic [NUM_RECALL-1:0] o_entry_gone,
     output logic [NUM_RECALL-1:0] o_entry_set,
-    output gstate_e [NUM_RECALL-1:0] o_entry_set_held,
+    output logic [NUM_RECALL-1:0] o_entry_set_shared,
     output logic [NUM_RECALL-1:0] o_entry_release
 );
 
@@ -45,7 +45,7 @@ module rpf_rcl_commands
   logic    [D-1:0] cmd_kill;
   logic    [D-1:0] cmd_gone;
   logic    [D-1:0] cmd_set;
-  gstate_e         cmd_set_held     [D];
+  logic    [D-1:0] cmd_set_shared;
   logic    [D-1:0] claim_valid;
   logic    [D-1:0] taken_valid;
   logic    [D-1:0] release_valid;
@@ -54,7 +54,7 @@ module rpf_rcl_commands
   logic    [E-1:0] entry_own;
   logic    [E-1:0] entry_gone;
   logic    [E-1:0] entry_set;
-  gstate_e         entry_set_held   [E];
+  logic    [E-1:0] entry_set_shared;
   logic    [E-1:0] entry_release;
 
   // SLICES
@@ -68,8 +68,8 @@ module rpf_rcl_commands
           (i_cmd[d].cmd == RCMD_CLAIM) || (i_cmd[d].cmd == RCMD_DISCARD);
       cmd_gone[d] = !cmd_own[d] &&
           ((i_cmd[d].cmd == RCMD_GONE_CLEAN) || (i_cmd[d].cmd == RCMD_CLAIM_BY_WB));
-      cmd_set[d] = (i_cmd[d].cmd == RCMD_SET_UNIQUE) || (i_cmd[d].cmd == RCMD_SET_SHARED);
-      cmd_set_held[d] = (i_cmd[d].cmd == RCMD_SET_UNIQUE) ? GS_U : GS_S;
+      cmd_set_shared[d] = (i_cmd[d].cmd == RCMD_SET_SHARED);
+      cmd_set[d] = (i_cmd[d].cmd == RCMD_SET_UNIQUE) || cmd_set_shared[d];
       claim_valid[d] = cmd_ok[d] && cmd_own[d] && (i_cmd[d].cmd == RCMD_CLAIM);
       taken_valid[d] = i_cmd_valid[d] && (i_cmd[d].cmd == RCMD_TAKEN);
       release_valid[d] = cmd_ok[d] && (i_cmd[d].cmd == RCMD_RELEASE);
@@ -84,7 +84,7 @@ module rpf_rcl_commands
       entry_own[e] = 1'b0;
       entry_gone[e] = 1'b0;
       entry_set[e] = 1'b0;
-      entry_set_held[e] = GS_I;
+      entry_set_shared[e] = 1'b0;
       entry_release[e] = 1'b0;
       for (int unsigned d = 0; d < D; d++) begin
         if (cmd_ok[d] && (cmd_entry[d] == RCL_ID_W'(e))) begin
@@ -93,7 +93,7 @@ module rpf_rcl_commands
           entry_own[e] = entry_own[e] | cmd_own[d];
           entry_gone[e] = entry_gone[e] | cmd_gone[d];
           entry_set[e] = entry_set[e] | cmd_set[d];
-          entry_set_held[e] = gstate_e'(entry_set_held[e] | cmd_set_held[d]);
+          entry_set_shared[e] = entry_set_shared[e] | cmd_set_shared[d];
           entry_release[e] = entry_release[e] | release_valid[d];
         end
       end
@@ -109,7 +109,6 @@ module rpf_rcl_commands
     end
     for (int unsigned e = 0; e < E; e++) begin
       o_entry_cells[e] = cmd_cells[e];
-      o_entry_set_held[e] = entry_set_held[e];
     end
   end
 
@@ -124,6 +123,7 @@ module rpf_rcl_commands
   assign o_entry_own = entry_own;
   assign o_entry_gone = entry_gone;
   assign o_entry_set = entry_set;
+  assign o_entry_set_shared = entry_set_shared;
   assign o_entry_release = entry_release;
 
 endmodule

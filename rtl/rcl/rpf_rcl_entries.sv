@@ -25,7 +25,7 @@ module rpf_rcl_entries
     input logic [NUM_RECALL-1:0] i_cmd_own,
     input logic [NUM_RECALL-1:0] i_cmd_gone,
     input logic [NUM_RECALL-1:0] i_cmd_set,
-    input gstate_e [NUM_RECALL-1:0] i_cmd_set_held,
+    input logic [NUM_RECALL-1:0] i_cmd_set_shared,
     input logic [NUM_RECALL-1:0] i_cmd_release,
     // release ops loaded
     input logic [NUM_RECALL-1:0] i_rel_here,
@@ -201,7 +201,7 @@ module rpf_rcl_entries
 
         if (i_cmd_cells[e][g]) begin
           if (i_cmd_set[e]) begin
-            held = i_cmd_set_held[e];
+            held = i_cmd_set_shared[e] ? GS_S : GS_U;
           end
           if (i_cmd_kill[e]) begin
             held = GS_I;

@@ -106,7 +106,7 @@ module rpf_recall_engine
   logic        [E-1:0]        entry_own;
   logic        [E-1:0]        entry_gone;
   logic        [E-1:0]        entry_set;
-  gstate_e     [E-1:0]        entry_set_held;
+  logic        [E-1:0]        entry_set_shared;
   logic        [E-1:0]        entry_release;
 
   rpf_rcl_commands u_commands (
@@ -129,7 +129,7 @@ module rpf_recall_engine
       .o_entry_own       (entry_own),
       .o_entry_gone      (entry_gone),
       .o_entry_set       (entry_set),
-      .o_entry_set_held  (entry_set_held),
+      .o_entry_set_shared(entry_set_shared),
       .o_entry_release   (entry_release)
   );
 
@@ -329,7 +329,7 @@ module rpf_recall_engine
       .i_cmd_own       (entry_own),
       .i_cmd_gone      (entry_gone),
       .i_cmd_set       (entry_set),
-      .i_cmd_set_held  (entry_set_held),
+      .i_cmd_set_shared(entry_set_shared),
       .i_cmd_release   (entry_release),
       .i_rel_here      (rel_here),
       .i_fire_valid    (tmo_fire),
