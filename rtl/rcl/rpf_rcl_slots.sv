@@ -28,16 +28,16 @@ module rpf_rcl_slots
   // Free entries wait in a ring in the order of their release. Slice d takes the entry at the
   // head plus the number of lower slices allocating in the same cycle, so an allocation reads
   // the ring registers through one mux instead of searching the valid flags.
-  rcl_id_t            list_r     [E];
-  rcl_id_t            list_nxt   [E];
-  rcl_id_t            head_r;
-  rcl_id_t            tail_r;
-  logic   [COUNT_W-1:0] count_r;  // free entries
-  rcl_id_t            offer      [D];
-  logic   [      D-1:0] offer_found;
-  logic   [      D-1:0] alloc_found;
-  logic   [ COUNT_W-1:0] taken;
-  logic   [ COUNT_W-1:0] returned;
+  rcl_id_t               list_r                   [E];
+  rcl_id_t               list_nxt                 [E];
+  rcl_id_t               head_r;
+  rcl_id_t               tail_r;
+  logic    [COUNT_W-1:0] count_r;  // free entries
+  rcl_id_t               offer                    [D];
+  logic    [      D-1:0] offer_found;
+  logic    [      D-1:0] alloc_found;
+  logic    [COUNT_W-1:0] taken;
+  logic    [COUNT_W-1:0] returned;
 
   always_comb begin
     for (int unsigned k = 0; k < D; k++) begin
