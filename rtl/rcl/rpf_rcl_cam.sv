@@ -97,16 +97,18 @@ module rpf_rcl_cam
       // Combined fields
       // These equal rcl_cam_combine of the two hits and the claim, written flat because the
       // lookup is timed from port to port. A hit's fields are zero unless it hits, so the granule
-      // entry's are ORed in and only the region entry's wait for the granule hit. The live flag
-      // comes from the entries directly rather than from the two hits.
+      // entry's are ORed in. The region entry's state and message flag are ORed in as well,
+      // without waiting for the granule hit, because its copy of a granule that a granule entry
+      // covers is always I and idle (a_region_idle_beside_granule). Its entry number and
+      // uncorrectable flag wait for the granule hit. The live flag comes from the entries
+      // directly rather than from the two hits.
       cam = '0;
       cam.hit = live || i_claimed[d] || i_leaving[d];
       cam.live = live;
       cam.entry = single_hit.entry | (single_hit.hit ? '0 : region_hit.entry);
-      cam.gstate = gstate_e'(single_hit.gstate | (single_hit.hit ? GS_I : region_hit.gstate) |
+      cam.gstate = gstate_e'(single_hit.gstate | region_hit.gstate |
           ((!live && i_leaving[d]) ? GS_S : GS_I));
-      cam.msg_sent = single_hit.msg_sent || (!single_hit.hit && region_hit.msg_sent) ||
-          (!live && i_leaving[d]);
+      cam.msg_sent = single_hit.msg_sent || region_hit.msg_sent || (!live && i_leaving[d]);
       cam.ue = !single_hit.hit && region_hit.ue;
       cam.claimed = i_claimed[d];
       cam.claim_line = i_claim_line[d];
