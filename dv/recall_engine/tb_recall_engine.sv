@@ -37,7 +37,8 @@ module tb_recall_engine;
   dir_res_t       [D-1:0] res;
   region_t        [D-1:0] cam_region;
   gidx_t          [D-1:0] cam_gidx;
-  rcl_cam_t       [D-1:0] cam;
+  rcl_cam_t       [D-1:0] cam_raw;
+  rcl_cam_t       [D-1:0] cam;  // as the directory slice combines it
   logic                   msg_valid;
   logic                   msg_ready;
   slice_snp_t             msg;
@@ -89,7 +90,7 @@ module tb_recall_engine;
       .i_dir_res         (res),
       .i_cam_region      (cam_region),
       .i_cam_gidx        (cam_gidx),
-      .o_cam             (cam),
+      .o_cam             (cam_raw),
       .o_msg_valid       (msg_valid),
       .i_msg_ready       (msg_ready),
       .o_msg             (msg),
@@ -122,6 +123,12 @@ module tb_recall_engine;
       .i_lb_wr_ready     (lb_wr_ready),
       .o_lb_wr           (lb_wr)
   );
+
+  always_comb begin
+    for (int d = 0; d < D; d++) begin
+      cam[d] = rcl_cam_combine(cam_raw[d]);
+    end
+  end
 
   // KNOBS
   int unsigned upd_ready_pct;
@@ -714,6 +721,9 @@ module tb_recall_engine;
       for (int d = 0; d < D; d++) begin
         int r;
         check_cam(d);
+        if (cam_raw[d].hit || cam_raw[d].live || cam_raw[d].entry != '0 ||
+            cam_raw[d].gstate != GS_I || cam_raw[d].msg_sent || cam_raw[d].ue)
+          fail("lookup gives combined fields, which the directory slice forms itself");
         r = record_of(granule_join(cam_region[d], cam_gidx[d]));
         if (r >= 0 && r == window_region && g_ans_cyc[r][int'(cam_gidx[d])] < cyc &&
             g_outcomes[r][int'(cam_gidx[d])] == 0) begin

@@ -33,6 +33,11 @@ module rpf_rcl_cam
   // entry's row is narrowed to the granule asked for. A granule entry hits only on its own
   // granule, so its row is read from the entry table ahead of the query.
   //
+  // The lookup gives the two hits and the claim, and leaves the combined fields of rcl_cam_t
+  // zero. The directory slice combines them itself (rcl_cam_combine) after merging the
+  // allocations and commands of the same cycle, so a combined copy here would only lengthen
+  // this port-to-port path.
+  //
   // A claim outlives the release of its entry, so a claimed granule hits on its own and shows
   // as claimed, state I. A claim on its way to the tracker can no longer be taken, so it shows
   // as held S with its message out. Snoops and reads then wait, a writeback finds its data
@@ -62,16 +67,13 @@ module rpf_rcl_cam
       rcl_hit_t region_hit;
       rcl_hit_t single_hit;
       logic     same_region;
-      logic     live;
       cam_cells[d] = G'(1) << i_cam_gidx[d];
       region_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
       single_hit   = '{hit: 1'b0, entry: '0, gstate: GS_I, msg_sent: 1'b0, ue: 1'b0};
-      live         = 1'b0;
       for (int unsigned e = 0; e < E; e++) begin
         same_region = i_valid[e] && (i_region[e] == i_cam_region[d]);
         region_vec[d][e] = same_region && !i_single[e];
         single_vec[d][e] = same_region && i_single[e] && (i_single_gidx[e] == i_cam_gidx[d]);
-        live = live || (same_region && (!i_single[e] || (i_single_gidx[e] == i_cam_gidx[d])));
         row_sent[d][e] = |(i_sent[e] & cam_cells[d]);
         row_held[d][e] = GS_I;
         for (int unsigned g = 0; g < G; g++) begin
@@ -94,22 +96,7 @@ module rpf_rcl_cam
         end
       end
 
-      // Combined fields
-      // These equal rcl_cam_combine of the two hits and the claim, written flat because the
-      // lookup is timed from port to port. A hit's fields are zero unless it hits, so the granule
-      // entry's are ORed in. The region entry's state and message flag are ORed in as well,
-      // without waiting for the granule hit, because its copy of a granule that a granule entry
-      // covers is always I and idle (a_region_idle_beside_granule). Its entry number and
-      // uncorrectable flag wait for the granule hit. The live flag comes from the entries
-      // directly rather than from the two hits.
       cam = '0;
-      cam.hit = live || i_claimed[d] || i_leaving[d];
-      cam.live = live;
-      cam.entry = single_hit.entry | (single_hit.hit ? '0 : region_hit.entry);
-      cam.gstate = gstate_e'(single_hit.gstate | region_hit.gstate |
-          ((!live && i_leaving[d]) ? GS_S : GS_I));
-      cam.msg_sent = single_hit.msg_sent || region_hit.msg_sent || (!live && i_leaving[d]);
-      cam.ue = !single_hit.hit && region_hit.ue;
       cam.claimed = i_claimed[d];
       cam.claim_line = i_claim_line[d];
       cam.orphan = i_orphan[d];
@@ -136,7 +123,8 @@ module rpf_rcl_cam
 
     a_claim_not_unique :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_claimed[d] || i_leaving[d]) && !o_cam[d].orphan |-> o_cam[d].gstate != GS_U);
+      (i_claimed[d] || i_leaving[d]) && !o_cam[d].orphan
+      |-> rcl_cam_combine(o_cam[d]).gstate != GS_U);
 
     a_orphan_is_claim :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
