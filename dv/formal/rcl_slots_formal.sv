@@ -92,7 +92,6 @@ module rpf_rcl_slots_formal
 `endif
 
   // PROPERTIES
-  logic [D-1:0] found;
   logic         distinct;
   logic [D-1:0] empty_served;
   logic         counts_match;
@@ -102,7 +101,6 @@ module rpf_rcl_slots_formal
     taken    = valid_r;
     distinct = 1'b1;
     for (int unsigned d = 0; d < D; d++) begin
-      found[d] = !i_alloc_valid[d] || ((alloc_onehot[d] != '0) && ((alloc_onehot[d] & (alloc_onehot[d] - 1'b1)) == '0));
       if ((alloc_onehot[d] & taken) != '0) begin
         distinct = 1'b0;
       end
@@ -123,6 +121,26 @@ module rpf_rcl_slots_formal
         counts_match = 1'b0;
       end
     end
+  end
+
+  // FREE RING
+  // The ring between head and tail names exactly the free entries, each once.
+  logic [E-1:0] ring_listed;
+  logic         ring_counted;
+
+  always_comb begin
+    logic [$clog2(E+1)-1:0] free_entries;
+    ring_listed  = '0;
+    free_entries = '0;
+    for (int unsigned p = 0; p < E; p++) begin
+      if (($clog2(E + 1))'(RCL_ID_W'(RCL_ID_W'(p) - u_slots.head_r)) < u_slots.count_r) begin
+        ring_listed[u_slots.list_r[p]] = 1'b1;
+      end
+    end
+    for (int unsigned e = 0; e < E; e++) begin
+      free_entries = free_entries + ($clog2(E + 1))'(!valid_r[e]);
+    end
+    ring_counted = (u_slots.count_r == free_entries);
   end
 
   // INDUCTION STRENGTHENING
@@ -162,7 +180,8 @@ module rpf_rcl_slots_formal
     if (i_rst_n && started_r) begin
       f_avail_model : assert (slot_avail == avail_model);
       f_reserve : assert (reserve_held);
-      f_found : assert (&found);
+      f_ring_listed : assert (ring_listed == ~valid_r);
+      f_ring_count : assert (ring_counted);
       f_distinct : assert (distinct);
       f_empty_served : assert (&empty_served);
       f_counts : assert (counts_match);
@@ -170,11 +189,8 @@ module rpf_rcl_slots_formal
   end
 
 `ifndef FORMAL
+  // The ring's twins are a_free_listed and a_free_count of the module.
   for (genvar d = 0; d < D; d++) begin : g_twin
-    a_found :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_alloc_valid[d] |-> $onehot(alloc_onehot[d]));
-
     a_empty_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         u_slots.used_r[d] == '0 |-> slot_avail[d]);
