@@ -285,7 +285,9 @@ Units
    next state of every granule, ``rpf_rcl_commands`` decodes the slices'
    commands per slice and per entry, and ``rpf_rcl_slots`` keeps the slot
    reserve and a ring of the free entries, handed out in the order of their
-   release. ``rpf_rcl_issue`` sends the recall
+   release. An allocation without ``o_slot_avail`` is outside the contract
+   and would take a live entry from the ring (``a_alloc_avail`` checks it in
+   simulation). ``rpf_rcl_issue`` sends the recall
    messages after the tracker and snoop lookups, ``rpf_rcl_outcome`` and
    ``rpf_rcl_release`` queue the outcome and release ops, ``rpf_rcl_lines``
    keeps the recall-class lines, the claims and their hand-off to the
@@ -450,11 +452,12 @@ directory's results.
   state and are checked and completed as usual.
 - The recall lookup carries two hits, ``region`` for the region entry and
   ``single`` for a granule entry of the granule looked up, each with its
-  entry, state, message flag and ``ue``. At most one of each can match. The
-  combined fields (``entry``, ``gstate``, ``msg_sent``, ``ue``, ``live``)
-  come from the granule entry when it hits and from the region entry
-  otherwise, which holds such a granule I and idle. The P2 merge works on
-  the two hits and combines them afterwards: a P3 release clears the hit
+  entry, state, message flag and ``ue``, and the claim fields. At most one
+  of each can match. The recall engine leaves the combined fields
+  (``hit``, ``entry``, ``gstate``, ``msg_sent``, ``ue``, ``live``) zero. The
+  P2 merge works on the two hits and forms the combined fields afterwards
+  (``rcl_cam_combine``), from the granule entry when it hits and from the
+  region entry otherwise, which holds such a granule I and idle: a P3 release clears the hit
   whose entry it names, and turns the claim into an orphan only when that
   entry was the one describing the granule. A P3 allocation of a region
   entry beside a granule entry of the granule shows I and is not fresh.

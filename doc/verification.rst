@@ -218,7 +218,7 @@ planted faults run in ``make mutants`` (see Planted faults).
      - 64 and 31 data bits, as the directory uses them
      - exhaustive, combinational
    * - ``rcl_slots``
-     - no recall entry handed out twice, an allocating slice always finds a free entry, a slice with no entry always has its slot
+     - no recall entry handed out twice, the free-entry ring names exactly the free entries, a slice with no entry always has its slot
      - the recall engine's 16 entries and four slices
      - bounded, 6 steps from reset (ABC ``bmc3``)
    * - ``dir_arb``
@@ -244,7 +244,9 @@ planted faults run in ``make mutants`` (see Planted faults).
 
 
 A bounded proof holds only for the steps it names. The 6 steps of ``rcl_slots`` reach all 16
-entries in use, but no later state. The induction of ``fifo``, ``rr_arb`` and ``dir_arb`` is strengthened
+entries in use and, at the last step, a released entry handed out again, but no later state. The
+same proof to 7 steps passed in 208 s of CPU against 18 s, and a run to 24 steps had not finished
+step 7 after 26 minutes. The induction of ``fifo``, ``rr_arb`` and ``dir_arb`` is strengthened
 with invariants on the units' own registers (the FIFO's entries against the model, the
 arbiter's mask shape, the directory arbiter's wait counters and age order), which the summary
 counts as assertions like the others. The ``dir_arb`` bound is the limit plus 13: eight snoops and
