@@ -285,9 +285,9 @@ Units
    next state of every granule, ``rpf_rcl_commands`` decodes the slices'
    commands per slice and per entry, and ``rpf_rcl_slots`` keeps the slot
    reserve and a ring of the free entries, handed out in the order of their
-   release. An allocation without ``o_slot_avail`` is outside the contract
-   and would take a live entry from the ring (``a_alloc_avail`` checks it in
-   simulation). ``rpf_rcl_issue`` sends the recall
+   release. An allocation that the slot reserve did not allow is outside
+   the contract, and with the ring empty it would take a live entry
+   (``a_alloc_avail`` checks it in simulation). ``rpf_rcl_issue`` sends the recall
    messages after the tracker and snoop lookups, ``rpf_rcl_outcome`` and
    ``rpf_rcl_release`` queue the outcome and release ops, ``rpf_rcl_lines``
    keeps the recall-class lines, the claims and their hand-off to the

@@ -10,7 +10,7 @@ and recovers from uncorrectable directory errors by recalling the region. One cl
 target on ASAP7) and one synchronous active-low reset drive the block. This is release 1.1,
 which adds IEEE 754 binary32 and binary64 atomic add, minimum and maximum to release 1.0.
 Release 1.0 is commit 90e303f, whose RTL is that of 2554879, and release 1.1 is commit 485ce67.
-The tree holds release 1.1 with the faults found in it since mended (known failures S10 to S13
+The tree holds release 1.1 with the faults found in it since mended (known failures S10 to S14
 of the top-level testbench). No release tag is carried in the repository.
 
 ```
@@ -175,12 +175,12 @@ from that `make test` when they are newer than the tree.
 | coherent reads at 90% of RXDAT with a 96-cycle home latency | 94.3% | `make test` (`perf_read_bw`) |
 | eight slices, one address, an atomic every two cycles | 1.000 `SRSP_ATOMIC` per cycle for 64-bit integer add, 0.500 for binary32 and for binary64 float add, 1.000 for binary64 float minimum and binary32 float maximum, against 0.5 | `make test` (`perf_atomic_rate`, `perf_atomic_rate_fadd32`, `perf_atomic_rate_fadd64`, `perf_atomic_rate_fmin`, `perf_atomic_rate_fmax`) |
 | uncorrectable error back in service within 300 cycles | 109 cycles from `DIR_UE` to `UE_DONE` | `make test` (`ue_recovery_target`) |
-| 320 MHz on ASAP7, whole top | +1 ps by the layout estimate and -632 ps on the unbuffered netlist (miss, 534 endpoints, total negative slack -65,232 ps), on 3dbb223. The worst endpoints are the atomic unit's write register `s3_word` (64 endpoints), fed from the float adder's second stage, then the adder's own stage registers and the recall engine's granule states. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
-| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole on its RTL of 54711cf, with every net routed, no router DRC violation, no pin over its max slew or max capacitance limit at WC or BC, and no negative setup or hold slack at WC or BC (worst setup +23.4 ps at WC in the recall engine, worst hold +2.6 ps at BC in the atomic unit). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. Per unit in `syn/README.rst` | one `make pnr PNR_JOBS=2` over all eleven units on 54711cf, which laid out every unit |
-| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add`, `atomic_fadd64_near`, `atomic_float_halves` and `fence_release` pass on the synthesized top of 3dbb223, and every control output is known after reset from X | `make test-top-gates`, `make synth-gates` |
+| 320 MHz on ASAP7, whole top | +9 ps by the layout estimate and -397 ps on the unbuffered netlist (miss, 68 endpoints, total negative slack -21,943 ps), on 22dee4a. The worst endpoints are the atomic unit's write register `s3_word` (64 endpoints), fed from the float adder's far-path register, then one of the adder's stage registers and three of the tracker's TXREQ payload registers. Per unit in `syn/README.rst` | `make synth`, `make synth-unit UNIT=...` |
+| 320 MHz on ASAP7 after layout, slow and fast corners, every net routed, no DRC violation, each routed netlist equal to its RTL | Every unit is laid out whole, the recall engine on its RTL of 22dee4a and the other ten on 54711cf, whose RTL of those units is unchanged. Every net is routed, with no router DRC violation, no pin over its max slew or max capacitance limit at WC or BC, and no negative setup or hold slack at WC or BC (worst setup +40.1 ps at WC in the tracker, worst hold +2.6 ps at BC in the atomic unit). Every routed netlist is proved equal to its RTL, every unit's testbench passes on its netlist, and each netlist leaves reset with its control outputs known. The RAMs are the kit's `fakeregfile_128x64` stand-ins, which have no layout of their own, so the merged GDS holds these macros empty and paths through the RAMs are timed from the stand-in's model. Per unit in `syn/README.rst` | `make pnr PNR_UNITS=rpf_recall_engine` on 22dee4a, and one `make pnr PNR_JOBS=2` over all eleven units on 54711cf |
+| synthesized netlist of the top: one top-level test, and every control output known after reset from X | `read_flow`, `snoop_miss`, `writeback_flow`, `atomic_near_add`, `atomic_fadd64_near`, `atomic_float_halves` and `fence_release` pass on the synthesized top of aa74df3, whose netlist `make synth` on 22dee4a reproduces byte for byte, and every control output is known after reset from X | `make test-top-gates`, `make synth-gates` |
 
-The perf figures above come from seed 1 of each test in a `make test` on commit 54711cf, in which
-all 222 top-level runs passed. `make test-top` has 222 runs: 167 directed tests, 15 random tests on
+The perf figures above come from seed 1 of each test in a `make test-top` on commit 22dee4a, in
+which all 222 top-level runs passed. `make test-top` has 222 runs: 167 directed tests, 15 random tests on
 seeds 1 to 3, and ten fixed seeds from sweeps and directed tests (top-level testbench notes). The
 verification notes (`doc/verification.rst`) give the CI run times, the planted faults, the
 formal proofs and the coverage figures.
@@ -191,9 +191,9 @@ None of these is known to corrupt data or to hang the block.
 
 | issue | reason |
 |---|---|
-| Clock missed on the unbuffered netlist of the whole top | `make synth` on 3dbb223 gives +1 ps by the layout estimate and -632 ps on the unbuffered netlist (total negative slack -65,232 ps, 534 endpoints). The worst are the atomic unit's write register `s3_word` fed from the float adder's second stage (64 endpoints, to -632 ps), where one register of the adder's far path drives the select of every bit without buffers. The adder's own stage registers (88 endpoints, to -321 ps, from the unit's first pipeline stage) and the recall engine's granule states (382, to -158 ps, from its entry valid flags) follow. The runs on 5267534 (-291 ps, 223 endpoints) and on release 1.1's 5b22d9a (-562 ps, 226 endpoints) had the same atomic unit RTL, so these netlist figures move from run to run. The atomic unit meets +74.9 ps and the recall engine +23.4 ps at WC after layout, and no attempt to fix these paths in the RTL was made. Every unit meets after layout. See `syn/README.rst` |
-| Unit runs that miss | The float adder alone (`make synth-unit UNIT=rpf_atm_fpadd` on 9636636) gives +28 ps by the estimate and -96 ps on the netlist from `i_double`, which drives 184 loads from an input buffer; in the atomic unit it comes from a register, and that unit meets. The recall engine misses by 2 ps on the netlist on `i_cam_gidx` to `o_cam` (on c05085a, +36 ps by the estimate), as in release 1.0. The directory slice gives +4 ps by the estimate and +30 ps on the netlist on 1b3996b, one term of the decision before this release's last change. All of them meet setup after layout |
-| The tracker's routed netlist needs a longer equivalence budget, and some layout margins are small | The proof took about 650 s in the last layout, but one earlier run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so the tracker is laid out with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s. Hold slack at BC is under 7 ps in six units (atomic unit +2.6 ps), and the recall engine's setup slack at WC is +23.4 ps. The layout check counts max fanout violators but does not judge them, because the libraries set no fanout limit. The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
+| Clock missed on the unbuffered netlist of the whole top | `make synth` on 22dee4a gives +9 ps by the layout estimate and -397 ps on the unbuffered netlist (total negative slack -21,943 ps, 68 endpoints). The worst are the atomic unit's write register `s3_word` fed from the float adder's far-path register (64 endpoints, to -397 ps), where one register drives the select of every bit without buffers. One of the adder's stage registers (-33 ps) and three of the tracker's TXREQ payload registers (to -19 ps) follow. Synthesis closes the clock on the layout estimate, so the netlist figure of the adder's path moves with changes elsewhere in the top, while the atomic unit's RTL is that of release 1.1. The atomic unit meets +74.9 ps and the tracker +40.1 ps at WC after layout, and every unit meets after layout. See `syn/README.rst` |
+| Unit runs that miss | The float adder alone (`make synth-unit UNIT=rpf_atm_fpadd` on aa74df3) gives +28 ps by the estimate and -96 ps on the netlist from `i_double`, which drives 184 loads from an input buffer. In the atomic unit it comes from a register, and that unit meets. The adder meets setup after layout inside the atomic unit |
+| The tracker's routed netlist needs a longer equivalence budget, and some layout margins are small | The proof took about 650 s in the last layout, but one earlier run whose checker lost a worker to the machine's memory limit gave no answer at 2,486 s, so the tracker is laid out with `PNR_EQUIV_WALL_rpf_req_tracker=2700` against the default of 1,800 s. Hold slack at BC is under 7 ps in six units (atomic unit +2.6 ps). The layout check counts max fanout violators but does not judge them, because the libraries set no fanout limit. The directory slice is laid out at its default `DSLICE` of 0 only, and the crossbar's netlist run checks the order of error events at its output only |
 | A writeback's check waits for a claimed writeback's Comp | While a claimed writeback of the granule is between its DBIDResp and its Comp, a slice writeback's check waits, so its `SRSP_WB_COMP` can be held for the home's latency. Only the unit testbenches reach the case. `fence_wb_after_claim_dbid` passes at the top, but its writeback is checked after the Comp, because the granule's chain holds it until then, and no stimulus at the ports that reaches the window is known |
 | Writeback and Evict checks wait for any data answer of their granule | A check waits while a snoop of its granule has a data answer that has not yet left on TXDAT, even when the writeback's data is not the one the snoop took. This costs latency only. The snoop engine keeps eight such answers, sized by reading the fabric port's TXDAT queue of four and its two stages, and stops loading answers while all eight are in flight. No cover point shows how often a check waits on it |
 | Parked fence stamps are checked in simulation only | A stamp handed to a recall claim that the tracker has not yet allocated waits under the claim's line, and it leaves only when a snoop takes the claim or the claim is allocated. By reading the recall engine, a claim's line leaves its claim states in no other way, and `a_parked_stamp_claimed` checks that in every simulation. No run was measured for how often a stamp parks |
