@@ -198,6 +198,7 @@ None of these is known to corrupt data or to hang the block.
 | Writeback and Evict checks wait for any data answer of their granule | A check waits while a snoop of its granule has a data answer that has not yet left on TXDAT, even when the writeback's data is not the one the snoop took. This costs latency only. The snoop engine keeps eight such answers, sized by reading the fabric port's TXDAT queue of four and its two stages, and stops loading answers while all eight are in flight. No cover point shows how often a check waits on it |
 | Parked fence stamps are checked in simulation only | A stamp handed to a recall claim that the tracker has not yet allocated waits under the claim's line, and it leaves only when a snoop takes the claim or the claim is allocated. By reading the recall engine, a claim's line leaves its claim states in no other way, and `a_parked_stamp_claimed` checks that in every simulation. No run was measured for how often a stamp parks |
 | The snoop answer bound under recalls is derived by reading, for at most 8 waiting snoops per directory slice | The specification (Snoop answer bound) now gives `2R + 4040` cycles with victim recalls and correctable errors and `4R + 4136` with an uncorrectable-error recall, derived from the RTL by reading, and the harness checks them in the recall, RAS and atomic tests. The terms assume at most 8 snoops waiting at one directory slice. Retrying snoops now leave every other P0 slot to waiting operations, so more waiting snoops cannot starve a recall outcome (`snoop_retry_storm_recall` passes with 32 waiting, slowest answer 1,241 cycles), but no bound is derived for them. Header parity errors, tracker, snoop and recall timeouts and both tag copies uncorrectable are outside the bound, and the harness switches the check off from such an event |
+| An allocation outside the recall slot reserve would take a live entry | With its free-entry ring empty, the recall engine hands an allocation that the slot reserve did not allow the entry at the ring's head, which is in use, where the former search handed out none. The directory slices allocate only while `o_slot_avail` is high, and `a_alloc_avail` checks that in simulation only |
 | The granule recall's lookup is reached by few unit cases | An uncorrectable region beside a granule entry is reached only by random traffic in the directory slice testbench, and the recall engine testbench's timeout phase has no granule recalls. The recall engine testbench reaches an orphan claim beside a live granule recall by random traffic only. Seeds 1 to 40 reach it, seeds 31, 36 and 38 with one orphan each |
 | `test-atomic-unit` accepts either outcome in two windows | Leaving far mode after a queue of poisoned heads, and the loss count across a timeout, are left open by the specification's ports, so the testbench accepts both outcomes there |
 | Two steps of the reviewed read lifetime are not built | The load of the fabric port's TXREQ pin register straight from a check result, and the completion update from the first CompData beat (microarchitecture note, Read lifetime, Not built) |
