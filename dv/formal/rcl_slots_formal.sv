@@ -124,19 +124,13 @@ module rpf_rcl_slots_formal
   end
 
   // FREE RING
-  // The ring between head and tail names exactly the free entries, each once.
-  logic [E-1:0] ring_listed;
-  logic         ring_counted;
+  // The ring between head and tail (the module's listed) names exactly the free entries, each
+  // once.
+  logic ring_counted;
 
   always_comb begin
     logic [$clog2(E+1)-1:0] free_entries;
-    ring_listed  = '0;
     free_entries = '0;
-    for (int unsigned p = 0; p < E; p++) begin
-      if (($clog2(E + 1))'(RCL_ID_W'(RCL_ID_W'(p) - u_slots.head_r)) < u_slots.count_r) begin
-        ring_listed[u_slots.list_r[p]] = 1'b1;
-      end
-    end
     for (int unsigned e = 0; e < E; e++) begin
       free_entries = free_entries + ($clog2(E + 1))'(!valid_r[e]);
     end
@@ -180,7 +174,7 @@ module rpf_rcl_slots_formal
     if (i_rst_n && started_r) begin
       f_avail_model : assert (slot_avail == avail_model);
       f_reserve : assert (reserve_held);
-      f_ring_listed : assert (ring_listed == ~valid_r);
+      f_ring_listed : assert (u_slots.listed == ~valid_r);
       f_ring_count : assert (ring_counted);
       f_distinct : assert (distinct);
       f_empty_served : assert (&empty_served);
